@@ -1,0 +1,595 @@
+=========================================
+Silvester-LCE Interface Specification
+=========================================
+
+1. Function
+===========
+
+Silvester-LCE composites up to MAX_LAYERS quad and cylinder layers per eye into two raster streams. Every output pixel is computed from its own lens-distorted view ray. Each layer that can cover the pixel is intersected along that ray, its texture is sampled from one mip level of its own chain, and the samples are blended back to front in linear light over a background colour. The head pose is sampled once per slice of 32 rows, a fixed time before the slice is scanned out.
+
+The block has two clock domains. The core clock ``clk`` runs everything except the register file, which runs on ``pclk``. The clocks are asynchronous to each other, and each domain has its own active-low asynchronous reset.
+
+The build parameters are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Effect
+   * - MAX_LAYERS
+     - 4 to 16
+     - 16
+     - Layer table entries
+   * - LANES_PER_EYE
+     - 2 to 4
+     - 4
+     - Layers intersected per pixel and clock
+   * - CACHE_KIB
+     - 8 to 64
+     - 32
+     - Texel cache of each eye
+   * - MAX_WIDTH
+     - 256 to 1920
+     - 1920
+     - Largest display width
+
+2. Ports
+========
+
+The ports of ``slv_top`` are listed in the following table. Types named ``slv_*`` are defined in ``rtl/slv_pkg.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Description
+   * - clk, rst_n
+     - in
+     - 1
+     - clk
+     - Core clock and its active-low asynchronous reset
+   * - pclk, presetn
+     - in
+     - 1
+     - pclk
+     - APB clock and its active-low asynchronous reset
+   * - apb_paddr
+     - in
+     - 13
+     - pclk
+     - APB4 byte address
+   * - apb_psel, apb_penable, apb_pwrite
+     - in
+     - 1
+     - pclk
+     - APB4 control
+   * - apb_pwdata, apb_prdata
+     - in, out
+     - 32
+     - pclk
+     - APB4 data
+   * - apb_pstrb
+     - in
+     - 4
+     - pclk
+     - Write byte strobes
+   * - apb_pprot
+     - in
+     - 3
+     - pclk
+     - Ignored
+   * - apb_pready, apb_pslverr
+     - out
+     - 1
+     - pclk
+     - APB4 wait and error
+   * - irq
+     - out
+     - 1
+     - pclk
+     - Level interrupt, OR of enabled status bits
+   * - pose_valid, pose_ready
+     - in, out
+     - 1
+     - clk
+     - Pose handshake
+   * - pose_data
+     - in
+     - 224
+     - clk
+     - ``slv_pose_t``: quaternion x, y, z, w then position x, y, z, FP32 each, x of the quaternion in the top word
+   * - disp_line_start
+     - in
+     - 1
+     - clk
+     - One-cycle strobe at the start of every line, blanking included
+   * - disp_line_index
+     - in
+     - 12
+     - clk
+     - Index of the line that starts, valid with the strobe, 0 for the first active line
+   * - axi_ar*
+     - out/in
+     - 
+     - clk
+     - AXI4 read address channel: arid 4, araddr 40, arlen 8, arsize 3, arburst 2, arlock, arcache 4, arprot 3, arqos 4, arvalid, arready
+   * - axi_r*
+     - in/out
+     - 
+     - clk
+     - AXI4 read data channel: rid 4, rdata 256, rresp 2, rlast, rvalid, rready
+   * - left_t*, right_t*
+     - out/in
+     - 
+     - clk
+     - AXI4-Stream per eye: tdata 32, tvalid, tready, tuser 1, tlast
+
+The block has no write channels. AXI write signals are absent and the interconnect must tie them off.
+
+3. Resets
+=========
+
+A core reset (``rst_n`` low) clears all core state: caches, FIFOs, transform tables, counters and the active configuration. While ``rst_n`` is low, ``pose_ready``, ``axi_arvalid``, ``axi_rready``, ``left_tvalid`` and ``right_tvalid`` are low and the core accepts no transfer. The memory slave and interconnect must be reset with the core, as AXI requires. The register file keeps its contents. After the reset ends, the core fetches the committed configuration at once (section 7.3) and resumes with the first frame that it can produce whole (section 8.2).
+
+An APB reset (``presetn`` low) returns every register, the pending copy and the committed copy to their reset values, which clear ENABLE. ``apb_pready`` is high and no transfer completes while ``presetn`` is low. The core is not reset. It finishes the frame in production and then stops, because ENABLE has fallen. A configuration copy that was in progress when ``presetn`` fell is discarded (section 7.3).
+
+Both clock-domain crossings use four-phase request and acknowledge handshakes. A requester raises a new request only after the synchronized acknowledge of the previous one has fallen, so a reset of either side alone returns both sides to idle. An access in the first cycle after either reset ends is served normally.
+
+4. Number Formats and Conventions
+=================================
+
+All geometry is IEEE 754 single precision (FP32). Arithmetic rounds to nearest even and flushes subnormal inputs and results to zero. Lengths are in metres.
+
+Spaces are right-handed with x to the right, y up, and z toward the viewer, so a view looks along -z. A pose is an orientation quaternion (x, y, z, w) of unit length and a position. The pose of A in B maps a point of A's space into B's space, p_B = R(q) p_A + t, with the usual rotation matrix of a unit quaternion. The head pose on the pose port is the head's pose in world space. The eye pose registers hold each eye's pose in head space. A world-locked layer's pose is given in world space and a head-locked layer's pose in head space.
+
+A pixel ray is given by its tangent pair (x, y). Its direction in eye space is (x, y, -1).
+
+Pixel (c, r) has its centre at (c + 0.5, r + 0.5) in display coordinates, with c the column from the left and r the row from the top.
+
+5. Registers
+============
+
+5.1 Map
+-------
+
+The global registers are listed in the following table. Registers marked S are shadowed (section 7): software writes the pending copy, reads return the pending copy, and the core uses the active copy. Unlisted offsets below 0x1000 and layer entries at or above MAX_LAYERS are unmapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x534C5601
+     - Block identifier
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE, not shadowed
+   * - 0x008
+     - COMMIT
+     - WO
+     - 0
+     - [0] write 1 to copy the pending copy into the committed copy; reads return 0
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - [0] CORE_READY (core out of reset), [1] RUNNING (a frame is in production), [2] TAKE_BUSY (a take is reading the committed copy)
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Sticky event bits, section 5.3
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - One enable per IRQ_STATUS bit
+   * - 0x020
+     - DISPLAY_SIZE
+     - RW S
+     - 0x0100_0100
+     - [11:0] W, [27:16] H, active pixels and lines, multiples of 32
+   * - 0x024
+     - V_TOTAL
+     - RW S
+     - 0x12C
+     - [11:0] total lines per frame
+   * - 0x028
+     - LEAD_LINES
+     - RW S
+     - 2
+     - [7:0] lines of lead before a slice
+   * - 0x02C
+     - LEAD_CYCLES
+     - RW S
+     - 0
+     - [15:0] core cycles of lead after that line start
+   * - 0x030
+     - POSE_WINDOW
+     - RW S
+     - 500
+     - [15:0] pose window length in core cycles
+   * - 0x034
+     - BACKGROUND
+     - RW S
+     - 0
+     - [29:0] background colour, same layout as TDATA
+   * - 0x040, 0x044
+     - GRID_BASE_LEFT_LO, _HI
+     - RW S
+     - 0
+     - LO [31:7] address bits 31:7, HI [7:0] address bits 39:32
+   * - 0x048, 0x04C
+     - GRID_BASE_RIGHT_LO, _HI
+     - RW S
+     - 0
+     - As for the left eye
+   * - 0x060 to 0x078
+     - EYE_POSE_LEFT
+     - RW S
+     - identity
+     - Seven FP32 words: quaternion x, y, z, w, position x, y, z (w resets to 0x3F800000)
+   * - 0x080 to 0x098
+     - EYE_POSE_RIGHT
+     - RW S
+     - identity
+     - As for the left eye
+   * - 0x100 to 0x124
+     - Counters
+     - RO
+     - 0
+     - Section 5.4
+   * - 0x1000 + 64 n
+     - LAYER n
+     - RW S
+     - 0
+     - Section 5.2
+
+Writes honour ``apb_pstrb`` byte by byte. A write to a read-only register or an access to an unmapped offset completes with ``apb_pslverr`` high and changes nothing. Bits not listed read as zero and ignore writes.
+
+5.2 Layer Entry
+---------------
+
+Each layer entry holds 16 words, listed in the following table. Words 14 and 15 are reserved, read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - CTRL
+     - [0] ENABLE, [1] CYLINDER, [2] HEAD_LOCKED, [3] EYE_LEFT, [4] EYE_RIGHT, [5] STRAIGHT_ALPHA, [6] USE_ALPHA, [9:8] FORMAT, [19:16] LEVELS, [31:24] LOD_BIAS
+   * - 0x04 to 0x10
+     - ORIENTATION
+     - Quaternion x, y, z, w, FP32
+   * - 0x14 to 0x1C
+     - POSITION
+     - x, y, z, FP32
+   * - 0x20
+     - SIZE_A
+     - Quad width, or cylinder radius
+   * - 0x24
+     - SIZE_B
+     - Quad height, or cylinder central angle in radians
+   * - 0x28
+     - SIZE_C
+     - Cylinder aspect ratio (arc length over height), unused for quads
+   * - 0x2C
+     - TEX_BASE_LO
+     - [31:7] texture base address bits 31:7
+   * - 0x30
+     - TEX_BASE_HI
+     - [7:0] texture base address bits 39:32
+   * - 0x34
+     - TEX_SIZE
+     - [12:0] level 0 width W0, [28:16] level 0 height H0, 1 to 4096 each
+
+FORMAT is 0 for RGBA8, 1 for RGBA8 with sRGB-encoded colour, 2 for RGB10A2, and 3 is reserved (treated as RGBA8). LEVELS is the number of mip levels, 1 to 13, and 0 is treated as 1. LOD_BIAS is a two's complement number with 4 fraction bits. A layer is shown to an eye only if ENABLE and that eye's bit are set. A higher layer index has higher priority and is composited in front.
+
+5.3 Interrupts
+--------------
+
+The IRQ_STATUS bits are set by the events in the following table, one pulse per event, and cleared by writing one. ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - FRAME
+     - A take point copied a new configuration
+   * - 1
+     - LATE_POSE
+     - A boundary passed with no pose in its window
+   * - 2
+     - LATE_SLICE
+     - A boundary passed whose setup could not start at once
+   * - 3, 4
+     - DROP_LEFT, DROP_RIGHT
+     - A cell kept four layers and dropped more
+   * - 5, 6
+     - UNDERFLOW_LEFT, UNDERFLOW_RIGHT
+     - A slot of that stream was filled with the background
+   * - 7
+     - AXI_ERROR
+     - A read completed with SLVERR or DECERR
+   * - 8
+     - TIMING_ERROR
+     - Slice 0's boundary came before the take's work was done
+   * - 9
+     - PROTOCOL_ERROR
+     - An R beat arrived on an ID with no read outstanding
+   * - 10
+     - TAKE_DISCARDED
+     - A configuration copy was discarded because the APB side was reset during it
+
+5.4 Counters
+------------
+
+The counters are 32 bits, live in the core domain, wrap at 2^32 and are cleared only by a core reset. A read holds ``apb_pready`` low until the value has crossed from the core. A read while the core is in reset completes at once with zero. The counters are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counter
+     - Increment
+   * - 0x100
+     - FRAMES
+     - One per take point that copied a configuration
+   * - 0x104
+     - LATE_POSES
+     - One per boundary with no pose in its window
+   * - 0x108
+     - LATE_SLICES
+     - One per boundary whose setup could not start at the boundary
+   * - 0x10C, 0x110
+     - DROPS_LEFT, DROPS_RIGHT
+     - One per layer dropped, per cell and slice
+   * - 0x114, 0x118
+     - UNDERFLOW_LEFT, UNDERFLOW_RIGHT
+     - One per slot filled with the background while a frame is in production
+   * - 0x11C
+     - AXI_ERRORS
+     - One per read that returned SLVERR or DECERR
+   * - 0x120
+     - TIMING_ERRORS
+     - One per frame whose slice 0 boundary came before the take's work was done
+   * - 0x124
+     - PROTOCOL_ERRORS
+     - One per R beat discarded for an ID with no read outstanding
+
+6. Memory Layouts
+=================
+
+6.1 Textures
+------------
+
+A texel is one 32-bit little-endian word. RGBA8 holds R in bits 7:0, G in 15:8, B in 23:16 and A in 31:24. RGB10A2 holds R in bits 9:0, G in 19:10, B in 29:20 and A in 31:30.
+
+Each mip level is stored as tiles of 4 rows by 8 texels, 128 bytes each, in tile-row order. Texel (x, y) of a tile is at byte 32 (y mod 4) + 4 (x mod 8), so one tile row is one 32-byte beat. Level L has width W_L = max(1, W0 >> L) and height H_L = max(1, H0 >> L), and holds T_L = ceil(W_L / 8) tiles per row and ceil(H_L / 4) tile rows. Level 0 starts at the texture base, which is 128-byte aligned, and level L + 1 starts right after level L. The line (128-byte unit) that holds texel (x, y) of level L is
+
+    line = base / 128 + O_L + floor(y / 4) T_L + floor(x / 8),  with O_0 = 0 and O_(L+1) = O_L + T_L ceil(H_L / 4).
+
+6.2 Distortion Grids
+--------------------
+
+Each eye has a grid of P = W / 32 + 1 points per row and H / 32 + 1 rows. Point (i, j) is the tangent pair of the ray through display position (32 i, 32 j), a pixel corner. It is stored as two FP32 words, x then y, at byte GRID_BASE + j S + 8 i, where the row pitch S = 128 ceil(P / 16) bytes. GRID_BASE is 128-byte aligned.
+
+The ray of pixel (c, r) in the cell of points (i, j) to (i + 1, j + 1), i = floor(c / 32) and j = floor(r / 32), is the bilinear interpolation of the four corner tangent pairs with weights a = (c - 32 i + 0.5) / 32 and b = (r - 32 j + 0.5) / 32:
+
+    ray = (1 - a)(1 - b) g(i, j) + a (1 - b) g(i + 1, j) + (1 - a) b g(i, j + 1) + a b g(i + 1, j + 1).
+
+7. Configuration Copies
+=======================
+
+7.1 Copies
+----------
+
+Shadowed registers have three copies. Software writes the pending copy. A write of 1 to COMMIT copies the whole pending copy into the committed copy in one pclk cycle. The core copies the committed copy into its active copy at each take point. ENABLE is not shadowed and crosses to the core as a synchronized level.
+
+7.2 Commit During a Take
+------------------------
+
+While a take is reading the committed copy (STATUS.TAKE_BUSY), a write to COMMIT is held with ``apb_pready`` low until the take has finished, and then completes. The take therefore sees either the whole old committed copy or the whole new one. Writes to the pending copy are never held.
+
+7.3 Take
+--------
+
+A take requests the committed copy through the four-phase handshake, captures it, and keeps the request up until the acknowledge has been seen high for four further core cycles. If the acknowledge falls before that, because the APB side was reset, the captured copy is discarded, TAKE_DISCARDED is raised, and no frame starts from it. A take that succeeds replaces the active copy, raises FRAME and increments FRAMES.
+
+Takes occur at these times:
+
+- At the take point of every frame while ENABLE is high (section 8.2).
+- At once when the core leaves reset with ENABLE high, and at once when ENABLE rises while the engine is stopped.
+
+At an immediate take, the display size and V_TOTAL apply at once. At the take point of a running engine, a new V_TOTAL applies from the next line 0, because the lines before it still belong to the old timing.
+
+8. Frame Timing
+===============
+
+8.1 Lines and Slices
+--------------------
+
+The display timing input strobes every line start with the line index, so the core knows its place in the frame at the first strobe after a reset. Lines 0 to H - 1 are active and lines H to V_TOTAL - 1 are blanking. A line of the display lasts N_L core cycles (measured by the core between strobes, for the model the display's own line length).
+
+Slice k covers rows 32 k to 32 k + 31, k = 0 to H / 32 - 1. Its boundary is the core cycle LEAD_CYCLES cycles after the start of line (32 k - LEAD_LINES) mod V_TOTAL. Slice 0's boundary therefore falls in the previous frame's blanking. LEAD_LINES must be at least 1 and less than V_TOTAL - H.
+
+8.2 Take Point and Frame Start
+------------------------------
+
+The take point of a frame is the start of line H of the previous frame, or the moment the previous frame has been fully produced if that is later. The take's work is the copy, the per-frame setup program and the fetch of grid rows 0 to 2. It takes at most T_TAKE = 3,000 core cycles at the default parameters and a memory latency of up to 425 cycles.
+
+If the previous frame is still being produced at its take point plus one line, its remaining row pairs are abandoned and their slots are filled with the background and counted as underflow.
+
+If slice 0's boundary comes before the take's work is done, TIMING_ERROR is raised and counted, and slice 0's setup starts when the work is done. Software avoids this with (V_TOTAL - LEAD_LINES - H) N_L + LEAD_CYCLES >= T_TAKE.
+
+After an immediate take (section 7.3), the engine produces the frame that begins at the next line 0 if slice 0's boundary of that frame comes after the take's work is done, and otherwise the frame after it. Slots of frames that the engine does not produce are filled with the background and are not counted as underflow.
+
+8.3 Pose Window
+---------------
+
+``pose_ready`` is high only in the POSE_WINDOW cycles that end at each boundary: the cycles b - POSE_WINDOW to b - 1 for a boundary at cycle b. Each handshake in the window overwrites the pending pose. At the boundary the newest pending pose becomes the slice pose. A pose offered after the window has closed waits for the next window. If no handshake came in the window, the previous slice pose is held, LATE_POSES is incremented and LATE_POSE is raised. Before the first pose after a core reset, the slice pose is the identity.
+
+The time from the latched handshake to the first pixel slot of its slice is at most POSE_WINDOW plus the lead, and does not depend on the number of layers. Software keeps that sum within 5,000 cycles.
+
+8.4 Slice Setup
+---------------
+
+Setup for slice k writes transform bank k mod 2. It starts at the boundary if that bank is free, which is when both eyes have finished slice k - 2. Otherwise it starts when the bank frees and uses the newest slice pose, and the boundary counts one late slice. At most one setup waits. A boundary that passes while a setup is already waiting also counts one late slice and is otherwise ignored.
+
+9. Geometry
+===========
+
+9.1 Layer Transforms
+--------------------
+
+For every enabled layer and eye, the setup forms a layer-from-eye transform M = S A^-1 H E, where E is the eye pose in head space, H the slice's head pose in world space (the identity for head-locked layers), A the layer pose, and S a fixed scaling of the layer's own space. For a quad of width w, height h and level 0 size W0 x H0 texels, S maps layer point (x, y, z) to (u, v, z) = (W0 (x / w + 1/2), H0 (1/2 - y / h), z). For a cylinder of radius r, central angle θ and aspect ratio a, S maps (x, y, z) to (x / r, v, z / r) with v = H0 (1/2 - y a / (r θ)).
+
+The transform has an accuracy of 1e-6 relative to the largest element of its row.
+
+9.2 Quads
+---------
+
+A quad lies in its layer's plane z = 0, centred on the layer origin, with x from -w/2 to w/2 and y from -h/2 to h/2. The image's top-left texel is at (-w/2, h/2). A quad is visible from both sides.
+
+With the ray's origin o = M (0, 0, 0, 1) and direction D = M (x, y, -1, 0), the hit parameter is t = -o_z / D_z. A ray is a miss if t is not a positive finite number (a parallel ray, or a hit behind the eye). Otherwise u = o_u + t D_u and v = o_v + t D_v, and the ray is inside the quad when 0 <= u < W0 and 0 <= v < H0.
+
+9.3 Cylinders
+-------------
+
+In the scaled space a cylinder is x^2 + z^2 = 1 with its axis along y, and its arc is centred on -z. A point's angle is φ = atan2(x, -z), and u = W0 (φ / θ + 1/2). A point is inside when 0 <= u < W0 and 0 <= v < H0.
+
+The ray meets the cylinder where (o_x + t D_x)^2 + (o_z + t D_z)^2 = 1, with the roots t1 <= t2. The hit is the first of t1 and t2 that is positive, finite and inside. Surface 0 is t1 and surface 1 is t2. An eye inside the cylinder sees only t2. An eye outside sees the near side where the arc covers it and the inside of the far side through the arc's opening. For level selection, a ray with no inside hit still has a geometric point, the first positive root, with its surface.
+
+9.4 Level Selection
+-------------------
+
+Levels are chosen per 2 x 2 quad of pixels P0 (top left), P1 (top right), P2 (bottom left) and P3 (bottom right). Each pixel that has a geometric point contributes (u, v) in level 0 texels and a surface (always 0 for quads). For a cylinder, a u difference is wrapped into (-W0 π / θ, W0 π / θ].
+
+For each surface s, the x derivative is P1 - P0 if both points exist on surface s, or else P3 - P2 if both exist on s. The y derivative is P2 - P0, or else P3 - P1, under the same rule. The length L_s is the larger Euclidean length of the derivatives found. If surface s has neither derivative, it uses the other surface's L. If neither surface has one, L = 0.
+
+The level of each pixel on surface s is the level-0 LOD λ = log2(L_s) + LOD_BIAS, rounded up and clamped, level = min(LEVELS - 1, max(0, ceil(λ))). L = 0 gives level 0. A test accepts a level that differs from the reference only where λ lies within 1/8 of an integer.
+
+9.5 Texel Position
+------------------
+
+At level L the bilinear footprint starts at s_x = u 2^-L - 1/2 and s_y = v 2^-L - 1/2. These are rounded to fixed point with 8 fraction bits. The footprint's top-left texel is x = floor(s_x) with fraction f_x, and likewise y and f_y. Clamping to the edge: if x < 0, then x = 0 and f_x = 0. If x >= W_L - 1, then x = W_L - 1 and f_x = 0. The same holds for y with H_L. The footprint's texels are (x, y), (x + 1, y), (x, y + 1) and (x + 1, y + 1), and a texel whose weight is zero is not read. A test accepts a texel position within 1/64 texel of the reference.
+
+10. Binning
+===========
+
+10.1 Listing
+------------
+
+The display is divided into cells of 32 x 32 pixels. For each slice, eye, cell and enabled layer visible to that eye, the binner decides whether the layer can cover any pixel centre of the cell.
+
+For a quad, the layer's rectangle is transformed into eye space, clipped against the near plane z = -2^-10, and projected to the tangent plane. The cell's region is the axis-aligned bounding box of its four corner tangent pairs, grown by the margin m = 2^-10 on every side. The layer is listed when the projected polygon and the grown box overlap. Because every pixel ray of the cell is a convex combination of its corner rays, a quad that any pixel centre of the cell hits in front of the near plane is always listed.
+
+A cylinder is listed when the eye is outside its radius and its bounding box, projected in the same way, overlaps the grown box. Seen from inside the radius, a cylinder is listed when the range of angle and height that the cell's corner rays reach, grown by the margin, overlaps the arc and its height.
+
+A test checks listings in two ways. A layer that the reference finds hit by any pixel centre of the cell must be listed or dropped. A layer whose separation from the cell's ungrown box exceeds 2 m must not be listed. Cases between the two are not checked.
+
+10.2 Culling, Keeping and Drops
+-------------------------------
+
+An opaque quad is a quad layer with USE_ALPHA clear. When every corner ray of a cell hits an opaque quad inside its rectangle in front of the near plane, by at least the margin, every listed layer of lower priority is culled in that cell. Culled layers are not drops.
+
+The remaining layers are kept in priority order, highest index first, up to four per cell. Each layer beyond the fourth is dropped, counted once per cell and slice in its eye's drop counter, and raises that eye's DROP event. The dropped layers are always the lowest in priority. Kept layers are blended in index order, lowest index at the back.
+
+10.3 Lanes and Passes
+---------------------
+
+The n kept layers of a cell are packed into ceil(n / LANES_PER_EYE) passes. The back-most LANES_PER_EYE layers go in the first pass and the rest in the second. Inside a pass, a layer keeps the lane it had in the cell to its left where that lane is free, and the others take the free lanes in order. A cell with more layers than lanes is produced at half rate. This does not change pixel values.
+
+11. Pixel Colour
+================
+
+11.1 Texels
+-----------
+
+A texel is decoded to linear values in [0, 1]. RGBA8 channels are c / 255. RGBA8 with sRGB colour decodes R, G and B with the sRGB transfer function, c_lin = c / 12.92 for c <= 0.04045 and ((c + 0.055) / 1.055)^2.4 above, with c = value / 255, and alpha as c / 255. RGB10A2 channels are c / 1023 and alpha a / 3. A layer with USE_ALPHA clear has alpha 1. A layer with STRAIGHT_ALPHA set has its colour multiplied by its alpha, so every texel is premultiplied before filtering.
+
+11.2 Filter
+-----------
+
+The sample is the bilinear combination of the four footprint texels with weights w_x = f_x / 256 and w_y = f_y / 256:
+
+    S = (1 - w_x)(1 - w_y) T(x, y) + w_x (1 - w_y) T(x + 1, y) + (1 - w_x) w_y T(x, y + 1) + w_x w_y T(x + 1, y + 1).
+
+Samples travel as 16-bit unsigned fractions, 65535 for 1.0.
+
+11.3 Blend and Dither
+---------------------
+
+Each pixel starts from the background colour, C = BACKGROUND / 1023 per channel, taken as linear light. The samples of the layers that the pixel hits inside are applied from the back to the front with the over operator on premultiplied values, C = S_rgb + (1 - S_a) C. Pixels that hit nothing show the background.
+
+The result is dithered to 10 bits with the 4 x 4 ordered pattern B = [[0, 8, 2, 10], [12, 4, 14, 6], [3, 11, 1, 9], [15, 7, 13, 5]], indexed B[r mod 4][c mod 4] for pixel (c, r):
+
+    out = min(1023, floor(1023 C + (B + 0.5) / 16)).
+
+A test accepts a channel within 1 LSB of the reference for at least 99.9% of pixels and within 3 LSB for all.
+
+12. AXI4 Read Master
+====================
+
+Every read is one 128-byte line, an INCR burst of four 32-byte beats: ARLEN 3, ARSIZE 5, ARBURST 1, ARLOCK 0, ARCACHE 0b0011, ARPROT 0, ARQOS 0, and ARADDR 128-byte aligned, so a burst never crosses 4 KB. Beat b carries bytes 32 b to 32 b + 31 of the line.
+
+The ID names the requester: lanes 0 to 3 of the left eye use IDs 0 to 3, lanes of the right eye use IDs 4 to 7, and the grid fetch uses ID 8. Reads of one ID must return in order, and reads of different IDs may return in any order with their beats interleaved. At most 128 reads are outstanding. Requesters are served round robin.
+
+``axi_rready`` is high whenever the core is out of reset. A read whose response is SLVERR or DECERR on any beat completes with all texels of its line zero, counts once in AXI_ERRORS and raises AXI_ERROR. Such a line is never hit again, so a later sample of it reads memory again. A zero texel is transparent black, which an opaque layer shows as black. An R beat whose ID has no read outstanding is discarded and counted in PROTOCOL_ERRORS.
+
+13. Output Streams
+==================
+
+Each eye's stream is locked to the display's pixel slots. The display pipe raises TREADY in each slot of the active area, holds it until the transfer, and raises it at no other time. Slot (c, r) carries pixel (c, r). TDATA holds R in bits 9:0, G in 19:10 and B in 29:20, with bits 31:30 zero. TUSER is set on pixel (0, 0) and TLAST on pixel (W - 1, r).
+
+The stream raises TVALID as soon as the current slot's pixel has been produced. A cycle with TREADY high and TVALID low is an underflow cycle. The stream then offers the background colour for that slot from the next cycle, and for each following slot whose pixel is not yet there it offers the background at once, until a slot's pixel is present when the slot is reached. A pixel that arrives after its slot was filled is discarded. Every slot therefore receives exactly one pixel in raster order, and an underflow never shifts later pixels. Each slot filled with the background while a frame is in production counts once in that eye's underflow counter and raises its UNDERFLOW event. The stream's position returns to slot (0, 0) at every line 0.
+
+While the engine produces no frame (ENABLE low, or a frame skipped after an immediate take), every slot receives the background colour and nothing is counted.
+
+14. Requests That Meet
+======================
+
+The outcome where two requests meet on one resource is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - COMMIT during a take
+     - The COMMIT write waits with PREADY low until the take ends (section 7.2)
+   * - Pose handshake in the last cycle of a window
+     - Taken for that boundary's slice
+   * - Pose offered in the boundary cycle or later
+     - Waits for the next window, and the boundary just passed uses the pose latched before
+   * - ENABLE falls mid-frame
+     - The current frame completes, no further take occurs, later slots get the background uncounted
+   * - APB read of a counter during a core reset
+     - Completes at once with zero; a read waiting when the core reset starts also completes with zero
+   * - Commit that changes V_TOTAL
+     - Applies from the next line 0 after the take point
+   * - APB reset during a take
+     - The copy is discarded and TAKE_DISCARDED raised (section 7.3)
+   * - Two requesters ready in one cycle on AXI
+     - Round-robin order; the order of different IDs is free
+   * - Texture memory rewritten between frames
+     - The caches are invalidated at each take point, so the next frame reads the new texels; a change during a frame may show old and new texels
