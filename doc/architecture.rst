@@ -1,0 +1,159 @@
+==================================
+Silvester-LCE Microarchitecture
+==================================
+
+1. Overview
+===========
+
+The engine races the display beam. A slice of 32 rows is set up from the newest head pose a fixed time before the slice is scanned out, and its pixels are produced a few display lines ahead of the stream. One pixel per clock enters and leaves each eye's pipeline. The lanes of an eye work in lockstep on the same pixel, each for a different layer, so four lanes give four layers per pixel at one 2 x 2 quad every four clocks.
+
+The units and their instance counts are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Instances
+     - Job
+   * - Registers and layer table
+     - slv_regs
+     - 1 (pclk)
+     - APB4 slave, pending and committed copies, interrupt
+   * - Configuration crossing
+     - slv_cfg_cdc
+     - 1
+     - Take handshake, active copy, level offsets, counters, events
+   * - Frame control
+     - slv_frame_ctrl
+     - 1
+     - Line tracking, take point, slice boundaries, pose window
+   * - Slice setup
+     - slv_setup
+     - 1
+     - One pipelined FP32 multiply-add running a fixed program
+   * - Transform table
+     - slv_xform_table
+     - 2
+     - Two banks of per-layer transforms per eye
+   * - Grid fetch
+     - slv_grid_fetch
+     - 1
+     - Ring of three distortion grid rows per eye
+   * - Cell binner
+     - slv_binner
+     - 2
+     - Conservative cell tests, culling, drops, lane packing
+   * - Ray generator
+     - slv_raygen
+     - 2
+     - Bilinear ray interpolation, quad traversal, row pair skip
+   * - Intersection lane
+     - slv_lane
+     - 2 x LANES_PER_EYE
+     - Plane or cylinder solve, level, texel address
+   * - Texel fetch
+     - slv_texel_fetch
+     - 2
+     - Tag pipeline, cache slices, latency FIFO, in-order release
+   * - AXI read
+     - slv_axi_read
+     - 1
+     - Round-robin read issue, ID routing, error handling
+   * - Filter
+     - slv_filter
+     - 2 x LANES_PER_EYE
+     - Texel decode, sRGB, premultiply, bilinear weights
+   * - Blend
+     - slv_blend
+     - 2
+     - Back-to-front over, two-pass merge, dither
+   * - Stream output
+     - slv_stream_out
+     - 2
+     - Three-row pixel buffer, slot-locked AXI4-Stream
+
+2. Data Flow
+============
+
+The pixel path of one eye runs through the ray generator, the lanes, the texel fetch, the filters, the blend and the stream output. The lanes, filters and blend are fixed-latency pipelines that never stall. Stalls occur at three places: the ray generator's issue, which waits for skid buffer credits, the tag stage, which waits for a free victim, and the latency FIFO head, which waits for its fills and for pixel buffer space.
+
+The waits form a chain that ends outside the block, so the pipeline cannot deadlock. The FIFO head waits only for fills already requested, fills need only RREADY, which is never withheld, and the pixel buffer drains at the display's rate or discards late pixels. The tag stage waits for pending counts that fall as the head advances.
+
+3. Timing
+=========
+
+The design point is a 2,000 x 1,950 total display at a 351 MHz pixel clock against the 425 MHz core clock. The figures in the following table follow from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Display line
+     - 2,422 core cycles, 2,325 of them active
+   * - Slice of 32 lines
+     - 77,490 core cycles
+   * - Row pair at one pixel per clock
+     - 3,840 cycles against 4,843 of display
+   * - Head start of the first row pair
+     - 1,515 cycles
+
+The pose-to-pixel budget at MAX_LAYERS 16 is about 1,400 cycles of setup, 200 to the first cell list, 700 of pipeline including one cold miss, and the 1,515-cycle head start. A lead of 4,500 cycles and a pose window of up to 500 cycles keep the figure within 5,000 cycles.
+
+4. Slice Setup
+==============
+
+The setup owns one FP32 fused multiply-add and a program held in a constant table, which a committed generator schedules so that independent operations of different layers hide the adder's latency. Per frame, it converts each layer's quaternion to a matrix, inverts the layer pose and folds the texture scale into the rows. Per slice, it forms world-from-eye for both eyes and composes a layer-from-eye matrix for every world-locked layer and eye. The program always runs the full MAX_LAYERS schedule, so its latency does not depend on the number of enabled layers. Each eye's entries are written as a group, left eye first, so the left binner starts about halfway through.
+
+5. Texel Fetch
+==============
+
+Each lane owns a cache slice of whole 128-byte lines, split into four banks by texel column and row parity, so the four texels of any footprint come from four different banks. A quad's lines are looked up one per clock per lane over a pipelined tag stage. Each line keeps a count of pending samples. A lookup adds the number of the quad's pixels that use the line, and a sample subtracts one after its bank read. A miss takes a victim whose count is zero and which has no fill in flight. Fills are released in request order when their last beat is written. Every sample carries the sequence number of the newest fill it waits for, and the latency FIFO head leaves when every lane has released that fill.
+
+The fill and release protocol and the tag pipeline are model-checked (``make model``). The models are small: one lane with two lines, three addresses, a latency FIFO of three samples and lines of two beats, with data abstracted to the line address. They leave out the other lanes, interleaving across IDs, invalidation at the take point and the bank reads. The models check that no line is evicted or refilled while samples are pending, that a sample reads its own line after its fill, that fills are released once and in order, that counts never fall below zero, and that the pipeline cannot deadlock. Three rules of the design came from their counterexamples, and each is listed with its test in the design review table:
+
+- A hit on a line with no fill in flight waits for no fill and carries the current release count. A sample that carried the number of the line's old fill deadlocked once the release count had lapped it. The sequence numbers must also span twice the number of fills that can be issued while a sample waits in the latency FIFO.
+- The victim register, computed from registered state, must skip a line that the allocating stage hits in the same cycle. Otherwise a line is evicted with a sample pending.
+- A compare-stage hit on the line that the allocating stage evicts in the same cycle must become a miss, in addition to the bypass that turns a miss into a hit for a line allocated ahead.
+
+The caches are invalidated at each take point once the previous frame's samples and fills have drained, so an image rewritten in memory between frames is read again.
+
+6. Level Selection
+==================
+
+The level is the LOD rounded up, not to nearest, so that the texel density stays at or below one texel per pixel. At four layers per pixel on both eyes this keeps the full-load demand at about 80% of the bus. Software that prefers sharper text can set a negative LOD bias, which trades bandwidth for detail. On a cylinder, derivatives are taken only between pixels that hit the same surface, near or far, so the pixels at an arc's opening keep their own detail.
+
+7. Output Stream
+================
+
+The stream is locked to the display's slots. After an underflow cycle, the stream offers the background for that slot and for each following slot whose pixel is still missing, one per clock, until a slot's pixel is present when it is reached. A whole missing row therefore takes one clock per slot and never overruns its line.
+
+8. Budgets
+==========
+
+Bandwidth is the binding limit at full load. At one texel per pixel a 4 x 8 tile serves three consecutive row pairs, so a line is fetched once only while the slice holds the lines of a whole row of its layer, two tile rows deep. A 64-line slice does this for a layer footprint up to 256 texels wide, which covers the 256 x 256 display of the full-load test. At 1920 x 1920 a full-width layer is fetched about three times over, so the bus sustains about three such layer-eyes, a property of the cache size that the requirements set.
+
+The RAMs of one eye at the default parameters are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Organisation
+     - Bits
+   * - Cache banks
+     - 16 banks of 128 words x 128 bits, 1R1W
+     - 262,144
+   * - Latency FIFO
+     - 512 pixels x about 260 bits, 1R1W
+     - about 133,000
+   * - Pixel buffer
+     - 3 x 1920 pixels x 30 bits, 1R1W
+     - 172,800
+   * - Transform table
+     - 2 banks x 16 layers x 24 FP32 words
+     - 24,576
+   * - Grid ring
+     - 3 rows x 61 points x 64 bits
+     - 11,712
