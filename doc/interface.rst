@@ -134,6 +134,8 @@ The block has no write channels. AXI write signals are absent and the interconne
 3. Resets
 =========
 
+Each reset may be asserted asynchronously and must be released synchronously to its own clock.
+
 A core reset (``rst_n`` low) clears all core state: caches, FIFOs, transform tables, counters and the active configuration. While ``rst_n`` is low, ``pose_ready``, ``axi_arvalid``, ``axi_rready``, ``left_tvalid`` and ``right_tvalid`` are low and the core accepts no transfer. The memory slave and interconnect must be reset with the core, as AXI requires. The register file keeps its contents. After the reset ends, the core fetches the committed configuration at once (section 7.3) and resumes with the first frame that it can produce whole (section 8.2).
 
 An APB reset (``presetn`` low) returns every register, the pending copy and the committed copy to their reset values, which clear ENABLE. ``apb_pready`` is high and no transfer completes while ``presetn`` is low. The core is not reset. It finishes the frame in production and then stops, because ENABLE has fallen. A configuration copy that was in progress when ``presetn`` fell is discarded (section 7.3).

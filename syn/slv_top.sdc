@@ -1,0 +1,53 @@
+# =============================================================================
+# slv_top.sdc : clocks and port delays of the compositor
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clocks (ps)
+# -----------------------------------------------------------------------------
+set core_period 2350
+set apb_period  10000
+
+create_clock -name clk  -period $core_period [get_ports clk]
+create_clock -name pclk -period $apb_period  [get_ports pclk]
+
+# The two domains meet only through the synchronizer wrappers and the
+# four-phase handshakes, whose data is held stable while it is sampled.
+set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+
+set_clock_uncertainty 50 [all_clocks]
+
+# -----------------------------------------------------------------------------
+# Core ports
+# -----------------------------------------------------------------------------
+set core_inputs [get_ports {pose_valid pose_data* disp_line_start disp_line_index* \
+                            axi_arready axi_rid* axi_rdata* axi_rresp* axi_rlast axi_rvalid \
+                            left_tready right_tready}]
+set core_outputs [get_ports {pose_ready axi_ar* axi_rready left_t* right_t*}]
+set core_outputs [remove_from_collection $core_outputs [get_ports {left_tready right_tready axi_arready}]]
+
+set_input_delay  -max [expr {0.30 * $core_period}] -clock clk $core_inputs
+set_input_delay  -min [expr {0.05 * $core_period}] -clock clk $core_inputs
+set_output_delay -max [expr {0.30 * $core_period}] -clock clk $core_outputs
+set_output_delay -min [expr {0.05 * $core_period}] -clock clk $core_outputs
+
+# -----------------------------------------------------------------------------
+# APB ports
+# -----------------------------------------------------------------------------
+set apb_inputs  [get_ports {apb_paddr* apb_psel apb_penable apb_pwrite apb_pwdata* apb_pstrb* apb_pprot*}]
+set apb_outputs [get_ports {apb_prdata* apb_pready apb_pslverr irq}]
+
+set_input_delay  -max [expr {0.30 * $apb_period}] -clock pclk $apb_inputs
+set_input_delay  -min [expr {0.05 * $apb_period}] -clock pclk $apb_inputs
+set_output_delay -max [expr {0.30 * $apb_period}] -clock pclk $apb_outputs
+set_output_delay -min [expr {0.05 * $apb_period}] -clock pclk $apb_outputs
+
+# -----------------------------------------------------------------------------
+# Resets
+# -----------------------------------------------------------------------------
+# Each reset is asserted asynchronously and released synchronously to its own
+# clock by the SoC's reset controller, so its release is timed like an input.
+set_input_delay -max [expr {0.30 * $core_period}] -clock clk  [get_ports rst_n]
+set_input_delay -min [expr {0.05 * $core_period}] -clock clk  [get_ports rst_n]
+set_input_delay -max [expr {0.30 * $apb_period}]  -clock pclk [get_ports presetn]
+set_input_delay -min [expr {0.05 * $apb_period}]  -clock pclk [get_ports presetn]
