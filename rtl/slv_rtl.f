@@ -1,4 +1,13 @@
 slv_pkg.sv
+lib/slv_ram_1r1w.sv
+lib/slv_ram_1rw.sv
+lib/slv_sync_bit.sv
+lib/slv_sync_pulse.sv
+lib/slv_handshake_req.sv
+lib/slv_handshake_ack.sv
+lib/slv_rr_arbiter.sv
+lib/slv_delay.sv
+lib/slv_fifo.sv
 slv_regs.sv
 slv_cfg_cdc.sv
 slv_frame_ctrl.sv

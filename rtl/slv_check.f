@@ -1,0 +1,9 @@
+check/slv_ram_1r1w_check.sv
+check/slv_ram_1rw_check.sv
+check/slv_sync_bit_check.sv
+check/slv_sync_pulse_check.sv
+check/slv_handshake_req_check.sv
+check/slv_handshake_ack_check.sv
+check/slv_rr_arbiter_check.sv
+check/slv_delay_check.sv
+check/slv_fifo_check.sv
