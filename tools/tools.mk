@@ -1,0 +1,29 @@
+# =============================================================================
+# tools.mk : command lines of the simulator and the synthesis reader
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Simulator
+# -----------------------------------------------------------------------------
+SIM := poppy
+
+# $(call SIM_RUN,sources,top,seed,arguments)
+# Sources are .f lists (paths relative to the list) or single files. Arguments
+# are NAME=VALUE parameters of the top or +plusargs.
+SIM_RUN = $(SIM) sim \
+          $(foreach s,$1,$(if $(filter %.f,$s),-F $(abspath $s),$(abspath $s))) \
+          --top $2 --seed $3 \
+          $(foreach a,$4,$(if $(filter +%,$a),$a,-G$a))
+
+# -----------------------------------------------------------------------------
+# Elaboration check by the synthesis reader
+# -----------------------------------------------------------------------------
+# $(call ELAB_RUN,folder,file list,top,NAME=VALUE parameters)
+ELAB_RUN = tools/elab.sh $1 $2 $3 $4
+
+# -----------------------------------------------------------------------------
+# Versions
+# -----------------------------------------------------------------------------
+.PHONY: versions
+versions:
+	@for tool in poppy gatesyn laypnr eqcheck; do $$tool --version | head -n 1; done
