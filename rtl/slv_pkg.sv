@@ -351,4 +351,13 @@ package slv_pkg;
     logic                  error;
   } slv_read_beat_t;
 
+  // ---------------------------------------------------------------------------
+  // Filter, blend and stream output
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FILTER_LATENCY = 7;
+  localparam int unsigned FILTER_FRAC_W = 18;
+  localparam int unsigned FILTER_LINEAR_W = FILTER_FRAC_W + 1;
+  localparam int unsigned BLEND_LATENCY = 12;
+  localparam int unsigned PIXEL_BUFFER_ROWS = 3;
+
 endpackage

@@ -19,6 +19,8 @@ slv_binner.sv
 slv_raygen.sv
 slv_lane.sv
 slv_texel_fetch.sv
+slv_srgb_table.sv
+slv_filter_unpack.sv
 slv_filter.sv
 slv_blend.sv
 slv_stream_out.sv
