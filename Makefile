@@ -1,0 +1,105 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration check and formatting
+# =============================================================================
+
+include tools/tools.mk
+
+SHELL        := /bin/bash
+BUILD        := build
+NPROC        ?= $(shell nproc)
+TEST_LIST    := dv/tests.list
+TEST_TIMEOUT ?= 180
+
+RTL_LIST   := rtl/slv_rtl.f
+CHECK_LIST := rtl/slv_check.f
+WAIVERS    := rtl/lint/waivers.vlt
+TOP        := slv_top
+
+LIB_MODULES := slv_fifo slv_ram_1r1w slv_ram_1rw slv_sync_bit slv_sync_pulse \
+               slv_handshake_req slv_handshake_ack slv_rr_arbiter slv_delay
+
+# -----------------------------------------------------------------------------
+# Shipped builds
+# -----------------------------------------------------------------------------
+BUILDS         := default smallest lanes3 cache64
+BUILD_default  := MAX_LAYERS=16 LANES_PER_EYE=4 CACHE_KIB=32 MAX_WIDTH=1920
+BUILD_smallest := MAX_LAYERS=4 LANES_PER_EYE=2 CACHE_KIB=8 MAX_WIDTH=256
+BUILD_lanes3   := MAX_LAYERS=16 LANES_PER_EYE=3 CACHE_KIB=32 MAX_WIDTH=1920
+BUILD_cache64  := MAX_LAYERS=16 LANES_PER_EYE=4 CACHE_KIB=64 MAX_WIDTH=1920
+ELAB_BUILDS    := default smallest
+
+.PHONY: all lint test unit elab format FORCE
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+VERILATOR_LINT := verilator --lint-only --quiet -Wall $(WAIVERS)
+
+lint: $(BUILDS:%=lint-%) lint-check
+
+lint-%:
+	@echo "lint $*: $(BUILD_$*)"
+	@$(VERILATOR_LINT) -F $(RTL_LIST) --top-module $(TOP) $(BUILD_$*:%=-G%)
+	@slang -q -F $(RTL_LIST) --top $(TOP) $(BUILD_$*:%=-G%)
+
+# The checkers are linted bound into the top and into every library module
+lint-check:
+	@echo "lint checkers"
+	@$(VERILATOR_LINT) -F $(RTL_LIST) -F $(CHECK_LIST) --top-module $(TOP)
+	@slang -q -F $(RTL_LIST) -F $(CHECK_LIST) --top $(TOP)
+	@for module in $(LIB_MODULES); do \
+	  $(VERILATOR_LINT) -F $(RTL_LIST) -F $(CHECK_LIST) --top-module $$module || exit 1; \
+	  slang -q -F $(RTL_LIST) -F $(CHECK_LIST) --top $$module || exit 1; \
+	done
+	@$(VERILATOR_LINT) -F $(RTL_LIST) -F $(CHECK_LIST) --top-module slv_fifo -GDEPTH=64
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+TESTS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(TEST_LIST))
+
+# $(call test_field,name,first field[,last field])
+test_field = $(shell awk -v name=$1 '$$1 == name { for (i = $2; i <= $(or $3,$2) && i <= NF; i++) print $$i }' $(TEST_LIST))
+
+test:
+	@rm -rf $(BUILD)/test
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(TESTS:%=$(BUILD)/test/%/result) || true
+	@dv/report_tests.sh $(BUILD)/test $(TESTS)
+
+test-%:
+	@$(if $(filter $*,$(TESTS)),,echo "no test named $* in $(TEST_LIST)"; exit 1)
+	@$(MAKE) --no-print-directory $(BUILD)/test/$*/result
+	@dv/report_tests.sh $(BUILD)/test $*
+
+unit:
+	@$(MAKE) --no-print-directory test-$(UNIT)
+
+$(BUILD)/test/%/result: FORCE
+	@dv/run_test.sh $* $(@D) $(TEST_TIMEOUT) $(call test_field,$*,5) \
+	  $(call SIM_RUN,$(subst $(comma), ,$(call test_field,$*,3)),$(call test_field,$*,2),$(call test_field,$*,4),$(call test_field,$*,6,99))
+
+comma := ,
+
+# -----------------------------------------------------------------------------
+# Elaboration check
+# -----------------------------------------------------------------------------
+elab: $(ELAB_BUILDS:%=elab-%) elab-lib
+
+elab-%:
+	@$(call ELAB_RUN,$(BUILD)/elab/$*,$(RTL_LIST),$(TOP),$(BUILD_$*))
+
+# Library modules on their own, until every one of them is instantiated
+elab-lib:
+	@for module in $(LIB_MODULES); do \
+	  $(call ELAB_RUN,$(BUILD)/elab/$$module,$(RTL_LIST),$$module) || exit 1; \
+	done
+	@$(call ELAB_RUN,$(BUILD)/elab/slv_fifo_ram,$(RTL_LIST),slv_fifo,DEPTH=64)
+
+# -----------------------------------------------------------------------------
+# Formatting
+# -----------------------------------------------------------------------------
+format:
+	@verible-verilog-format --inplace $$(find rtl dv -name '*.sv' | sort)
+
+FORCE:

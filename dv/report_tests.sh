@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# =============================================================================
+# report_tests.sh : totals of a test run
+# =============================================================================
+# Usage: dv/report_tests.sh FOLDER NAME...
+# The closing line is also kept in FOLDER/summary.
+# Known failures are listed apart and do not count as failed. Exits non-zero
+# when any other test failed or left no result.
+set -u
+
+folder=$1
+shift
+
+passed=0
+failed=0
+known=()
+for name in "$@"; do
+  result=FAIL
+  [ -f "$folder/$name/result" ] && read -r result _ <"$folder/$name/result"
+  case $result in
+    PASS) passed=$((passed + 1)) ;;
+    XPASS)
+      passed=$((passed + 1))
+      echo "note: $name passes but is listed as a known failure"
+      ;;
+    XFAIL) known+=("$name") ;;
+    *)
+      failed=$((failed + 1))
+      echo "failed: $name (log in $folder/$name/sim.log)"
+      ;;
+  esac
+done
+
+[ "${#known[@]}" -eq 0 ] || echo "known failures: ${known[*]}"
+echo "$passed passed, $failed failed" | tee "$folder/summary"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_test.sh : one registered test in its own folder
+# =============================================================================
+# Usage: dv/run_test.sh NAME FOLDER TIMEOUT KNOWN COMMAND...
+# Writes FOLDER/result as "STATUS NAME SECONDS REASON". A test fails when it
+# exits non-zero, runs past TIMEOUT seconds, or prints a FAIL line or no PASS
+# line. KNOWN=yes marks a known failure (XFAIL, or XPASS once it passes).
+set -u
+
+name=$1
+folder=$2
+limit=$3
+known=$4
+shift 4
+
+rm -rf "$folder"
+mkdir -p "$folder"
+cd "$folder" || exit 1
+
+start=$(date +%s)
+timeout --kill-after=10 "$limit" "$@" >sim.log 2>&1 </dev/null
+status=$?
+seconds=$(($(date +%s) - start))
+
+reason=""
+if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+  reason="timed out after ${limit} s"
+elif [ "$status" -ne 0 ]; then
+  reason="exit status $status"
+elif grep -q '^FAIL' sim.log; then
+  reason="FAIL line"
+elif ! grep -q '^PASS' sim.log; then
+  reason="no PASS line"
+fi
+
+if [ -z "$reason" ]; then
+  result=PASS
+  [ "$known" = yes ] && result=XPASS
+else
+  result=FAIL
+  [ "$known" = yes ] && result=XFAIL
+fi
+
+echo "$result $name $seconds $reason" >result
+printf '%-6s %-32s %4d s  %s\n' "$result" "$name" "$seconds" "$reason"
