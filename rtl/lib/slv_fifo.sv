@@ -75,8 +75,18 @@ module slv_fifo #(
       end
     end
 
-    assign pop_data = slot_q[rd_ptr_q];
-    assign empty    = (count_q == '0);
+    // Read mux over the slots that exist, so that a depth that is not a power
+    // of two has no read past the end.
+    always_comb begin
+      pop_data = slot_q[0];
+      for (int slot = 1; slot < DEPTH; slot++) begin
+        if (rd_ptr_q == PTR_W'(slot)) begin
+          pop_data = slot_q[slot];
+        end
+      end
+    end
+
+    assign empty = (count_q == '0);
 
   end else begin : g_ram
 

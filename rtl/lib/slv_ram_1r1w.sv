@@ -26,9 +26,11 @@ module slv_ram_1r1w #(
   end
 
   // Read port
+  // A depth that is not a power of two leaves addresses past the end, which
+  // read as zero so that simulation and netlist agree.
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      rd_data <= mem[rd_addr];
+      rd_data <= (32'(rd_addr) < DEPTH) ? mem[rd_addr] : '0;
     end
   end
 

@@ -23,9 +23,10 @@ module slv_ram_1rw #(
     end
   end
 
+  // Addresses past the end of a depth that is not a power of two read as zero
   always_ff @(posedge clk) begin
     if (en && !wr_en) begin
-      rd_data <= mem[addr];
+      rd_data <= (32'(addr) < DEPTH) ? mem[addr] : '0;
     end
   end
 
