@@ -28,7 +28,7 @@ problems=()
 [ "$status" -eq 0 ] || problems+=("exit status $status")
 
 # Every line is the banner, a note, or a warning or error with its code
-unread=$(grep -c -v -E '^(generated-by: |(Note|Warning|ERROR): \[[A-Z]+-[0-9]+\] )' "$log")
+unread=$(grep -c -v -E '^(generated-by: |(Note|Warning|ERROR): \[[A-Z]+-[0-9]+(/[0-9.]+)?\] )' "$log")
 [ "$unread" -eq 0 ] || problems+=("$unread lines not understood")
 grep -q -E '^(Warning|ERROR): ' "$log" && problems+=("warnings or errors")
 
