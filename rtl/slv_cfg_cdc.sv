@@ -35,16 +35,152 @@ module slv_cfg_cdc
     input  slv_events_t           core_cdc_events
 );
 
-  assign cdc_regs_take_busy = 1'b0;
-  assign cdc_regs_count_ack = 1'b0;
-  assign cdc_regs_count_value = '0;
-  assign cdc_regs_core_ready = 1'b0;
-  assign cdc_regs_running = 1'b0;
-  assign cdc_regs_event = '0;
-  assign cdc_frame_enable = 1'b0;
-  assign cdc_frame_take_done = 1'b0;
-  assign cdc_frame_take_valid = 1'b0;
-  assign cdc_core_active = '0;
-  assign cdc_core_levels = '0;
+  localparam int unsigned INCREMENT_W = 4;
+
+  // ---------------------------------------------------------------------------
+  // Levels crossing into the core
+  // ---------------------------------------------------------------------------
+  slv_sync_bit u_enable_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(regs_cdc_enable),
+      .sync_out(cdc_frame_enable)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Levels crossing into pclk
+  // ---------------------------------------------------------------------------
+  logic core_ready_q;
+  logic core_running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_ready_q   <= 1'b0;
+      core_running_q <= 1'b0;
+    end else begin
+      core_ready_q   <= 1'b1;
+      core_running_q <= frame_cdc_running;
+    end
+  end
+
+  slv_sync_bit u_ready_sync (
+      .clk     (pclk),
+      .rst_n   (presetn),
+      .async_in(core_ready_q),
+      .sync_out(cdc_regs_core_ready)
+  );
+
+  slv_sync_bit u_running_sync (
+      .clk     (pclk),
+      .rst_n   (presetn),
+      .async_in(core_running_q),
+      .sync_out(cdc_regs_running)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Take
+  // ---------------------------------------------------------------------------
+  logic take_event_frame;
+  logic take_event_discard;
+
+  slv_cfg_take #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_take (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pclk                (pclk),
+      .presetn             (presetn),
+      .regs_cdc_committed  (regs_cdc_committed),
+      .cdc_regs_take_busy  (cdc_regs_take_busy),
+      .frame_cdc_take_req  (frame_cdc_take_req),
+      .cdc_frame_take_done (cdc_frame_take_done),
+      .cdc_frame_take_valid(cdc_frame_take_valid),
+      .cdc_core_active     (cdc_core_active),
+      .cdc_core_levels     (cdc_core_levels),
+      .take_event_frame    (take_event_frame),
+      .take_event_discard  (take_event_discard)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Core events
+  // ---------------------------------------------------------------------------
+  // The frame event of the core is not used, because a successful take is
+  // seen here directly and counting both would count each frame twice.
+  slv_events_t                           events_q;
+  logic [COUNTERS-1:0][INCREMENT_W-1:0]  count_increment;
+  logic [IRQ_BITS-1:0]                   core_event;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_q <= '0;
+    end else begin
+      events_q <= core_cdc_events;
+    end
+  end
+
+  logic unused_core_frame;
+
+  assign unused_core_frame = events_q.frame;
+
+  always_comb begin
+    count_increment                        = '0;
+    count_increment[COUNT_FRAMES]          = INCREMENT_W'(take_event_frame);
+    count_increment[COUNT_LATE_POSES]      = INCREMENT_W'(events_q.late_pose);
+    count_increment[COUNT_LATE_SLICES]     = INCREMENT_W'(events_q.late_slice);
+    count_increment[COUNT_DROPS_LEFT]      = events_q.drops[0];
+    count_increment[COUNT_DROPS_RIGHT]     = events_q.drops[1];
+    count_increment[COUNT_UNDERFLOW_LEFT]  = INCREMENT_W'(events_q.underflow[0]);
+    count_increment[COUNT_UNDERFLOW_RIGHT] = INCREMENT_W'(events_q.underflow[1]);
+    count_increment[COUNT_AXI_ERRORS]      = INCREMENT_W'(events_q.axi_error);
+    count_increment[COUNT_TIMING_ERRORS]   = INCREMENT_W'(events_q.timing_error);
+    count_increment[COUNT_PROTOCOL_ERRORS] = INCREMENT_W'(events_q.protocol_error);
+  end
+
+  always_comb begin
+    core_event                      = '0;
+    core_event[IRQ_FRAME]           = take_event_frame;
+    core_event[IRQ_LATE_POSE]       = events_q.late_pose;
+    core_event[IRQ_LATE_SLICE]      = events_q.late_slice;
+    core_event[IRQ_DROP_LEFT]       = events_q.drops[0] != '0;
+    core_event[IRQ_DROP_RIGHT]      = events_q.drops[1] != '0;
+    core_event[IRQ_UNDERFLOW_LEFT]  = events_q.underflow[0];
+    core_event[IRQ_UNDERFLOW_RIGHT] = events_q.underflow[1];
+    core_event[IRQ_AXI_ERROR]       = events_q.axi_error;
+    core_event[IRQ_TIMING_ERROR]    = events_q.timing_error;
+    core_event[IRQ_PROTOCOL_ERROR]  = events_q.protocol_error;
+    core_event[IRQ_TAKE_DISCARDED]  = take_event_discard;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counters and their read
+  // ---------------------------------------------------------------------------
+  slv_cfg_counters #(
+      .INCREMENT_W(INCREMENT_W)
+  ) u_counters (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pclk                (pclk),
+      .presetn             (presetn),
+      .core_count_increment(count_increment),
+      .pclk_core_ready     (cdc_regs_core_ready),
+      .regs_cdc_count_req  (regs_cdc_count_req),
+      .regs_cdc_count_index(regs_cdc_count_index),
+      .cdc_regs_count_ack  (cdc_regs_count_ack),
+      .cdc_regs_count_value(cdc_regs_count_value)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Event pulses into pclk
+  // ---------------------------------------------------------------------------
+  for (genvar bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin : g_event
+    slv_cfg_event_sync u_event_sync (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .pclk      (pclk),
+        .presetn   (presetn),
+        .core_event(core_event[bit_index]),
+        .regs_event(cdc_regs_event[bit_index])
+    );
+  end
 
 endmodule

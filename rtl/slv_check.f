@@ -7,3 +7,4 @@ check/slv_handshake_ack_check.sv
 check/slv_rr_arbiter_check.sv
 check/slv_delay_check.sv
 check/slv_fifo_check.sv
+check/slv_blend_check.sv

@@ -22,6 +22,7 @@ slv_texel_fetch.sv
 slv_srgb_table.sv
 slv_filter_unpack.sv
 slv_filter.sv
+slv_blend_order.sv
 slv_blend.sv
 slv_stream_out.sv
 slv_eye.sv

@@ -1,0 +1,203 @@
+// =============================================================================
+// slv_cfg_counters.sv : core event counters and their APB read
+// =============================================================================
+
+module slv_cfg_counters
+  import slv_pkg::*;
+#(
+    parameter int unsigned INCREMENT_W = 4
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   pclk,
+    input  logic                                   presetn,
+
+    // Core side (clk)
+    input  logic [COUNTERS-1:0][INCREMENT_W-1:0]   core_count_increment,
+
+    // Register side (pclk)
+    input  logic                                   pclk_core_ready,
+    input  logic                                   regs_cdc_count_req,
+    input  logic [3:0]                             regs_cdc_count_index,
+    output logic                                   cdc_regs_count_ack,
+    output logic [COUNTER_W-1:0]                   cdc_regs_count_value
+);
+
+  localparam int unsigned SETTLE_CYCLES = 2;
+
+  typedef enum logic [1:0] {
+    READ_IDLE,
+    READ_WAIT,
+    READ_ANSWER,
+    READ_DRAIN
+  } read_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  logic [COUNTERS-1:0][COUNTER_W-1:0] count_q;
+
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[index] <= '0;
+      end else if (core_count_increment[index] != '0) begin
+        count_q[index] <= count_q[index] + COUNTER_W'(core_count_increment[index]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Core side responder
+  // ---------------------------------------------------------------------------
+  logic                 pclk_fetch_req_q;
+  logic [3:0]           pclk_fetch_index_q;
+  logic                 core_regs_ack;
+  logic                 core_answer;
+  logic                 core_hold;
+  logic [COUNTER_W-1:0] core_selected;
+  logic [COUNTER_W-1:0] core_value_q;
+
+  slv_handshake_ack u_ack (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hs_req    (pclk_fetch_req_q),
+      .hs_ack    (core_regs_ack),
+      .ack_new   (core_answer),
+      .ack_hold  (core_hold),
+      .ack_answer(1'b1)
+  );
+
+  // The index is held by the requester from before the request rises
+  always_comb begin
+    core_selected = '0;
+    for (int index = 0; index < COUNTERS; index++) begin
+      if (pclk_fetch_index_q == 4'(index)) begin
+        core_selected = count_q[index];
+      end
+    end
+  end
+
+  // The value is kept through a core reset, so an answer already on its way
+  // to pclk is never torn by the reset.
+  always_ff @(posedge clk) begin
+    if (core_answer) begin
+      core_value_q <= core_selected;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register side requester
+  // ---------------------------------------------------------------------------
+  read_state_e                state_q;
+  read_state_e                state_d;
+  logic                       pclk_ack_sync;
+  logic                       unused_hold;
+  logic [SETTLE_CYCLES-1:0]   settle_q;
+  logic                       core_known;
+  logic                       core_down;
+  logic                       launch;
+  logic                       answer_core;
+  logic                       answer_zero;
+  logic                       answer_now;
+  logic [COUNTER_W-1:0]       pclk_value_q;
+
+  // Resets high, so a register file fresh out of reset waits for an old
+  // core acknowledge to fall before it raises a new request.
+  slv_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_ack_sync (
+      .clk     (pclk),
+      .rst_n   (presetn),
+      .async_in(core_regs_ack),
+      .sync_out(pclk_ack_sync)
+  );
+
+  // The core ready level is trusted only once its synchronizer has refilled
+  // after an APB reset.
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      settle_q <= '0;
+    end else if (!core_known) begin
+      settle_q <= {settle_q[SETTLE_CYCLES-2:0], 1'b1};
+    end
+  end
+
+  assign unused_hold = core_hold;
+  assign core_known  = settle_q[SETTLE_CYCLES-1];
+  assign core_down  = core_known && !pclk_core_ready;
+
+  always_comb begin
+    state_d     = state_q;
+    launch      = 1'b0;
+    answer_core = 1'b0;
+    answer_zero = 1'b0;
+    answer_now  = 1'b0;
+    unique case (state_q)
+      READ_IDLE: begin
+        if (regs_cdc_count_req && core_down) begin
+          answer_now = 1'b1;
+        end else if (regs_cdc_count_req && core_known && !pclk_ack_sync) begin
+          launch  = 1'b1;
+          state_d = READ_WAIT;
+        end
+      end
+      READ_WAIT: begin
+        if (pclk_ack_sync) begin
+          answer_core = 1'b1;
+          state_d     = READ_ANSWER;
+        end else if (core_down) begin
+          answer_zero = 1'b1;
+          state_d     = READ_ANSWER;
+        end
+      end
+      READ_ANSWER: begin
+        if (!regs_cdc_count_req) begin
+          state_d = READ_DRAIN;
+        end
+      end
+      READ_DRAIN: begin
+        if (!pclk_ack_sync) begin
+          state_d = READ_IDLE;
+        end
+      end
+      default: state_d = READ_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      state_q <= READ_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      pclk_fetch_req_q <= 1'b0;
+    end else if (launch || answer_core || answer_zero) begin
+      pclk_fetch_req_q <= launch;
+    end
+  end
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      pclk_fetch_index_q <= '0;
+    end else if (launch) begin
+      pclk_fetch_index_q <= regs_cdc_count_index;
+    end
+  end
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      pclk_value_q <= '0;
+    end else if (answer_core || answer_zero) begin
+      pclk_value_q <= answer_core ? core_value_q : '0;
+    end
+  end
+
+  assign cdc_regs_count_ack   = (state_q == READ_ANSWER) || answer_now;
+  assign cdc_regs_count_value = (state_q == READ_ANSWER) ? pclk_value_q : '0;
+
+endmodule

@@ -1,0 +1,222 @@
+// =============================================================================
+// slv_cfg_take.sv : committed copy take into the core
+// =============================================================================
+
+module slv_cfg_take
+  import slv_pkg::*;
+#(
+    parameter int unsigned MAX_LAYERS = 16
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             pclk,
+    input  logic             presetn,
+
+    // Register side (pclk)
+    input  slv_cfg_t         regs_cdc_committed,
+    output logic             cdc_regs_take_busy,
+
+    // Core side (clk)
+    input  logic             frame_cdc_take_req,
+    output logic             cdc_frame_take_done,
+    output logic             cdc_frame_take_valid,
+    output slv_cfg_t         cdc_core_active,
+    output slv_level_table_t cdc_core_levels,
+    output logic             take_event_frame,
+    output logic             take_event_discard
+);
+
+  localparam int unsigned HOLD_CYCLES = 4;
+  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
+  localparam logic [HOLD_W-1:0] HOLD_LAST = HOLD_W'(HOLD_CYCLES - 1);
+
+  typedef enum logic [1:0] {
+    TAKE_IDLE,
+    TAKE_REQUEST,
+    TAKE_HOLD,
+    TAKE_LEVELS
+  } take_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Register side responder
+  // ---------------------------------------------------------------------------
+  // COMMIT is held from the cycle the request is seen, and the acknowledge
+  // rises a cycle later, so the committed copy is still for a full pclk cycle
+  // before the core is told to sample it.
+  logic core_take_req_q;
+  logic pclk_take_ack;
+  logic pclk_take_new;
+  logic pclk_take_hold;
+
+  slv_handshake_ack u_ack (
+      .clk       (pclk),
+      .rst_n     (presetn),
+      .hs_req    (core_take_req_q),
+      .hs_ack    (pclk_take_ack),
+      .ack_new   (pclk_take_new),
+      .ack_hold  (pclk_take_hold),
+      .ack_answer(1'b1)
+  );
+
+  assign cdc_regs_take_busy = pclk_take_new || pclk_take_hold;
+
+  // ---------------------------------------------------------------------------
+  // Core side requester
+  // ---------------------------------------------------------------------------
+  take_state_e       state_q;
+  take_state_e       state_d;
+  logic              core_ack_sync;
+  logic [HOLD_W-1:0] hold_count_q;
+  logic              capture;
+  logic              levels_start;
+  logic              levels_done;
+  logic              discard;
+  logic              commit_active;
+
+  // Resets high, so a core fresh out of reset waits for the old acknowledge
+  // to fall before it raises a new request.
+  slv_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_ack_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(pclk_take_ack),
+      .sync_out(core_ack_sync)
+  );
+
+  always_comb begin
+    state_d       = state_q;
+    capture       = 1'b0;
+    levels_start  = 1'b0;
+    discard       = 1'b0;
+    commit_active = 1'b0;
+    unique case (state_q)
+      TAKE_IDLE: begin
+        if (frame_cdc_take_req && !core_ack_sync) begin
+          state_d = TAKE_REQUEST;
+        end
+      end
+      TAKE_REQUEST: begin
+        if (core_ack_sync) begin
+          capture = 1'b1;
+          state_d = TAKE_HOLD;
+        end
+      end
+      TAKE_HOLD: begin
+        if (!core_ack_sync) begin
+          discard = 1'b1;
+          state_d = TAKE_IDLE;
+        end else if (hold_count_q == HOLD_LAST) begin
+          levels_start = 1'b1;
+          state_d      = TAKE_LEVELS;
+        end
+      end
+      TAKE_LEVELS: begin
+        if (levels_done) begin
+          commit_active = 1'b1;
+          state_d       = TAKE_IDLE;
+        end
+      end
+      default: state_d = TAKE_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= TAKE_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_take_req_q <= 1'b0;
+    end else begin
+      core_take_req_q <= (state_d == TAKE_REQUEST) || (state_d == TAKE_HOLD);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_count_q <= '0;
+    end else if (capture || (state_q == TAKE_HOLD)) begin
+      hold_count_q <= capture ? '0 : hold_count_q + HOLD_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Captured copy
+  // ---------------------------------------------------------------------------
+  // The captured copy is a plain data register. It is written only from a
+  // committed copy that the handshake holds still, and read only after the
+  // hold window has confirmed it.
+  slv_global_cfg_t                        shadow_global_q;
+  slv_layer_cfg_t [MAX_LAYERS-1:0]        shadow_layer_q;
+  logic [MAX_LAYERS-1:0][TEX_DIM_W-1:0]   shadow_width;
+  logic [MAX_LAYERS-1:0][TEX_DIM_W-1:0]   shadow_height;
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      shadow_global_q <= regs_cdc_committed.general;
+      shadow_layer_q  <= regs_cdc_committed.layer[MAX_LAYERS-1:0];
+    end
+  end
+
+  for (genvar layer = 0; layer < MAX_LAYERS; layer++) begin : g_size
+    assign shadow_width[layer]  = shadow_layer_q[layer].tex_width;
+    assign shadow_height[layer] = shadow_layer_q[layer].tex_height;
+  end
+
+  slv_cfg_levels #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_levels (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .take_levels_start (levels_start),
+      .take_levels_width (shadow_width),
+      .take_levels_height(shadow_height),
+      .levels_take_done  (levels_done),
+      .levels_core_table (cdc_core_levels)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Active copy
+  // ---------------------------------------------------------------------------
+  slv_global_cfg_t                 active_global_q;
+  slv_layer_cfg_t [MAX_LAYERS-1:0] active_layer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_global_q <= '0;
+      active_layer_q  <= '0;
+    end else if (commit_active) begin
+      active_global_q <= shadow_global_q;
+      active_layer_q  <= shadow_layer_q;
+    end
+  end
+
+  always_comb begin
+    cdc_core_active                        = '0;
+    cdc_core_active.general                = active_global_q;
+    cdc_core_active.layer[MAX_LAYERS-1:0]  = active_layer_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cdc_frame_take_done  <= 1'b0;
+      cdc_frame_take_valid <= 1'b0;
+      take_event_frame     <= 1'b0;
+      take_event_discard   <= 1'b0;
+    end else begin
+      cdc_frame_take_done  <= commit_active || discard;
+      cdc_frame_take_valid <= commit_active;
+      take_event_frame     <= commit_active;
+      take_event_discard   <= discard;
+    end
+  end
+
+endmodule
