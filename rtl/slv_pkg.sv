@@ -186,12 +186,14 @@ package slv_pkg;
   } slv_table_entry_t;
 
   // Latencies of the FP32 units, in cycles from operands to result
-  localparam int unsigned FP_ADD_LATENCY = 3;
+  localparam int unsigned FP_ADD_LATENCY = 4;
   localparam int unsigned FP_MUL_LATENCY = 3;
-  localparam int unsigned FP_FMA_LATENCY = 5;
-  localparam int unsigned FP_RECIP_LATENCY = 12;
-  localparam int unsigned FP_SQRT_LATENCY = 14;
-  localparam int unsigned FP_ATAN2_LATENCY = 20;
+  localparam int unsigned FP_FMA_LATENCY = 7;
+  localparam int unsigned FP_RECIP_LATENCY = 8;
+  localparam int unsigned FP_SQRT_LATENCY = 26;
+  localparam int unsigned FP_ATAN2_LATENCY = 28;
+  localparam int unsigned FP_TO_FIXED_LATENCY = 3;
+  localparam int unsigned FP_LOG2_LATENCY = 1;
 
   // ---------------------------------------------------------------------------
   // Configuration

@@ -1,0 +1,137 @@
+// =============================================================================
+// slv_fp_pkg.sv : FP32 field helpers, normalize and round
+// =============================================================================
+
+package slv_fp_pkg;
+
+  import slv_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Fields
+  // ---------------------------------------------------------------------------
+  localparam int unsigned EXP_W = 8;
+  localparam int unsigned FRACTION_W = 23;
+  localparam int unsigned SIG_W = FRACTION_W + 1;
+  localparam int unsigned EXP_BIAS = 127;
+  localparam int unsigned EXP_MAX = 255;
+
+  // Exponent with headroom for products and normalize shifts
+  localparam int unsigned WIDE_EXP_W = 10;
+
+  // Significand ready for rounding: leading one, 23 fraction bits, guard, sticky
+  localparam int unsigned ROUND_SIG_W = SIG_W + 2;
+
+  localparam fp32_t FP32_QNAN = 32'h7FC0_0000;
+  localparam fp32_t FP32_INF = 32'h7F80_0000;
+
+  typedef logic signed [WIDE_EXP_W-1:0] wide_exp_t;
+  typedef logic [ROUND_SIG_W-1:0] round_sig_t;
+
+  // Result forced by the operands, decided in the first stage
+  typedef enum logic [1:0] {
+    FP_SPECIAL_NONE = 2'd0,
+    FP_SPECIAL_ZERO = 2'd1,
+    FP_SPECIAL_INF  = 2'd2,
+    FP_SPECIAL_NAN  = 2'd3
+  } fp_special_e;
+
+  // ---------------------------------------------------------------------------
+  // Classification, subnormals count as zero
+  // ---------------------------------------------------------------------------
+  // Each classifier reads only the fields it needs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic fp_is_zero(fp32_t value);
+    return value[30:23] == '0;
+  endfunction
+
+  function automatic logic fp_is_inf(fp32_t value);
+    return value[30:23] == '1 && value[22:0] == '0;
+  endfunction
+
+  function automatic logic fp_is_nan(fp32_t value);
+    return value[30:23] == '1 && value[22:0] != '0;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [SIG_W-1:0] fp_significand(fp32_t value);
+    return fp_is_zero(value) ? '0 : {1'b1, value[22:0]};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Leading-zero count and left shift, MSB of the result set unless zero
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [6:0]  count;
+    logic [63:0] value;
+  } fp_norm_t;
+
+  function automatic fp_norm_t fp_normalize64(logic [63:0] value);
+    fp_norm_t result;
+    result.value = value;
+    result.count = '0;
+    if (result.value[63:32] == '0) begin
+      result.count[5] = 1'b1;
+      result.value = {result.value[31:0], 32'd0};
+    end
+    if (result.value[63:48] == '0) begin
+      result.count[4] = 1'b1;
+      result.value = {result.value[47:0], 16'd0};
+    end
+    if (result.value[63:56] == '0) begin
+      result.count[3] = 1'b1;
+      result.value = {result.value[55:0], 8'd0};
+    end
+    if (result.value[63:60] == '0) begin
+      result.count[2] = 1'b1;
+      result.value = {result.value[59:0], 4'd0};
+    end
+    if (result.value[63:62] == '0) begin
+      result.count[1] = 1'b1;
+      result.value = {result.value[61:0], 2'd0};
+    end
+    if (result.value[63] == 1'b0) begin
+      result.count[0] = 1'b1;
+      result.value = {result.value[62:0], 1'b0};
+    end
+    return result;
+  endfunction
+
+  // Rounding significand from a normalized 64-bit value
+  function automatic round_sig_t fp_round_sig64(logic [63:0] value);
+    return {value[63:39], |value[38:0]};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Round to nearest even and pack
+  // ---------------------------------------------------------------------------
+  // exponent is the biased exponent of the leading one. Results below the
+  // normal range are flushed after rounding to 24 bits, so a value within
+  // half an ulp of the smallest normal rounds up to it.
+  function automatic fp32_t fp_round_pack(logic sign, wide_exp_t exponent, round_sig_t sig);
+    logic                       increment;
+    logic      [       SIG_W:0] rounded;
+    wide_exp_t                  exponent_final;
+    logic      [FRACTION_W-1:0] fraction;
+    increment = sig[1] & (sig[0] | sig[2]);
+    rounded = {1'b0, sig[ROUND_SIG_W-1:2]} + (SIG_W + 1)'(increment);
+    exponent_final = exponent + wide_exp_t'(rounded[SIG_W]);
+    fraction = rounded[SIG_W] ? rounded[SIG_W-1:1] : rounded[SIG_W-2:0];
+    if (exponent_final >= wide_exp_t'(EXP_MAX)) begin
+      return {sign, 8'hFF, 23'd0};
+    end else if (exponent_final <= 0) begin
+      return {sign, 31'd0};
+    end else begin
+      return {sign, exponent_final[EXP_W-1:0], fraction};
+    end
+  endfunction
+
+  function automatic fp32_t fp_special_value(fp_special_e special, logic sign);
+    case (special)
+      FP_SPECIAL_ZERO: return {sign, 31'd0};
+      FP_SPECIAL_INF:  return {sign, 8'hFF, 23'd0};
+      default:         return FP32_QNAN;
+    endcase
+  endfunction
+
+endpackage
