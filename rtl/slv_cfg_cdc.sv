@@ -7,32 +7,32 @@ module slv_cfg_cdc
 #(
     parameter int unsigned MAX_LAYERS = 16
 ) (
-    input  logic                  pclk,
-    input  logic                  presetn,
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input logic pclk,
+    input logic presetn,
+    input logic clk,
+    input logic rst_n,
 
     // Register side (pclk)
-    input  slv_cfg_t              regs_cdc_committed,
-    input  logic                  regs_cdc_enable,
-    output logic                  cdc_regs_take_busy,
-    input  logic                  regs_cdc_count_req,
-    input  logic [3:0]            regs_cdc_count_index,
-    output logic                  cdc_regs_count_ack,
-    output logic [COUNTER_W-1:0]  cdc_regs_count_value,
-    output logic                  cdc_regs_core_ready,
-    output logic                  cdc_regs_running,
-    output logic [IRQ_BITS-1:0]   cdc_regs_event,
+    input  slv_cfg_t                 regs_cdc_committed,
+    input  logic                     regs_cdc_enable,
+    output logic                     cdc_regs_take_busy,
+    input  logic                     regs_cdc_count_req,
+    input  logic     [          3:0] regs_cdc_count_index,
+    output logic                     cdc_regs_count_ack,
+    output logic     [COUNTER_W-1:0] cdc_regs_count_value,
+    output logic                     cdc_regs_core_ready,
+    output logic                     cdc_regs_running,
+    output logic     [ IRQ_BITS-1:0] cdc_regs_event,
 
     // Core side (clk)
-    output logic                  cdc_frame_enable,
-    input  logic                  frame_cdc_take_req,
-    output logic                  cdc_frame_take_done,
-    output logic                  cdc_frame_take_valid,
-    input  logic                  frame_cdc_running,
-    output slv_cfg_t              cdc_core_active,
-    output slv_level_table_t      cdc_core_levels,
-    input  slv_events_t           core_cdc_events
+    output logic             cdc_frame_enable,
+    input  logic             frame_cdc_take_req,
+    output logic             cdc_frame_take_done,
+    output logic             cdc_frame_take_valid,
+    input  logic             frame_cdc_running,
+    output slv_cfg_t         cdc_core_active,
+    output slv_level_table_t cdc_core_levels,
+    input  slv_events_t      core_cdc_events
 );
 
   localparam int unsigned INCREMENT_W = 4;
@@ -106,9 +106,9 @@ module slv_cfg_cdc
   // ---------------------------------------------------------------------------
   // The frame event of the core is not used, because a successful take is
   // seen here directly and counting both would count each frame twice.
-  slv_events_t                           events_q;
-  logic [COUNTERS-1:0][INCREMENT_W-1:0]  count_increment;
-  logic [IRQ_BITS-1:0]                   core_event;
+  slv_events_t                                 events_q;
+  logic        [COUNTERS-1:0][INCREMENT_W-1:0] count_increment;
+  logic        [IRQ_BITS-1:0]                  core_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,20 +7,20 @@ module slv_cfg_counters
 #(
     parameter int unsigned INCREMENT_W = 4
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   pclk,
-    input  logic                                   presetn,
+    input logic clk,
+    input logic rst_n,
+    input logic pclk,
+    input logic presetn,
 
     // Core side (clk)
-    input  logic [COUNTERS-1:0][INCREMENT_W-1:0]   core_count_increment,
+    input logic [COUNTERS-1:0][INCREMENT_W-1:0] core_count_increment,
 
     // Register side (pclk)
-    input  logic                                   pclk_core_ready,
-    input  logic                                   regs_cdc_count_req,
-    input  logic [3:0]                             regs_cdc_count_index,
-    output logic                                   cdc_regs_count_ack,
-    output logic [COUNTER_W-1:0]                   cdc_regs_count_value
+    input  logic                 pclk_core_ready,
+    input  logic                 regs_cdc_count_req,
+    input  logic [          3:0] regs_cdc_count_index,
+    output logic                 cdc_regs_count_ack,
+    output logic [COUNTER_W-1:0] cdc_regs_count_value
 );
 
   localparam int unsigned SETTLE_CYCLES = 2;
@@ -51,7 +51,7 @@ module slv_cfg_counters
   // Core side responder
   // ---------------------------------------------------------------------------
   logic                 pclk_fetch_req_q;
-  logic [3:0]           pclk_fetch_index_q;
+  logic [          3:0] pclk_fetch_index_q;
   logic                 core_regs_ack;
   logic                 core_answer;
   logic                 core_hold;
@@ -89,18 +89,18 @@ module slv_cfg_counters
   // ---------------------------------------------------------------------------
   // Register side requester
   // ---------------------------------------------------------------------------
-  read_state_e                state_q;
-  read_state_e                state_d;
-  logic                       pclk_ack_sync;
-  logic                       unused_hold;
-  logic [SETTLE_CYCLES-1:0]   settle_q;
-  logic                       core_known;
-  logic                       core_down;
-  logic                       launch;
-  logic                       answer_core;
-  logic                       answer_zero;
-  logic                       answer_now;
-  logic [COUNTER_W-1:0]       pclk_value_q;
+  read_state_e                     state_q;
+  read_state_e                     state_d;
+  logic                            pclk_ack_sync;
+  logic                            unused_hold;
+  logic        [SETTLE_CYCLES-1:0] settle_q;
+  logic                            core_known;
+  logic                            core_down;
+  logic                            launch;
+  logic                            answer_core;
+  logic                            answer_zero;
+  logic                            answer_now;
+  logic        [    COUNTER_W-1:0] pclk_value_q;
 
   // Resets high, so a register file fresh out of reset waits for an old
   // core acknowledge to fall before it raises a new request.
@@ -125,7 +125,7 @@ module slv_cfg_counters
 
   assign unused_hold = core_hold;
   assign core_known  = settle_q[SETTLE_CYCLES-1];
-  assign core_down  = core_known && !pclk_core_ready;
+  assign core_down   = core_known && !pclk_core_ready;
 
   always_comb begin
     state_d     = state_q;

@@ -7,13 +7,13 @@ module slv_cfg_levels
 #(
     parameter int unsigned MAX_LAYERS = 16
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 take_levels_start,
-    input  logic [MAX_LAYERS-1:0][TEX_DIM_W-1:0] take_levels_width,
-    input  logic [MAX_LAYERS-1:0][TEX_DIM_W-1:0] take_levels_height,
-    output logic                                 levels_take_done,
-    output slv_level_table_t                     levels_core_table
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             take_levels_start,
+    input  logic             [MAX_LAYERS-1:0][TEX_DIM_W-1:0] take_levels_width,
+    input  logic             [MAX_LAYERS-1:0][TEX_DIM_W-1:0] take_levels_height,
+    output logic                                             levels_take_done,
+    output slv_level_table_t                                 levels_core_table
 );
 
   localparam int unsigned TILES_W = TEX_DIM_W - 2;
@@ -29,15 +29,15 @@ module slv_cfg_levels
   // Each level is the previous one halved and held at one texel, which gives
   // max(1, W0 >> L) without a barrel shifter.
   logic                 valid_s0;
-  logic [LAYER_W-1:0]   layer_s0;
-  logic [LEVEL_W-1:0]   level_s0;
+  logic [  LAYER_W-1:0] layer_s0;
+  logic [  LEVEL_W-1:0] level_s0;
   logic [TEX_DIM_W-1:0] width_s0;
   logic [TEX_DIM_W-1:0] height_s0;
   logic                 last_s0;
   logic                 layer_end_s0;
   logic                 advance_s0;
-  logic [LAYER_W-1:0]   next_layer_s0;
-  logic [INDEX_W-1:0]   load_index_s0;
+  logic [  LAYER_W-1:0] next_layer_s0;
+  logic [  INDEX_W-1:0] load_index_s0;
   logic [TEX_DIM_W-1:0] load_width_s0;
   logic [TEX_DIM_W-1:0] load_height_s0;
   logic [TEX_DIM_W-1:0] half_width_s0;
@@ -100,7 +100,7 @@ module slv_cfg_levels
   logic [LAYER_W-1:0] layer_s1;
   logic [LEVEL_W-1:0] level_s1;
   logic [TILES_W-1:0] tiles_s1;
-  logic [ROWS_W-1:0]  rows_s1;
+  logic [ ROWS_W-1:0] rows_s1;
   logic [TEX_DIM_W:0] width_round_s0;
   logic [TEX_DIM_W:0] height_round_s0;
 
@@ -133,10 +133,10 @@ module slv_cfg_levels
   // ---------------------------------------------------------------------------
   // Stage 2: lines in the level
   // ---------------------------------------------------------------------------
-  logic                 valid_s2;
-  logic                 last_s2;
-  logic [LAYER_W-1:0]   layer_s2;
-  logic [LEVEL_W-1:0]   level_s2;
+  logic                      valid_s2;
+  logic                      last_s2;
+  logic [       LAYER_W-1:0] layer_s2;
+  logic [       LEVEL_W-1:0] level_s2;
   logic [LEVEL_OFFSET_W-1:0] lines_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -160,9 +160,9 @@ module slv_cfg_levels
   // ---------------------------------------------------------------------------
   // Stage 3: running offset and table write
   // ---------------------------------------------------------------------------
-  logic [LEVEL_OFFSET_W-1:0]                                  offset_s2;
-  logic [LEVEL_OFFSET_W-1:0]                                  running_q;
-  logic [MAX_LAYERS-1:0][LEVEL_LIMIT-1:0][LEVEL_OFFSET_W-1:0] table_q;
+  logic [LEVEL_OFFSET_W-1:0]                                      offset_s2;
+  logic [LEVEL_OFFSET_W-1:0]                                      running_q;
+  logic [    MAX_LAYERS-1:0][LEVEL_LIMIT-1:0][LEVEL_OFFSET_W-1:0] table_q;
 
   assign offset_s2 = (level_s2 == '0) ? '0 : running_q;
 

@@ -7,14 +7,14 @@ module slv_cfg_take
 #(
     parameter int unsigned MAX_LAYERS = 16
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             pclk,
-    input  logic             presetn,
+    input logic clk,
+    input logic rst_n,
+    input logic pclk,
+    input logic presetn,
 
     // Register side (pclk)
-    input  slv_cfg_t         regs_cdc_committed,
-    output logic             cdc_regs_take_busy,
+    input  slv_cfg_t regs_cdc_committed,
+    output logic     cdc_regs_take_busy,
 
     // Core side (clk)
     input  logic             frame_cdc_take_req,
@@ -63,15 +63,15 @@ module slv_cfg_take
   // ---------------------------------------------------------------------------
   // Core side requester
   // ---------------------------------------------------------------------------
-  take_state_e       state_q;
-  take_state_e       state_d;
-  logic              core_ack_sync;
-  logic [HOLD_W-1:0] hold_count_q;
-  logic              capture;
-  logic              levels_start;
-  logic              levels_done;
-  logic              discard;
-  logic              commit_active;
+  take_state_e              state_q;
+  take_state_e              state_d;
+  logic                     core_ack_sync;
+  logic        [HOLD_W-1:0] hold_count_q;
+  logic                     capture;
+  logic                     levels_start;
+  logic                     levels_done;
+  logic                     discard;
+  logic                     commit_active;
 
   // Resets high, so a core fresh out of reset waits for the old acknowledge
   // to fall before it raises a new request.
@@ -151,10 +151,10 @@ module slv_cfg_take
   // The captured copy is a plain data register. It is written only from a
   // committed copy that the handshake holds still, and read only after the
   // hold window has confirmed it.
-  slv_global_cfg_t                        shadow_global_q;
-  slv_layer_cfg_t [MAX_LAYERS-1:0]        shadow_layer_q;
-  logic [MAX_LAYERS-1:0][TEX_DIM_W-1:0]   shadow_width;
-  logic [MAX_LAYERS-1:0][TEX_DIM_W-1:0]   shadow_height;
+  slv_global_cfg_t                                 shadow_global_q;
+  slv_layer_cfg_t  [MAX_LAYERS-1:0]                shadow_layer_q;
+  logic            [MAX_LAYERS-1:0][TEX_DIM_W-1:0] shadow_width;
+  logic            [MAX_LAYERS-1:0][TEX_DIM_W-1:0] shadow_height;
 
   always_ff @(posedge clk) begin
     if (capture) begin
@@ -183,8 +183,8 @@ module slv_cfg_take
   // ---------------------------------------------------------------------------
   // Active copy
   // ---------------------------------------------------------------------------
-  slv_global_cfg_t                 active_global_q;
-  slv_layer_cfg_t [MAX_LAYERS-1:0] active_layer_q;
+  slv_global_cfg_t                  active_global_q;
+  slv_layer_cfg_t  [MAX_LAYERS-1:0] active_layer_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,9 +197,9 @@ module slv_cfg_take
   end
 
   always_comb begin
-    cdc_core_active                        = '0;
-    cdc_core_active.general                = active_global_q;
-    cdc_core_active.layer[MAX_LAYERS-1:0]  = active_layer_q;
+    cdc_core_active                       = '0;
+    cdc_core_active.general               = active_global_q;
+    cdc_core_active.layer[MAX_LAYERS-1:0] = active_layer_q;
   end
 
   // ---------------------------------------------------------------------------

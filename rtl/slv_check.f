@@ -8,3 +8,5 @@ check/slv_rr_arbiter_check.sv
 check/slv_delay_check.sv
 check/slv_fifo_check.sv
 check/slv_blend_check.sv
+check/slv_regs_check.sv
+check/slv_cfg_cdc_check.sv

@@ -7,33 +7,33 @@ module slv_regs
 #(
     parameter int unsigned MAX_LAYERS = 16
 ) (
-    input  logic                   pclk,
-    input  logic                   presetn,
+    input logic pclk,
+    input logic presetn,
 
     // APB4 slave
-    input  logic [APB_ADDR_W-1:0]  apb_paddr,
-    input  logic                   apb_psel,
-    input  logic                   apb_penable,
-    input  logic                   apb_pwrite,
-    input  logic [APB_DATA_W-1:0]  apb_pwdata,
-    input  logic [3:0]             apb_pstrb,
-    input  logic [2:0]             apb_pprot,
-    output logic [APB_DATA_W-1:0]  apb_prdata,
-    output logic                   apb_pready,
-    output logic                   apb_pslverr,
-    output logic                   irq,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [           3:0] apb_pstrb,
+    input  logic [           2:0] apb_pprot,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+    output logic                  irq,
 
     // Configuration crossing
-    output slv_cfg_t               regs_cdc_committed,
-    output logic                   regs_cdc_enable,
-    input  logic                   cdc_regs_take_busy,
-    output logic                   regs_cdc_count_req,
-    output logic [3:0]             regs_cdc_count_index,
-    input  logic                   cdc_regs_count_ack,
-    input  logic [COUNTER_W-1:0]   cdc_regs_count_value,
-    input  logic                   cdc_regs_core_ready,
-    input  logic                   cdc_regs_running,
-    input  logic [IRQ_BITS-1:0]    cdc_regs_event
+    output slv_cfg_t                 regs_cdc_committed,
+    output logic                     regs_cdc_enable,
+    input  logic                     cdc_regs_take_busy,
+    output logic                     regs_cdc_count_req,
+    output logic     [          3:0] regs_cdc_count_index,
+    input  logic                     cdc_regs_count_ack,
+    input  logic     [COUNTER_W-1:0] cdc_regs_count_value,
+    input  logic                     cdc_regs_core_ready,
+    input  logic                     cdc_regs_running,
+    input  logic     [ IRQ_BITS-1:0] cdc_regs_event
 );
 
   // ---------------------------------------------------------------------------
@@ -75,8 +75,14 @@ module slv_regs
       background: '0,
       grid_base: '0,
       eye_pose: '{
-          '{orientation: '{x: FP32_ZERO, y: FP32_ZERO, z: FP32_ZERO, w: FP32_ONE}, position: '0},
-          '{orientation: '{x: FP32_ZERO, y: FP32_ZERO, z: FP32_ZERO, w: FP32_ONE}, position: '0}
+          '{
+              orientation: '{x: FP32_ZERO, y: FP32_ZERO, z: FP32_ZERO, w: FP32_ONE},
+              position: '0
+          },
+          '{
+              orientation: '{x: FP32_ZERO, y: FP32_ZERO, z: FP32_ZERO, w: FP32_ONE},
+              position: '0
+          }
       }
   };
 
@@ -207,29 +213,29 @@ module slv_regs
         data[19:16] = layer.levels;
         data[31:24] = layer.lod_bias;
       end
-      LAYER_WORD_W'(LAYER_QUAT + 0): data = layer.pose.orientation.x;
-      LAYER_WORD_W'(LAYER_QUAT + 1): data = layer.pose.orientation.y;
-      LAYER_WORD_W'(LAYER_QUAT + 2): data = layer.pose.orientation.z;
-      LAYER_WORD_W'(LAYER_QUAT + 3): data = layer.pose.orientation.w;
-      LAYER_WORD_W'(LAYER_POS + 0): data = layer.pose.position.x;
-      LAYER_WORD_W'(LAYER_POS + 1): data = layer.pose.position.y;
-      LAYER_WORD_W'(LAYER_POS + 2): data = layer.pose.position.z;
-      LAYER_WORD_W'(LAYER_GEOM + 0): data = layer.size_a;
-      LAYER_WORD_W'(LAYER_GEOM + 1): data = layer.size_b;
-      LAYER_WORD_W'(LAYER_GEOM + 2): data = layer.size_c;
+      LAYER_WORD_W'(LAYER_QUAT + 0):    data = layer.pose.orientation.x;
+      LAYER_WORD_W'(LAYER_QUAT + 1):    data = layer.pose.orientation.y;
+      LAYER_WORD_W'(LAYER_QUAT + 2):    data = layer.pose.orientation.z;
+      LAYER_WORD_W'(LAYER_QUAT + 3):    data = layer.pose.orientation.w;
+      LAYER_WORD_W'(LAYER_POS + 0):     data = layer.pose.position.x;
+      LAYER_WORD_W'(LAYER_POS + 1):     data = layer.pose.position.y;
+      LAYER_WORD_W'(LAYER_POS + 2):     data = layer.pose.position.z;
+      LAYER_WORD_W'(LAYER_GEOM + 0):    data = layer.size_a;
+      LAYER_WORD_W'(LAYER_GEOM + 1):    data = layer.size_b;
+      LAYER_WORD_W'(LAYER_GEOM + 2):    data = layer.size_c;
       LAYER_WORD_W'(LAYER_TEX_BASE_LO): data = base_word(layer.tex_base, 1'b0);
       LAYER_WORD_W'(LAYER_TEX_BASE_HI): data = base_word(layer.tex_base, 1'b1);
       LAYER_WORD_W'(LAYER_TEX_SIZE): begin
-        data[TEX_DIM_W-1:0]     = layer.tex_width;
-        data[16+:TEX_DIM_W]     = layer.tex_height;
+        data[TEX_DIM_W-1:0] = layer.tex_width;
+        data[16+:TEX_DIM_W] = layer.tex_height;
       end
-      default: data = '0;
+      default:                          data = '0;
     endcase
     return data;
   endfunction
 
-  function automatic slv_layer_cfg_t layer_write(slv_layer_cfg_t layer, logic [LAYER_WORD_W-1:0] word,
-                                                 logic [31:0] data);
+  function automatic slv_layer_cfg_t layer_write(slv_layer_cfg_t layer,
+                                                 logic [LAYER_WORD_W-1:0] word, logic [31:0] data);
     slv_layer_cfg_t result = layer;
     unique case (word)
       LAYER_WORD_W'(LAYER_CTRL): begin
@@ -267,33 +273,33 @@ module slv_regs
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic                            ctrl_enable_q;
-  logic [IRQ_BITS-1:0]             irq_status_q;
-  logic [IRQ_BITS-1:0]             irq_enable_q;
-  slv_global_cfg_t                 pending_global_q;
-  slv_layer_cfg_t [MAX_LAYERS-1:0] pending_layer_q;
-  slv_global_cfg_t                 committed_global_q;
-  slv_layer_cfg_t [MAX_LAYERS-1:0] committed_layer_q;
+  logic                                 ctrl_enable_q;
+  logic            [      IRQ_BITS-1:0] irq_status_q;
+  logic            [      IRQ_BITS-1:0] irq_enable_q;
+  slv_global_cfg_t                      pending_global_q;
+  slv_layer_cfg_t  [    MAX_LAYERS-1:0] pending_layer_q;
+  slv_global_cfg_t                      committed_global_q;
+  slv_layer_cfg_t  [    MAX_LAYERS-1:0] committed_layer_q;
 
   // ---------------------------------------------------------------------------
   // Setup phase decode and read
   // ---------------------------------------------------------------------------
   // The address is decoded and the read word fetched in the setup phase, so
   // the access phase sees registered values only.
-  logic                      setup_phase;
-  logic                      access_phase;
-  logic [WORD_W-1:0]         setup_word;
-  logic [LAYER_INDEX_W-1:0]  setup_layer;
-  logic [LAYER_WORD_W-1:0]   setup_layer_word;
-  logic [LAYER_SELECT_W-1:0] setup_layer_select;
-  access_kind_e              setup_kind;
-  logic                      setup_read_only;
-  logic [31:0]               setup_data;
-  slv_layer_cfg_t            setup_layer_cfg;
-  logic [3:0]                setup_counter;
+  logic                                 setup_phase;
+  logic                                 access_phase;
+  logic            [        WORD_W-1:0] setup_word;
+  logic            [ LAYER_INDEX_W-1:0] setup_layer;
+  logic            [  LAYER_WORD_W-1:0] setup_layer_word;
+  logic            [LAYER_SELECT_W-1:0] setup_layer_select;
+  access_kind_e                         setup_kind;
+  logic                                 setup_read_only;
+  logic            [              31:0] setup_data;
+  slv_layer_cfg_t                       setup_layer_cfg;
+  logic            [               3:0] setup_counter;
 
-  assign setup_phase  = apb_psel && !apb_penable;
-  assign access_phase = apb_psel && apb_penable;
+  assign setup_phase        = apb_psel && !apb_penable;
+  assign access_phase       = apb_psel && apb_penable;
 
   assign setup_word         = apb_paddr[APB_ADDR_W-1:2];
   assign setup_layer        = apb_paddr[APB_ADDR_W-2:6];
@@ -344,27 +350,27 @@ module slv_regs
   always_comb begin
     setup_data = '0;
     unique case (setup_kind)
-      ACCESS_ID:         setup_data = BLOCK_ID;
-      ACCESS_CTRL:       setup_data[0] = ctrl_enable_q;
-      ACCESS_STATUS:     setup_data[2:0] = {cdc_regs_take_busy, cdc_regs_running, cdc_regs_core_ready};
+      ACCESS_ID: setup_data = BLOCK_ID;
+      ACCESS_CTRL: setup_data[0] = ctrl_enable_q;
+      ACCESS_STATUS: setup_data[2:0] = {cdc_regs_take_busy, cdc_regs_running, cdc_regs_core_ready};
       ACCESS_IRQ_STATUS: setup_data[IRQ_BITS-1:0] = irq_status_q;
       ACCESS_IRQ_ENABLE: setup_data[IRQ_BITS-1:0] = irq_enable_q;
-      ACCESS_GLOBAL:     setup_data = global_word(pending_global_q, setup_word);
-      ACCESS_LAYER:      setup_data = layer_word(setup_layer_cfg, setup_layer_word);
-      default:           setup_data = '0;
+      ACCESS_GLOBAL: setup_data = global_word(pending_global_q, setup_word);
+      ACCESS_LAYER: setup_data = layer_word(setup_layer_cfg, setup_layer_word);
+      default: setup_data = '0;
     endcase
   end
 
   // ---------------------------------------------------------------------------
   // Access phase
   // ---------------------------------------------------------------------------
-  access_kind_e              kind_q;
-  logic                      error_q;
-  logic [31:0]               data_q;
-  logic [WORD_W-1:0]         word_q;
-  logic [LAYER_SELECT_W-1:0] layer_q;
-  logic [LAYER_WORD_W-1:0]   layer_word_q;
-  logic [3:0]                counter_q;
+  access_kind_e                      kind_q;
+  logic                              error_q;
+  logic         [              31:0] data_q;
+  logic         [        WORD_W-1:0] word_q;
+  logic         [LAYER_SELECT_W-1:0] layer_q;
+  logic         [  LAYER_WORD_W-1:0] layer_word_q;
+  logic         [               3:0] counter_q;
 
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin

@@ -18,6 +18,10 @@ lib/slv_rr_arbiter.sv
 lib/slv_delay.sv
 lib/slv_fifo.sv
 slv_regs.sv
+slv_cfg_event_sync.sv
+slv_cfg_levels.sv
+slv_cfg_take.sv
+slv_cfg_counters.sv
 slv_cfg_cdc.sv
 slv_frame_ctrl.sv
 slv_setup.sv

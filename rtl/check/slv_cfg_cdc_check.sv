@@ -1,0 +1,147 @@
+// =============================================================================
+// slv_cfg_cdc_check.sv : take, counter and crossing assertions
+// =============================================================================
+
+module slv_cfg_cdc_check
+  import slv_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               pclk,
+    input logic                               presetn,
+    input logic                               take_req,
+    input logic                               take_ack_sync,
+    input logic                               take_ack,
+    input logic                               cdc_regs_take_busy,
+    input logic                               cdc_frame_take_done,
+    input logic                               cdc_frame_take_valid,
+    input logic [COUNTERS-1:0][COUNTER_W-1:0] count,
+    input logic                               fetch_req,
+    input logic                               fetch_ack_sync,
+    input logic [         3:0]                fetch_index,
+    input logic                               core_down,
+    input logic                               regs_cdc_count_req,
+    input logic                               cdc_regs_count_ack
+);
+
+  localparam int unsigned HOLD_CYCLES = 4;
+  localparam int unsigned STEP_LIMIT = 15;
+
+  // ---------------------------------------------------------------------------
+  // Take handshake
+  // ---------------------------------------------------------------------------
+  a_take_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {take_req, cdc_frame_take_done, cdc_frame_take_valid}
+  ))
+  else $error("%m: take control unknown");
+
+  // Acknowledge seen during the current request
+  logic take_acked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_acked_q <= 1'b0;
+    end else begin
+      take_acked_q <= take_req && (take_acked_q || take_ack_sync);
+    end
+  end
+
+  a_take_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_req && !take_ack_sync && !take_acked_q |=> take_req)
+  else $error("%m: take request dropped before its acknowledge");
+
+  a_take_request_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !take_req ##1 take_req |-> $past(
+      !take_ack_sync
+  ))
+  else $error("%m: take request raised before the acknowledge fell");
+
+  // A request that falls with the acknowledge still high has seen it high for
+  // the capture cycle and the whole hold window.
+  a_take_hold_window :
+  assert property (@(posedge clk) disable iff (!rst_n) take_req ##1 (!take_req && $past(
+      take_ack_sync
+  )) |-> $past(
+      take_ack_sync, 2
+  ) && $past(
+      take_ack_sync, 3
+  ) && $past(
+      take_ack_sync, 4
+  ) && $past(
+      take_ack_sync, HOLD_CYCLES + 1
+  ))
+  else $error("%m: take released before the hold window");
+
+  a_take_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_frame_take_done |=> !cdc_frame_take_done)
+  else $error("%m: take done longer than one cycle");
+
+  a_take_valid_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_frame_take_valid |-> cdc_frame_take_done)
+  else $error("%m: take valid without done");
+
+  a_take_busy_covers_ack :
+  assert property (@(posedge pclk) disable iff (!presetn) take_ack |-> cdc_regs_take_busy)
+  else $error("%m: take acknowledged while COMMIT is not held");
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_count
+    a_count_never_falls :
+    assert property (@(posedge clk) disable iff (!rst_n) COUNTER_W'(count[index] - $past(
+        count[index]
+    )) <= COUNTER_W'(STEP_LIMIT))
+    else $error("%m: counter %0d decremented", index);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counter read handshake
+  // ---------------------------------------------------------------------------
+  a_fetch_request_held :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    fetch_req && !fetch_ack_sync && !core_down |=> fetch_req)
+  else $error("%m: counter fetch dropped before its acknowledge");
+
+  a_fetch_request_after_release :
+  assert property (@(posedge pclk) disable iff (!presetn) !fetch_req ##1 fetch_req |-> $past(
+      !fetch_ack_sync
+  ))
+  else $error("%m: counter fetch raised before the acknowledge fell");
+
+  a_fetch_index_stable :
+  assert property (@(posedge pclk) disable iff (!presetn) fetch_req ##1 fetch_req |-> $stable(
+      fetch_index
+  ))
+  else $error("%m: counter index changed during a fetch");
+
+  a_count_ack_follows_request :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    cdc_regs_count_ack |-> regs_cdc_count_req || $past(
+      regs_cdc_count_req
+  ))
+  else $error("%m: counter acknowledge without a request");
+
+endmodule
+
+bind slv_cfg_cdc slv_cfg_cdc_check u_cfg_cdc_check (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .pclk                (pclk),
+    .presetn             (presetn),
+    .take_req            (u_take.core_take_req_q),
+    .take_ack_sync       (u_take.core_ack_sync),
+    .take_ack            (u_take.pclk_take_ack),
+    .cdc_regs_take_busy  (cdc_regs_take_busy),
+    .cdc_frame_take_done (cdc_frame_take_done),
+    .cdc_frame_take_valid(cdc_frame_take_valid),
+    .count               (u_counters.count_q),
+    .fetch_req           (u_counters.pclk_fetch_req_q),
+    .fetch_ack_sync      (u_counters.pclk_ack_sync),
+    .fetch_index         (u_counters.pclk_fetch_index_q),
+    .core_down           (u_counters.core_down),
+    .regs_cdc_count_req  (regs_cdc_count_req),
+    .cdc_regs_count_ack  (cdc_regs_count_ack)
+);
