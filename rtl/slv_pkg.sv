@@ -362,4 +362,81 @@ package slv_pkg;
   localparam int unsigned BLEND_LATENCY = 12;
   localparam int unsigned PIXEL_BUFFER_ROWS = 3;
 
+  // ---------------------------------------------------------------------------
+  // Slice setup
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SETUP_REG_W = 9;
+  localparam int unsigned SETUP_PC_W = 12;
+  localparam int unsigned SETUP_OPERAND_STAGES = 2;
+  localparam int unsigned SETUP_SEED_INDEX_W = 6;
+  localparam int unsigned SETUP_SEED_FRACTION_W = 10;
+
+  // Configuration operands of a_index when a_cfg is set
+  localparam int unsigned SETUP_CFG_QX = 0;
+  localparam int unsigned SETUP_CFG_QY = 1;
+  localparam int unsigned SETUP_CFG_QZ = 2;
+  localparam int unsigned SETUP_CFG_QW = 3;
+  localparam int unsigned SETUP_CFG_PX = 4;
+  localparam int unsigned SETUP_CFG_PY = 5;
+  localparam int unsigned SETUP_CFG_PZ = 6;
+  localparam int unsigned SETUP_CFG_SIZE_A = 7;
+  localparam int unsigned SETUP_CFG_SIZE_B = 8;
+  localparam int unsigned SETUP_CFG_ASPECT_OR_ONE = 9;
+  localparam int unsigned SETUP_CFG_W0_OR_ONE = 10;
+  localparam int unsigned SETUP_CFG_W0_IF_QUAD = 11;
+  localparam int unsigned SETUP_CFG_H0 = 12;
+  localparam int unsigned SETUP_CFG_SEED_A = 13;
+  localparam int unsigned SETUP_CFG_SEED_B = 14;
+  localparam int unsigned SETUP_CFG_EYE_QX = 16;
+  localparam int unsigned SETUP_CFG_EYE_QY = 17;
+  localparam int unsigned SETUP_CFG_EYE_QZ = 18;
+  localparam int unsigned SETUP_CFG_EYE_QW = 19;
+  localparam int unsigned SETUP_CFG_EYE_PX = 20;
+  localparam int unsigned SETUP_CFG_EYE_PY = 21;
+  localparam int unsigned SETUP_CFG_EYE_PZ = 22;
+  localparam int unsigned SETUP_CFG_HEAD_QX = 24;
+  localparam int unsigned SETUP_CFG_HEAD_QY = 25;
+  localparam int unsigned SETUP_CFG_HEAD_QZ = 26;
+  localparam int unsigned SETUP_CFG_HEAD_QW = 27;
+
+  // Constant operands of b_index and c_index
+  localparam int unsigned SETUP_CONST_ZERO = 0;
+  localparam int unsigned SETUP_CONST_ONE = 1;
+  localparam int unsigned SETUP_CONST_TWO = 2;
+  localparam int unsigned SETUP_CONST_HALF = 3;
+  localparam int unsigned SETUP_CONST_CYLINDER = 4;
+  localparam int unsigned SETUP_CONST_QUAD = 5;
+
+  // Head-locked layers read the eye-from-head copy kept at this offset
+  localparam int unsigned SETUP_ALT_BIT = 4;
+
+  typedef enum logic [1:0] {
+    SETUP_C_REG   = 2'd0,
+    SETUP_C_CONST = 2'd1,
+    SETUP_C_POSE  = 2'd2
+  } slv_setup_c_kind_e;
+
+  // One instruction: y = (+/-a) * b + (+/-c), written to a register, the table or both
+  typedef struct packed {
+    logic                     valid;
+    logic                     last;
+    logic [LAYER_W-1:0]       layer;
+    logic                     eye;
+    logic                     a_cfg;
+    logic                     a_neg;
+    logic [SETUP_REG_W-1:0]   a_index;
+    logic                     b_const;
+    logic                     b_alt;
+    logic [SETUP_REG_W-1:0]   b_index;
+    slv_setup_c_kind_e        c_kind;
+    logic                     c_neg;
+    logic [SETUP_REG_W-1:0]   c_index;
+    logic                     reg_write;
+    logic [SETUP_REG_W-1:0]   reg_index;
+    logic                     table_write;
+    logic [TABLE_WORD_W-1:0]  table_word;
+    logic                     eye_done;
+  } slv_setup_instr_t;
+  localparam int unsigned SETUP_INSTR_W = $bits(slv_setup_instr_t);
+
 endpackage
