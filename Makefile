@@ -28,7 +28,7 @@ BUILD_lanes3   := MAX_LAYERS=16 LANES_PER_EYE=3 CACHE_KIB=32 MAX_WIDTH=1920
 BUILD_cache64  := MAX_LAYERS=16 LANES_PER_EYE=4 CACHE_KIB=64 MAX_WIDTH=1920
 ELAB_BUILDS    := default smallest
 
-.PHONY: all lint test unit elab format FORCE
+.PHONY: all lint test unit coverage mutants elab format FORCE
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -80,6 +80,41 @@ $(BUILD)/test/%/result: FORCE
 	  $(call SIM_RUN,$(subst $(comma), ,$(call test_field,$*,3)),$(call test_field,$*,2),$(call test_field,$*,4),$(call test_field,$*,6,99))
 
 comma := ,
+
+# -----------------------------------------------------------------------------
+# Line and branch coverage
+# -----------------------------------------------------------------------------
+# Every registered test is built again by Verilator with coverage points, and
+# the points in rtl/ outside the checkers are summed. No threshold is set yet.
+VERILATOR_COVER := verilator --binary --timing --assert --coverage-line --quiet \
+                   -Wno-fatal -Wno-lint -Wno-style -j 2
+
+coverage:
+	@rm -rf $(BUILD)/coverage
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(TESTS:%=$(BUILD)/coverage/%/coverage.dat) || true
+	@verilator_coverage --write $(BUILD)/coverage/all.dat $(BUILD)/coverage/*/coverage.dat
+	@grep -a -E "^# |f.$(CURDIR)/rtl/" $(BUILD)/coverage/all.dat \
+	  | grep -a -v "f.$(CURDIR)/rtl/check/" >$(BUILD)/coverage/rtl.dat
+	@echo "coverage of rtl/, annotated sources in $(BUILD)/coverage/annotated:"
+	@verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/rtl.dat \
+	  | grep -E '^ *(line|branch) '
+
+$(BUILD)/coverage/%/coverage.dat: FORCE
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@cd $(@D) && $(VERILATOR_COVER) \
+	  $(foreach s,$(subst $(comma), ,$(call test_field,$*,3)),$(if $(filter %.f,$s),-F $(abspath $s),$(abspath $s))) \
+	  --top-module $(call test_field,$*,2) $(addprefix -G,$(filter-out +%,$(call test_field,$*,6,99))) \
+	  >build.log 2>&1 || { echo "coverage $*: build failed, log in $(@D)/build.log"; exit 1; }
+	@cd $(@D) && timeout $(TEST_TIMEOUT) ./obj_dir/V$(call test_field,$*,2) \
+	  +verilator+seed+$(call test_field,$*,4) $(filter +%,$(call test_field,$*,6,99)) >sim.log 2>&1; \
+	  echo "coverage $*: $$(grep -m1 -E '^(PASS|FAIL)' sim.log || echo 'no result line')"
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+# Runs every fault of dv/mutants.tsv against its test. Not part of CI yet.
+mutants:
+	@dv/mutants.sh run
 
 # -----------------------------------------------------------------------------
 # Elaboration check

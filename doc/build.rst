@@ -25,6 +25,10 @@ The make targets are listed in the following table.
      - Runs one registered test
    * - ``unit UNIT=<name>``
      - The same as ``test-<name>``
+   * - ``coverage``
+     - Builds every registered test in Verilator with line and branch coverage, runs it and prints the totals over ``rtl/`` outside the checkers
+   * - ``mutants``
+     - Runs every fault of ``dv/mutants.tsv`` against its test and prints the results
    * - ``elab``
      - The synthesis reader checks the default and the smallest build, and each library module, for latches, combinational loops, undriven and multiply driven nets
    * - ``format``
@@ -117,6 +121,32 @@ Each test runs in its own folder ``build/test/<name>/``, where its log is kept a
      - passed, with a note to take it off the list
 
 ``make test`` exits with a non-zero status when any test that is not a known failure fails. A testbench must print a ``PASS`` line only when all of its checks have passed, and must end through a cycle watchdog if it hangs.
+
+4.3 Coverage
+------------
+
+``make coverage`` builds each registered test again in Verilator with coverage points, runs it with the same seed, arguments and parameters, and merges the results. Only points in ``rtl/`` outside ``rtl/check/`` are counted. The annotated sources are written to ``build/coverage/annotated/``, where ``%00`` marks a line or branch that was reached fewer than ten times. No threshold is applied yet, and a test that fails under Verilator still contributes its points.
+
+4.4 Mutants
+-----------
+
+``dv/mutants.tsv`` holds one-line RTL faults, one a row, with the columns in the following table. Rows are drawn once by ``dv/mutants.sh draw TEST COUNT FILE...``, which picks COUNT lines at random among the lines of the files that a fault operator can change, and gives each line a fault from a fixed list of operators (comparison, logic and arithmetic operators swapped, a constant bit flipped, a negation dropped, or a value forced to zero). A fault that no longer builds is not drawn. The table is committed before its rows are run, and later draws only add rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Content
+   * - id
+     - Row number
+   * - file, line
+     - Line of the fault
+   * - test
+     - Registered test that is expected to catch it
+   * - old, new
+     - Text of the line before and after the fault, without indentation
+
+``make mutants`` applies each fault to its own copy of the repository under ``build/mutants/<id>/`` and runs its test there. A row is reported as caught, survived, no build, or line gone (the line no longer holds the old text). The target is not part of continuous integration yet.
 
 5. Lint Waivers
 ===============
