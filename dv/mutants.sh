@@ -103,7 +103,7 @@ run_row() {
   local copy=$folder/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+  git -C "$root" archive HEAD | tar -x -C "$copy"
 
   local status
   if [ "$(sed -n "${line}p" "$copy/$file" | sed -e 's/^\s*//')" != "$old" ]; then
