@@ -1,13 +1,4 @@
 slv_pkg.sv
-fp/slv_fp_pkg.sv
-fp/slv_fp_add.sv
-fp/slv_fp_mul.sv
-fp/slv_fp_fma.sv
-fp/slv_fp_recip.sv
-fp/slv_fp_sqrt.sv
-fp/slv_fp_atan2.sv
-fp/slv_fp_to_fixed.sv
-fp/slv_fp_log2.sv
 lib/slv_ram_1r1w.sv
 lib/slv_ram_1rw.sv
 lib/slv_sync_bit.sv
@@ -17,6 +8,15 @@ lib/slv_handshake_ack.sv
 lib/slv_rr_arbiter.sv
 lib/slv_delay.sv
 lib/slv_fifo.sv
+fp/slv_fp_pkg.sv
+fp/slv_fp_add.sv
+fp/slv_fp_mul.sv
+fp/slv_fp_fma.sv
+fp/slv_fp_recip.sv
+fp/slv_fp_sqrt.sv
+fp/slv_fp_atan2.sv
+fp/slv_fp_to_fixed.sv
+fp/slv_fp_log2.sv
 slv_regs.sv
 slv_cfg_event_sync.sv
 slv_cfg_levels.sv
