@@ -363,6 +363,50 @@ package slv_pkg;
   localparam int unsigned PIXEL_BUFFER_ROWS = 3;
 
   // ---------------------------------------------------------------------------
+  // Texel fetch
+  // ---------------------------------------------------------------------------
+  // Sizes cover the largest slice (256 lines). Sequence numbers need half their
+  // range above the fills of every pixel that the unit can hold, about 2,600.
+  localparam int unsigned FETCH_SLOT_W = 8;
+  localparam int unsigned FETCH_SEQ_W = 13;
+  localparam int unsigned FETCH_COUNT_W = 10;
+  localparam int unsigned FETCH_ENTRY_LIMIT = 16;
+  localparam int unsigned FETCH_ENTRY_W = 4;
+  localparam int unsigned FETCH_QUADS = 4;
+
+  // Fields of one lane's sample that travel to the filter
+  typedef struct packed {
+    logic                   hit;
+    slv_texture_attr_t      attr;
+    logic [RANK_W-1:0]      rank;
+    logic [FRAC_W-1:0]      frac_x;
+    logic [FRAC_W-1:0]      frac_y;
+    logic [2:0]             column;
+    logic [1:0]             row;
+  } slv_fetch_payload_t;
+
+  // One lane's sample in the latency FIFO, slots in footprint texel order
+  typedef struct packed {
+    slv_fetch_payload_t                 payload;
+    logic                               wait_fill;
+    logic [FETCH_SEQ_W-1:0]             release_needed;
+    logic [3:0][FETCH_SLOT_W-1:0]       slot;
+  } slv_fetch_sample_t;
+
+  // Distinct lines of one quad and lane, with the pixels that use each
+  typedef struct packed {
+    logic [FETCH_ENTRY_LIMIT-1:0][LINE_ADDR_W-1:0] line;
+    logic [FETCH_ENTRY_LIMIT-1:0][3:0]             pixels;
+    logic [FETCH_ENTRY_W:0]                        entries;
+  } slv_fetch_lookups_t;
+
+  // Per-pixel part of one quad and lane
+  typedef struct packed {
+    slv_fetch_payload_t [3:0]                  payload;
+    logic [3:0][3:0][FETCH_ENTRY_W-1:0]        texel_entry;
+  } slv_fetch_quad_lane_t;
+
+  // ---------------------------------------------------------------------------
   // Slice setup
   // ---------------------------------------------------------------------------
   localparam int unsigned SETUP_REG_W = 9;

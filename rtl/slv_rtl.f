@@ -31,6 +31,10 @@ slv_xform_table.sv
 slv_binner.sv
 slv_raygen.sv
 slv_lane.sv
+slv_fetch_gather.sv
+slv_fetch_tag.sv
+slv_fetch_fill.sv
+slv_fetch_slice.sv
 slv_texel_fetch.sv
 slv_srgb_table.sv
 slv_filter_unpack.sv
