@@ -38,12 +38,16 @@ module slv_delay_check #(
 
     a_valid_latency :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (cycles_q >= LATENCY) |-> (out_valid == $past(in_valid, LATENCY)))
+      (cycles_q >= LATENCY) |-> (out_valid == $past(
+        in_valid, LATENCY
+    )))
     else $error("%m: valid not delayed by %0d cycles", LATENCY);
 
     a_data_latency :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (cycles_q >= LATENCY) && out_valid |-> (out_data == $past(in_data, LATENCY)))
+      (cycles_q >= LATENCY) && out_valid |-> (out_data == $past(
+        in_data, LATENCY
+    )))
     else $error("%m: data not delayed by %0d cycles", LATENCY);
   end
 

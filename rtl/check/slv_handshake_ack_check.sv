@@ -13,8 +13,9 @@ module slv_handshake_ack_check (
 );
 
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown({hs_ack, ack_new, ack_hold, ack_answer}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {hs_ack, ack_new, ack_hold, ack_answer}
+  ))
   else $error("%m: handshake control unknown");
 
   a_ack_held :
@@ -22,7 +23,9 @@ module slv_handshake_ack_check (
   else $error("%m: acknowledge dropped while the request is high");
 
   a_ack_answers :
-  assert property (@(posedge clk) disable iff (!rst_n) !hs_ack ##1 hs_ack |-> $past(req_sync && ack_answer))
+  assert property (@(posedge clk) disable iff (!rst_n) !hs_ack ##1 hs_ack |-> $past(
+      req_sync && ack_answer
+  ))
   else $error("%m: acknowledge raised without a request and an answer");
 
   a_ack_holds_data :

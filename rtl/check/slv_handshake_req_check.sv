@@ -13,8 +13,9 @@ module slv_handshake_req_check (
 );
 
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown({req_start, req_ready, req_done, hs_req}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {req_start, req_ready, req_done, hs_req}
+  ))
   else $error("%m: handshake control unknown");
 
   a_request_held :
@@ -26,7 +27,9 @@ module slv_handshake_req_check (
   else $error("%m: request raised before the acknowledge fell");
 
   a_request_started :
-  assert property (@(posedge clk) disable iff (!rst_n) !hs_req ##1 hs_req |-> $past(req_start && req_ready))
+  assert property (@(posedge clk) disable iff (!rst_n) !hs_req ##1 hs_req |-> $past(
+      req_start && req_ready
+  ))
   else $error("%m: request raised without a start");
 
   a_done_once :

@@ -95,15 +95,15 @@ module slv_fifo #(
     // -------------------------------------------------------------------------
     // Entries bypass the RAM while it holds none, and the RAM refills a
     // two-entry head queue, which hides its read latency at full rate.
-    logic [PTR_W-1:0]   ram_wr_ptr_q;
-    logic [PTR_W-1:0]   ram_rd_ptr_q;
+    logic [  PTR_W-1:0] ram_wr_ptr_q;
+    logic [  PTR_W-1:0] ram_rd_ptr_q;
     logic [COUNT_W-1:0] ram_count_q;
     logic               read_pending_q;
     logic               bypass;
     logic               ram_write;
     logic               ram_read;
-    logic [WIDTH-1:0]   ram_rd_data;
-    logic [1:0]         head_count_q;
+    logic [  WIDTH-1:0] ram_rd_data;
+    logic [        1:0] head_count_q;
 
     assign bypass    = push_accept && (ram_count_q == '0) && !read_pending_q &&
                        ((head_count_q != 2'd2) || pop_accept);
@@ -159,11 +159,11 @@ module slv_fifo #(
     // -------------------------------------------------------------------------
     // Head queue
     // -------------------------------------------------------------------------
-    logic [1:0][WIDTH-1:0] head_slot_q;
-    logic                  head_wr_ptr_q;
-    logic                  head_rd_ptr_q;
-    logic                  head_write;
-    logic [WIDTH-1:0]      head_write_data;
+    logic [      1:0][WIDTH-1:0] head_slot_q;
+    logic                        head_wr_ptr_q;
+    logic                        head_rd_ptr_q;
+    logic                        head_write;
+    logic [WIDTH-1:0]            head_write_data;
 
     assign head_write      = bypass || read_pending_q;
     assign head_write_data = read_pending_q ? ram_rd_data : push_data;

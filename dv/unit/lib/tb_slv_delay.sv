@@ -4,7 +4,7 @@
 
 module tb_slv_delay;
 
-  parameter int unsigned WIDTH   = 12;
+  parameter int unsigned WIDTH = 12;
   parameter int unsigned LATENCY = 3;
 
   localparam int unsigned CYCLES = 20000;
@@ -34,10 +34,10 @@ module tb_slv_delay;
   // Reference pipeline and checks
   // ---------------------------------------------------------------------------
   // Index 0 is what the outputs show in the current cycle.
-  bit               model_valid[LATENCY+1];
-  logic [WIDTH-1:0] model_data [LATENCY+1];
-  int unsigned      errors = 0;
-  int unsigned      transfers = 0;
+  bit                      model_valid   [LATENCY+1];
+  logic        [WIDTH-1:0] model_data    [LATENCY+1];
+  int unsigned             errors = 0;
+  int unsigned             transfers = 0;
 
   always @(posedge clk) begin
     model_valid[LATENCY] = in_valid && rst_n;

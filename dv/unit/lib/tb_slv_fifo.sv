@@ -7,11 +7,11 @@ module tb_slv_fifo;
   parameter int unsigned WIDTH = 16;
   parameter int unsigned DEPTH = 8;
 
-  localparam int unsigned COUNT_W       = $clog2(DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned RAM_MIN_DEPTH = 16;
-  localparam int unsigned PHASES        = 10;
-  localparam int unsigned PHASE_CYCLES  = 1500;
-  localparam int unsigned WATCHDOG      = 40000;
+  localparam int unsigned PHASES = 10;
+  localparam int unsigned PHASE_CYCLES = 1500;
+  localparam int unsigned WATCHDOG = 40000;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -47,14 +47,14 @@ module tb_slv_fifo;
   // ---------------------------------------------------------------------------
   // Reference queue and checks
   // ---------------------------------------------------------------------------
-  logic [WIDTH-1:0] model[$];
-  int unsigned      errors = 0;
-  int unsigned      pops = 0;
-  int unsigned      hidden_cycles = 0;
-  int unsigned      push_percent = 50;
-  int unsigned      pop_percent = 50;
-  bit               full_rate = 1'b0;
-  int unsigned      stalls_at_full_rate = 0;
+  logic        [WIDTH-1:0] model                   [$];
+  int unsigned             errors = 0;
+  int unsigned             pops = 0;
+  int unsigned             hidden_cycles = 0;
+  int unsigned             push_percent = 50;
+  int unsigned             pop_percent = 50;
+  bit                      full_rate = 1'b0;
+  int unsigned             stalls_at_full_rate = 0;
 
   task automatic fail(input string what);
     errors++;

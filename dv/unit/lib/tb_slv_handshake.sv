@@ -7,9 +7,9 @@ module tb_slv_handshake;
   parameter int unsigned A_HALF = 5;
   parameter int unsigned B_HALF = 7;
 
-  localparam int unsigned STAGES   = 2;
-  localparam int unsigned EPOCHS   = 60;
-  localparam int unsigned EPOCH    = 400;
+  localparam int unsigned STAGES = 2;
+  localparam int unsigned EPOCHS = 60;
+  localparam int unsigned EPOCH = 400;
   localparam int unsigned PROGRESS = 200;
 
   // Reply the acknowledging side computes from a request word
@@ -20,18 +20,18 @@ module tb_slv_handshake;
   // ---------------------------------------------------------------------------
   // Clocks, resets and DUT
   // ---------------------------------------------------------------------------
-  logic        a_clk = 1'b0;
-  logic        a_rst_n = 1'b0;
-  logic        b_clk = 1'b0;
-  logic        b_rst_n = 1'b0;
-  logic        req_start = 1'b0;
-  logic        req_ready;
-  logic        req_done;
-  logic        hs_req;
-  logic        hs_ack;
-  logic        ack_new;
-  logic        ack_hold;
-  logic        ack_answer = 1'b0;
+  logic a_clk = 1'b0;
+  logic a_rst_n = 1'b0;
+  logic b_clk = 1'b0;
+  logic b_rst_n = 1'b0;
+  logic req_start = 1'b0;
+  logic req_ready;
+  logic req_done;
+  logic hs_req;
+  logic hs_ack;
+  logic ack_new;
+  logic ack_hold;
+  logic ack_answer = 1'b0;
 
   always #(A_HALF) a_clk = !a_clk;
   always #(B_HALF) b_clk = !b_clk;
@@ -107,9 +107,9 @@ module tb_slv_handshake;
   // Acknowledging side
   // ---------------------------------------------------------------------------
   // Answers after a random delay, and drops a request that is withdrawn.
-  logic [31:0] b_word = '0;
-  bit          b_pending = 1'b0;
-  int unsigned b_delay = 0;
+  logic        [31:0] b_word = '0;
+  bit                 b_pending = 1'b0;
+  int unsigned        b_delay = 0;
 
   always @(posedge b_clk) begin
     if (!b_rst_n) begin
@@ -155,7 +155,9 @@ module tb_slv_handshake;
     reset_side(1'b1, 1'b1);
     for (int epoch = 0; epoch < EPOCHS; epoch++) begin
       repeat (EPOCH) @(posedge a_clk);
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: reset_side(1'b1, 1'b0);
         1: reset_side(1'b0, 1'b1);
         2: reset_side(1'b1, 1'b1);

@@ -37,12 +37,12 @@ module tb_slv_ram_1r1w;
   // Reference array and checks
   // ---------------------------------------------------------------------------
   // A read of the address written in the same cycle returns the old word.
-  logic [WIDTH-1:0] model      [DEPTH];
-  bit               written    [DEPTH];
-  logic [WIDTH-1:0] expected = '0;
-  bit               expect_known = 1'b0;
-  int unsigned      errors = 0;
-  int unsigned      reads = 0;
+  logic        [WIDTH-1:0] model               [DEPTH];
+  bit                      written             [DEPTH];
+  logic        [WIDTH-1:0] expected = '0;
+  bit                      expect_known = 1'b0;
+  int unsigned             errors = 0;
+  int unsigned             reads = 0;
 
   always @(posedge clk) begin
     if (expect_known && (rd_data !== expected)) begin

@@ -35,12 +35,12 @@ module tb_slv_ram_1rw;
   // Reference array and checks
   // ---------------------------------------------------------------------------
   // Read data holds its value through writes and idle cycles.
-  logic [WIDTH-1:0] model      [DEPTH];
-  bit               written    [DEPTH];
-  logic [WIDTH-1:0] expected = '0;
-  bit               expect_known = 1'b0;
-  int unsigned      errors = 0;
-  int unsigned      reads = 0;
+  logic        [WIDTH-1:0] model               [DEPTH];
+  bit                      written             [DEPTH];
+  logic        [WIDTH-1:0] expected = '0;
+  bit                      expect_known = 1'b0;
+  int unsigned             errors = 0;
+  int unsigned             reads = 0;
 
   always @(posedge clk) begin
     if (expect_known && (rd_data !== expected)) begin

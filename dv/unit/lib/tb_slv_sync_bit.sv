@@ -4,7 +4,7 @@
 
 module tb_slv_sync_bit;
 
-  parameter int unsigned STAGES   = 2;
+  parameter int unsigned STAGES = 2;
   parameter int unsigned DST_HALF = 7;
 
   localparam int unsigned CHANGES = 400;
