@@ -1,0 +1,602 @@
+// =============================================================================
+// slv_tb_env.sv : top-level harness with the models around the block
+// =============================================================================
+
+module slv_tb_env
+  import slv_pkg::*;
+  import slv_tb_pkg::*;
+  import slv_tb_sb_pkg::*;
+#(
+    parameter int    MAX_LAYERS      = 16,
+    parameter int    LANES_PER_EYE   = 4,
+    parameter int    CACHE_KIB       = 32,
+    parameter int    MAX_WIDTH       = 1920,
+    parameter string TEST_NAME       = "test",
+    parameter int    WATCHDOG_CYCLES = 2_000_000
+);
+
+  // Only cycles matter, so time units are left at the default. The APB
+  // clock runs 3.4 times slower than the core clock.
+  localparam int CLK_HALF = 5;
+  localparam int PCLK_HALF = 17;
+
+  localparam longint unsigned GRID_BASE_LEFT = 40'h10_0000_0000;
+  localparam longint unsigned GRID_BASE_RIGHT = 40'h10_0010_0000;
+  localparam longint unsigned TEXTURE_AREA = 40'h20_0000_0000;
+
+  // ---------------------------------------------------------------------------
+  // Clocks and resets
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic pclk = 1'b0;
+  logic rst_n = 1'b0;
+  logic presetn = 1'b0;
+
+  always #(CLK_HALF) clk = !clk;
+  always #(PCLK_HALF) pclk = !pclk;
+
+  // ---------------------------------------------------------------------------
+  // Block ports
+  // ---------------------------------------------------------------------------
+  logic      [APB_ADDR_W-1:0] apb_paddr;
+  logic                       apb_psel;
+  logic                       apb_penable;
+  logic                       apb_pwrite;
+  logic      [APB_DATA_W-1:0] apb_pwdata;
+  logic      [           3:0] apb_pstrb;
+  logic      [           2:0] apb_pprot;
+  logic      [APB_DATA_W-1:0] apb_prdata;
+  logic                       apb_pready;
+  logic                       apb_pslverr;
+  logic                       irq;
+  logic                       pose_valid;
+  logic                       pose_ready;
+  slv_pose_t                  pose_data;
+  logic                       disp_line_start;
+  logic      [   COORD_W-1:0] disp_line_index;
+  logic      [  AXI_ID_W-1:0] axi_arid;
+  logic      [    ADDR_W-1:0] axi_araddr;
+  logic      [ AXI_LEN_W-1:0] axi_arlen;
+  logic      [           2:0] axi_arsize;
+  logic      [           1:0] axi_arburst;
+  logic                       axi_arlock;
+  logic      [           3:0] axi_arcache;
+  logic      [           2:0] axi_arprot;
+  logic      [           3:0] axi_arqos;
+  logic                       axi_arvalid;
+  logic                       axi_arready;
+  logic      [  AXI_ID_W-1:0] axi_rid;
+  logic      [AXI_DATA_W-1:0] axi_rdata;
+  logic      [           1:0] axi_rresp;
+  logic                       axi_rlast;
+  logic                       axi_rvalid;
+  logic                       axi_rready;
+  logic      [   TDATA_W-1:0] left_tdata;
+  logic                       left_tvalid;
+  logic                       left_tready;
+  logic                       left_tuser;
+  logic                       left_tlast;
+  logic      [   TDATA_W-1:0] right_tdata;
+  logic                       right_tvalid;
+  logic                       right_tready;
+  logic                       right_tuser;
+  logic                       right_tlast;
+
+  logic                       slot;
+  logic                       slot_active;
+  logic      [   COORD_W-1:0] slot_col;
+  logic      [   COORD_W-1:0] slot_row;
+  int                         slot_frame;
+
+  slv_top #(
+      .MAX_LAYERS   (MAX_LAYERS),
+      .LANES_PER_EYE(LANES_PER_EYE),
+      .CACHE_KIB    (CACHE_KIB),
+      .MAX_WIDTH    (MAX_WIDTH)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pclk           (pclk),
+      .presetn        (presetn),
+      .apb_paddr      (apb_paddr),
+      .apb_psel       (apb_psel),
+      .apb_penable    (apb_penable),
+      .apb_pwrite     (apb_pwrite),
+      .apb_pwdata     (apb_pwdata),
+      .apb_pstrb      (apb_pstrb),
+      .apb_pprot      (apb_pprot),
+      .apb_prdata     (apb_prdata),
+      .apb_pready     (apb_pready),
+      .apb_pslverr    (apb_pslverr),
+      .irq            (irq),
+      .pose_valid     (pose_valid),
+      .pose_ready     (pose_ready),
+      .pose_data      (pose_data),
+      .disp_line_start(disp_line_start),
+      .disp_line_index(disp_line_index),
+      .axi_arid       (axi_arid),
+      .axi_araddr     (axi_araddr),
+      .axi_arlen      (axi_arlen),
+      .axi_arsize     (axi_arsize),
+      .axi_arburst    (axi_arburst),
+      .axi_arlock     (axi_arlock),
+      .axi_arcache    (axi_arcache),
+      .axi_arprot     (axi_arprot),
+      .axi_arqos      (axi_arqos),
+      .axi_arvalid    (axi_arvalid),
+      .axi_arready    (axi_arready),
+      .axi_rid        (axi_rid),
+      .axi_rdata      (axi_rdata),
+      .axi_rresp      (axi_rresp),
+      .axi_rlast      (axi_rlast),
+      .axi_rvalid     (axi_rvalid),
+      .axi_rready     (axi_rready),
+      .left_tdata     (left_tdata),
+      .left_tvalid    (left_tvalid),
+      .left_tready    (left_tready),
+      .left_tuser     (left_tuser),
+      .left_tlast     (left_tlast),
+      .right_tdata    (right_tdata),
+      .right_tvalid   (right_tvalid),
+      .right_tready   (right_tready),
+      .right_tuser    (right_tuser),
+      .right_tlast    (right_tlast)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bus-functional models
+  // ---------------------------------------------------------------------------
+  slv_tb_apb u_apb (
+      .pclk       (pclk),
+      .presetn    (presetn),
+      .apb_paddr  (apb_paddr),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_pprot  (apb_pprot),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr)
+  );
+
+  slv_tb_pose u_pose (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pose_valid(pose_valid),
+      .pose_ready(pose_ready),
+      .pose_data (pose_data)
+  );
+
+  slv_tb_display u_display (
+      .clk            (clk),
+      .disp_line_start(disp_line_start),
+      .disp_line_index(disp_line_index),
+      .slot           (slot),
+      .slot_active    (slot_active),
+      .slot_col       (slot_col),
+      .slot_row       (slot_row),
+      .slot_frame     (slot_frame)
+  );
+
+  slv_tb_stream #(
+      .EYE(0)
+  ) u_left (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .slot       (slot),
+      .slot_active(slot_active),
+      .slot_col   (slot_col),
+      .slot_row   (slot_row),
+      .slot_frame (slot_frame),
+      .h_active   (u_display.h_active),
+      .tdata      (left_tdata),
+      .tvalid     (left_tvalid),
+      .tready     (left_tready),
+      .tuser      (left_tuser),
+      .tlast      (left_tlast)
+  );
+
+  slv_tb_stream #(
+      .EYE(1)
+  ) u_right (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .slot       (slot),
+      .slot_active(slot_active),
+      .slot_col   (slot_col),
+      .slot_row   (slot_row),
+      .slot_frame (slot_frame),
+      .h_active   (u_display.h_active),
+      .tdata      (right_tdata),
+      .tvalid     (right_tvalid),
+      .tready     (right_tready),
+      .tuser      (right_tuser),
+      .tlast      (right_tlast)
+  );
+
+  slv_tb_axi_mem #(
+      .LANES(LANES_PER_EYE)
+  ) u_mem (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .axi_arid   (axi_arid),
+      .axi_araddr (axi_araddr),
+      .axi_arlen  (axi_arlen),
+      .axi_arsize (axi_arsize),
+      .axi_arburst(axi_arburst),
+      .axi_arlock (axi_arlock),
+      .axi_arcache(axi_arcache),
+      .axi_arprot (axi_arprot),
+      .axi_arqos  (axi_arqos),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_rid    (axi_rid),
+      .axi_rdata  (axi_rdata),
+      .axi_rresp  (axi_rresp),
+      .axi_rlast  (axi_rlast),
+      .axi_rvalid (axi_rvalid),
+      .axi_rready (axi_rready)
+  );
+
+  // Lane samples, probed inside each eye
+  for (genvar e = 0; e < EYES; e++) begin : g_probe_eye
+    for (genvar l = 0; l < LANES_PER_EYE; l++) begin : g_probe_lane
+      slv_tb_lane_probe #(
+          .EYE (e),
+          .LANE(l)
+      ) u_probe (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .valid (u_dut.g_eye[e].u_eye.g_lane[l].u_lane.lane_fetch_valid),
+          .tag   (u_dut.g_eye[e].u_eye.g_lane[l].u_lane.lane_fetch_tag),
+          .sample(u_dut.g_eye[e].u_eye.g_lane[l].u_lane.lane_fetch_sample)
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard clocking
+  // ---------------------------------------------------------------------------
+  function automatic void build();
+    if (sb == null) sb = new(MAX_LAYERS, LANES_PER_EYE, TEST_NAME);
+  endfunction
+
+  initial build();
+
+  // The cycle number changes on the falling edge, so every rising-edge
+  // process reads the same value.
+  always @(negedge clk) sb.cycle++;
+
+  always @(posedge clk) begin
+    if (disp_line_start === 1'b1) sb.line_start(slot_frame, int'(disp_line_index));
+    if (rst_n) sb.pose_cycle(pose_valid, pose_ready, pose_data);
+    else if (pose_ready !== 1'b0) sb.error("pose_ready high during a core reset");
+  end
+
+  // Frame and pixel-slot time of produced frames, for bus occupancy
+  always @(posedge clk) begin
+    if (sb.mode_of(slot_frame) == MODE_PRODUCED) sb.produced_cycles++;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    sb.error($sformatf("watchdog: the test did not end within %0d cycles", WATCHDOG_CYCLES));
+    finish();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+  task automatic reset_all();
+    build();
+    rst_n   = 1'b0;
+    presetn = 1'b0;
+    sb.core_reset(1'b1);
+    sb.apb_reset();
+    repeat (20) @(posedge pclk);
+    @(negedge pclk) presetn = 1'b1;
+    @(negedge clk) rst_n = 1'b1;
+    sb.core_reset(1'b0);
+  endtask
+
+  task automatic core_reset(input int cycles);
+    @(negedge clk) rst_n = 1'b0;
+    sb.core_reset(1'b1);
+    repeat (cycles) @(posedge clk);
+    @(negedge clk) rst_n = 1'b1;
+    sb.core_reset(1'b0);
+  endtask
+
+  task automatic apb_reset(input int cycles);
+    @(negedge pclk) presetn = 1'b0;
+    sb.apb_reset();
+    repeat (cycles) @(posedge pclk);
+    @(negedge pclk) presetn = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Display and global registers
+  // ---------------------------------------------------------------------------
+  int width = 256;
+  int height = 256;
+
+  // Timing at the defaults of the tests: 288 slots per line, 276 lines
+  task automatic set_display(input int display_width = 256, input int display_height = 256,
+                             input int h_total = 288, input int v_total = 276,
+                             input int lead_lines = 11, input int lead_cycles = 600,
+                             input int pose_window = 500);
+    width = display_width;
+    height = display_height;
+    u_display.h_total = h_total;
+    u_display.h_active = display_width;
+    u_display.v_total = v_total;
+    u_display.v_active = display_height;
+    u_pose.window_cycles = pose_window;
+    u_apb.write(REG_DISPLAY_SIZE, {4'h0, 12'(display_height), 4'h0, 12'(display_width)});
+    u_apb.write(REG_V_TOTAL, 32'(v_total));
+    u_apb.write(REG_LEAD_LINES, 32'(lead_lines));
+    u_apb.write(REG_LEAD_CYCLES, 32'(lead_cycles));
+    u_apb.write(REG_POSE_WINDOW, 32'(pose_window));
+  endtask
+
+  task automatic set_background(input logic [29:0] colour);
+    u_apb.write(REG_BACKGROUND, {2'b00, colour});
+  endtask
+
+  task automatic write_pose(input logic [APB_ADDR_W-1:0] address, input tb_pose_t pose);
+    slv_pose_t bits;
+    bits = pose_to_bits(pose);
+    u_apb.write(address, bits.orientation.x);
+    u_apb.write(address + 4, bits.orientation.y);
+    u_apb.write(address + 8, bits.orientation.z);
+    u_apb.write(address + 12, bits.orientation.w);
+    u_apb.write(address + 16, bits.position.x);
+    u_apb.write(address + 20, bits.position.y);
+    u_apb.write(address + 24, bits.position.z);
+  endtask
+
+  // Lens grids for both eyes and the eye poses of a 64 mm head
+  task automatic set_optics(input real half_fov = 50.0);
+    sb.memory.write_grid(GRID_BASE_LEFT, width, height, half_fov, 0.04, 0.15, 0.03);
+    sb.memory.write_grid(GRID_BASE_RIGHT, width, height, half_fov, -0.04, 0.15, 0.03);
+    u_apb.write(REG_GRID_BASE_LEFT_LO, GRID_BASE_LEFT[31:0]);
+    u_apb.write(REG_GRID_BASE_LEFT_HI, 32'(GRID_BASE_LEFT[39:32]));
+    u_apb.write(REG_GRID_BASE_RIGHT_LO, GRID_BASE_RIGHT[31:0]);
+    u_apb.write(REG_GRID_BASE_RIGHT_HI, 32'(GRID_BASE_RIGHT[39:32]));
+    write_pose(REG_EYE_POSE_LEFT, pose_axis_angle(0.0, 1.0, 0.0, 0.01, -0.032, 0.0, 0.0));
+    write_pose(REG_EYE_POSE_RIGHT, pose_axis_angle(0.0, 1.0, 0.0, -0.01, 0.032, 0.0, 0.0));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Textures and layers
+  // ---------------------------------------------------------------------------
+  longint unsigned next_texture = TEXTURE_AREA;
+
+  function automatic int full_chain(input int w0, input int h0);
+    int levels;
+    levels = 1;
+    while ((w0 >> levels) > 0 || (h0 >> levels) > 0) levels++;
+    return (levels > LEVEL_LIMIT) ? LEVEL_LIMIT : levels;
+  endfunction
+
+  function automatic longint unsigned add_texture(input int w0, input int h0, input int levels,
+                                                  input int seed, input int format);
+    longint unsigned base;
+    base = next_texture;
+    sb.memory.write_texture(base, w0, h0, levels, seed, format);
+    next_texture += (longint'(texture_lines(w0, h0, levels)) * 128 + 4095) & ~longint'(4095);
+    return base;
+  endfunction
+
+  task automatic write_layer(input int n, input tb_layer_t layer);
+    logic      [APB_ADDR_W-1:0] base;
+    slv_pose_t                  bits;
+    base = REG_LAYER_BASE + LAYER_STRIDE * n;
+    bits = pose_to_bits(layer.pose);
+    u_apb.write(base + 4, bits.orientation.x);
+    u_apb.write(base + 8, bits.orientation.y);
+    u_apb.write(base + 12, bits.orientation.z);
+    u_apb.write(base + 16, bits.orientation.w);
+    u_apb.write(base + 20, bits.position.x);
+    u_apb.write(base + 24, bits.position.y);
+    u_apb.write(base + 28, bits.position.z);
+    u_apb.write(base + 32, real_to_fp32(layer.size_a));
+    u_apb.write(base + 36, real_to_fp32(layer.size_b));
+    u_apb.write(base + 40, real_to_fp32(layer.size_c));
+    u_apb.write(base + 44, {layer.tex_base[31:7], 7'h0});
+    u_apb.write(base + 48, {24'h0, layer.tex_base[39:32]});
+    u_apb.write(base + 52, {3'h0, 13'(layer.h0), 3'h0, 13'(layer.w0)});
+    u_apb.write(base, {
+                8'(int'(layer.lod_bias * 16.0)),
+                4'h0,
+                4'(layer.levels),
+                6'h0,
+                2'(layer.format),
+                1'b0,
+                layer.use_alpha,
+                layer.straight_alpha,
+                layer.eye_mask,
+                layer.head_locked,
+                layer.cylinder,
+                layer.enable
+                });
+  endtask
+
+  task automatic disable_layer(input int n);
+    u_apb.write(REG_LAYER_BASE + LAYER_STRIDE * n, 32'h0);
+  endtask
+
+  // A world-locked quad with its own texture
+  function automatic tb_layer_t quad(input tb_pose_t pose, input real quad_width,
+                                     input real quad_height, input int w0, input int h0,
+                                     input int seed, input int format = FMT_RGBA8,
+                                     input bit use_alpha = 1'b0, input bit straight = 1'b0);
+    tb_layer_t layer;
+    layer.enable = 1'b1;
+    layer.cylinder = 1'b0;
+    layer.head_locked = 1'b0;
+    layer.eye_mask = 2'b11;
+    layer.straight_alpha = straight;
+    layer.use_alpha = use_alpha;
+    layer.format = format;
+    layer.levels = full_chain(w0, h0);
+    layer.lod_bias = 0.0;
+    layer.pose = pose;
+    layer.size_a = quad_width;
+    layer.size_b = quad_height;
+    layer.size_c = 0.0;
+    layer.w0 = w0;
+    layer.h0 = h0;
+    layer.tex_base = add_texture(w0, h0, layer.levels, seed, format);
+    return layer;
+  endfunction
+
+  function automatic real uniform(input real low, input real high);
+    return low + (high - low) * ($urandom % 10001) / 10000.0;
+  endfunction
+
+  // A randomly placed and tilted world-locked quad
+  function automatic tb_layer_t random_quad(input int seed, input real nearest = 1.3,
+                                            input real farthest = 3.0);
+    tb_layer_t layer;
+    layer = quad(
+        pose_facing(
+            uniform(
+                nearest, farthest
+            ),
+            uniform(
+                -25.0, 25.0
+            ),
+            uniform(
+                -20.0, 20.0
+            ),
+            uniform(
+                -35.0, 35.0
+            ),
+            uniform(
+                -35.0, 35.0
+            ),
+            uniform(
+                -20.0, 20.0)
+        ),
+        uniform(
+            0.6, 1.6
+        ),
+        uniform(
+            0.5, 1.3
+        ),
+        48 + int'($urandom % 200),
+        40 + int'($urandom % 160),
+        seed,
+        int'($urandom % 3),
+        1'($urandom),
+        1'($urandom)
+    );
+    layer.lod_bias = real'(int'($urandom % 33) - 16) / 16.0;
+    return layer;
+  endfunction
+
+  task automatic commit();
+    u_apb.write(REG_COMMIT, 32'h1);
+  endtask
+
+  task automatic enable(input bit value);
+    u_apb.write(REG_CTRL, {31'h0, value});
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Running frames
+  // ---------------------------------------------------------------------------
+  task automatic wait_line(input int line);
+    do @(posedge clk); while (!(disp_line_start === 1'b1 && int'(disp_line_index) == line));
+  endtask
+
+  task automatic wait_frames(input int frames);
+    repeat (frames) wait_line(0);
+  endtask
+
+  // Start the display near the end of a frame and enable the engine, so
+  // that the first produced frame follows soon.
+  task automatic start(input int first_line = 200);
+    u_display.start(first_line);
+    u_pose.active = 1'b1;
+    wait_line(first_line + 2);
+    enable(1'b1);
+  endtask
+
+  // Stop in the middle of a produced frame and let it finish
+  task automatic stop();
+    wait_line(height / 2);
+    enable(1'b0);
+    wait_line(0);
+    wait_line(height / 2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  task automatic read_counter(input slv_counter_e counter, output logic [31:0] value);
+    u_apb.read(REG_COUNTER_BASE + 4 * counter, value);
+  endtask
+
+  task automatic expect_counter(input slv_counter_e counter, input longint low, input longint high);
+    logic [31:0] value;
+    read_counter(counter, value);
+    $display("FIGURE counter %s = %0d (expected %0d to %0d)", counter.name(), value, low, high);
+    if (longint'(value) < low || longint'(value) > high)
+      sb.error($sformatf("counter %s is %0d, expected %0d to %0d", counter.name(), value, low, high
+               ));
+  endtask
+
+  task automatic check_counters(input int late_slices = 0);
+    expect_counter(COUNT_FRAMES, sb.expect_frames, sb.expect_frames);
+    expect_counter(COUNT_LATE_POSES, sb.expect_late_poses,
+                   sb.expect_late_poses + sb.idle_boundaries);
+    expect_counter(COUNT_LATE_SLICES, late_slices, late_slices);
+    for (int e = 0; e < EYES; e++) begin
+      expect_counter(e ? COUNT_DROPS_RIGHT : COUNT_DROPS_LEFT, sb.expect_drops_low[e],
+                     sb.expect_drops_high[e]);
+      expect_counter(e ? COUNT_UNDERFLOW_RIGHT : COUNT_UNDERFLOW_LEFT,
+                     sb.underflow_cycles[e] + sb.background_slots[e],
+                     sb.underflow_cycles[e] + sb.background_slots[e] + sb.background_either[e]);
+    end
+    expect_counter(COUNT_AXI_ERRORS, sb.expect_axi_errors, sb.expect_axi_errors);
+    expect_counter(COUNT_TIMING_ERRORS, 0, 0);
+    expect_counter(COUNT_PROTOCOL_ERRORS, sb.expect_protocol_errors, sb.expect_protocol_errors);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Figures and verdict
+  // ---------------------------------------------------------------------------
+  task automatic report_bus();
+    real bytes_per_pixel, occupancy;
+    bytes_per_pixel = (sb.produced_slots == 0) ? 0.0 : 32.0 * u_mem.beats / sb.produced_slots;
+    occupancy = (sb.produced_cycles == 0) ? 0.0 : real'(u_mem.beats) / sb.produced_cycles;
+    $display(
+        "FIGURE bus: %0d reads, %0d beats, %0.2f bytes per pixel, occupancy %0.1f%%, most outstanding %0d",
+        u_mem.reads, u_mem.beats, bytes_per_pixel, 100.0 * occupancy, u_mem.most_outstanding);
+  endtask
+
+  task automatic report_latency();
+    $display(
+        "FIGURE pose to first pixel of its slice: %0d slices, %0d to %0d cycles, boundary to first pixel %0d to %0d cycles",
+        sb.pose_latency_count, sb.smallest_pose_latency, sb.largest_pose_latency, sb.smallest_lead,
+        sb.largest_lead);
+  endtask
+
+  task automatic finish();
+    sb.report_pixels();
+    report_bus();
+    report_latency();
+    if (sb.errors == 0) begin
+      $display("PASS %s", TEST_NAME);
+    end else begin
+      $display("FAIL %s: %0d errors", TEST_NAME, sb.errors);
+      $error("FAIL %s", TEST_NAME);
+    end
+    $finish;
+  endtask
+
+endmodule

@@ -1,0 +1,83 @@
+// =============================================================================
+// slv_tb_pose.sv : head pose source watching the pose window
+// =============================================================================
+
+module slv_tb_pose
+  import slv_pkg::*;
+  import slv_tb_pkg::*;
+(
+    input  logic      clk,
+    input  logic      rst_n,
+    output logic      pose_valid,
+    input  logic      pose_ready,
+    output slv_pose_t pose_data
+);
+
+  // Random head motion per slice
+  real max_angle = 0.0;
+  real max_shift = 0.0;
+  bit  active = 1'b0;
+  int  window_cycles = 500;
+  int  late_windows = 0;
+  int  repeat_percent = 25;
+  int  sent = 0;
+
+  initial begin
+    pose_valid = 1'b0;
+    pose_data  = pose_to_bits(pose_identity());
+  end
+
+  function automatic slv_pose_t random_pose();
+    real ax, ay, az, angle;
+    ax    = ($urandom % 2001) / 1000.0 - 1.0;
+    ay    = ($urandom % 2001) / 1000.0 - 1.0;
+    az    = ($urandom % 2001) / 1000.0 - 1.0;
+    angle = (($urandom % 2001) / 1000.0 - 1.0) * max_angle * PI / 180.0;
+    return pose_to_bits(
+        pose_axis_angle(
+            ax,
+            ay,
+            az,
+            angle,
+            (($urandom % 2001) / 1000.0 - 1.0) * max_shift,
+            (($urandom % 2001) / 1000.0 - 1.0) * max_shift,
+            (($urandom % 2001) / 1000.0 - 1.0) * max_shift)
+    );
+  endfunction
+
+  // Hold a pose until it is taken
+  task automatic offer(input slv_pose_t pose);
+    pose_data  <= pose;
+    pose_valid <= 1'b1;
+    do @(posedge clk); while (!(pose_ready === 1'b1 && rst_n));
+    pose_valid <= 1'b0;
+    pose_data  <= slv_pose_t'({7{$urandom}});
+    sent++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One pose per window, at a random point of it
+  // ---------------------------------------------------------------------------
+  initial begin
+    int delay;
+    forever begin
+      @(posedge clk);
+      if (!active || !rst_n || pose_ready !== 1'b1) continue;
+      if (late_windows > 0) begin
+        late_windows--;
+        do @(posedge clk); while (pose_ready === 1'b1);
+        offer(random_pose());
+        continue;
+      end
+      delay = $urandom % (window_cycles * 3 / 4 + 1);
+      repeat (delay) @(posedge clk);
+      offer(random_pose());
+      if ($urandom % 100 < repeat_percent) begin
+        repeat ($urandom % 8) @(posedge clk);
+        if (pose_ready === 1'b1) offer(random_pose());
+      end
+      while (pose_ready === 1'b1) @(posedge clk);
+    end
+  end
+
+endmodule

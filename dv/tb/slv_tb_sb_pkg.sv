@@ -1,0 +1,668 @@
+// =============================================================================
+// slv_tb_sb_pkg.sv : frame bookkeeping, checks and figures
+// =============================================================================
+
+package slv_tb_sb_pkg;
+
+  import slv_pkg::*;
+  import slv_tb_pkg::*;
+
+  typedef enum int {
+    MODE_IDLE     = 0,
+    MODE_PRODUCED = 1,
+    MODE_IGNORE   = 2
+  } tb_frame_mode_e;
+
+  class slv_tb_scoreboard;
+
+    // -------------------------------------------------------------------------
+    // Environment
+    // -------------------------------------------------------------------------
+    slv_tb_memory          memory;
+    slv_tb_model           model;
+    int                    max_layers;
+    int                    lanes;
+    string                 test_name;
+    int                    errors;
+    int                    error_limit;
+    longint                cycle;
+
+    // Register images as software wrote them
+    logic           [31:0] pending                  [REG_WORDS];
+    logic           [31:0] committed                [REG_WORDS];
+    bit                    enable;
+
+    // -------------------------------------------------------------------------
+    // Frames and slices
+    // -------------------------------------------------------------------------
+    slv_tb_cfg             timing;
+    slv_tb_cfg             frame_cfg[int];
+    tb_frame_mode_e        frame_mode[int];
+    bit                    running;
+    bit                    core_in_reset;
+    int                    display_frame;
+    int                    display_line;
+    int                    line_cycles;
+    longint                last_line_start;
+    longint                boundary_cycle;
+    int                    boundary_frame;
+    int                    boundary_slice;
+    longint                take_cycle;
+
+    // Pose port
+    tb_pose_t              latched;
+    tb_pose_t              offered;
+    longint                offered_cycle;
+    bit                    offered_valid;
+    tb_pose_t              slice_pose[longint];
+    longint                slice_handshake[longint];
+    longint                slice_boundary[longint];
+    longint                ready_first;
+    longint                ready_last;
+    int                    ready_count;
+
+    slv_tb_rowpair         rowpair[longint];
+    bit                    binned[longint];
+
+    // -------------------------------------------------------------------------
+    // Expected counters, as ranges where the specification leaves room
+    // -------------------------------------------------------------------------
+    int                    expect_frames;
+    int                    expect_late_poses;
+    int                    idle_boundaries;
+    int                    expect_drops_low         [        2];
+    int                    expect_drops_high        [        2];
+    int                    expect_axi_errors;
+    int                    expect_protocol_errors;
+    int                    underflow_cycles         [        2];
+    int                    background_slots         [        2];
+    int                    background_either        [        2];
+
+    // -------------------------------------------------------------------------
+    // Figures
+    // -------------------------------------------------------------------------
+    longint                pixels_checked;
+    longint                pixels_within_one;
+    longint                pixels_ambiguous;
+    int                    largest_error;
+    longint                samples_checked;
+    longint                samples_unplaced;
+    longint                level_mismatches;
+    real                   largest_texel_error;
+    bit                    compare_pixels;
+    int                    largest_pose_latency;
+    int                    largest_lead;
+    int                    smallest_lead;
+    int                    smallest_pose_latency;
+    int                    pose_latency_count;
+    longint                produced_slots;
+    longint                produced_cycles;
+
+    function new(input int layers, input int lane_count, input string name);
+      memory = new();
+      model = new(memory, layers);
+      max_layers = layers;
+      lanes = lane_count;
+      test_name = name;
+      errors = 0;
+      error_limit = 30;
+      cycle = 0;
+      enable = 0;
+      reset_images();
+      reset_core_state();
+      display_frame = 0;
+      display_line = 0;
+      line_cycles = 0;
+      last_line_start = -1;
+      pixels_checked = 0;
+      pixels_within_one = 0;
+      pixels_ambiguous = 0;
+      largest_error = 0;
+      samples_checked = 0;
+      samples_unplaced = 0;
+      level_mismatches = 0;
+      largest_texel_error = 0.0;
+      compare_pixels = 1;
+      clear_latency();
+      produced_slots  = 0;
+      produced_cycles = 0;
+    endfunction
+
+    function void clear_latency();
+      largest_pose_latency = 0;
+      smallest_pose_latency = 1 << 30;
+      largest_lead = 0;
+      smallest_lead = 1 << 30;
+      pose_latency_count = 0;
+    endfunction
+
+    function void error(input string message);
+      errors++;
+      if (errors <= error_limit) $display("ERROR %0t: %s", $time, message);
+      if (errors == error_limit) $display("ERROR %0t: further errors are counted only", $time);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Register images
+    // -------------------------------------------------------------------------
+    function void reset_images();
+      foreach (pending[k]) pending[k] = 32'h0;
+      pending[REG_DISPLAY_SIZE/4] = 32'h0100_0100;
+      pending[REG_V_TOTAL/4] = 32'h12C;
+      pending[REG_LEAD_LINES/4] = 32'd2;
+      pending[REG_POSE_WINDOW/4] = 32'd500;
+      pending[REG_EYE_POSE_LEFT/4+3] = FP32_ONE;
+      pending[REG_EYE_POSE_RIGHT/4+3] = FP32_ONE;
+      committed = pending;
+      enable = 0;
+    endfunction
+
+    function bit shadowed(input int word);
+      return (word >= REG_DISPLAY_SIZE / 4 && word < REG_COUNTER_BASE / 4)
+          || (word >= REG_LAYER_BASE / 4);
+    endfunction
+
+    function void apb_written(input int address, input logic [31:0] data, input logic [3:0] strobe);
+      int word;
+      word = address / 4;
+      if (address == REG_COMMIT) begin
+        if (data[0]) committed = pending;
+        return;
+      end
+      if (address == REG_CTRL && strobe[0]) begin
+        set_enable(data[0]);
+        return;
+      end
+      if (!shadowed(word) || word >= REG_WORDS) return;
+      for (int b = 0; b < 4; b++) begin
+        if (strobe[b]) pending[word][8*b+:8] = data[8*b+:8];
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Engine state
+    // -------------------------------------------------------------------------
+    function void reset_core_state();
+      running = 0;
+      core_in_reset = 0;
+      latched = pose_identity();
+      offered_valid = 0;
+      boundary_cycle = -1;
+      ready_first = -1;
+      ready_last = -1;
+      ready_count = 0;
+      take_cycle = -1;
+      expect_frames = 0;
+      expect_late_poses = 0;
+      idle_boundaries = 0;
+      expect_axi_errors = 0;
+      expect_protocol_errors = 0;
+      for (int e = 0; e < 2; e++) begin
+        expect_drops_low[e]  = 0;
+        expect_drops_high[e] = 0;
+        underflow_cycles[e]  = 0;
+        background_slots[e]  = 0;
+        background_either[e] = 0;
+      end
+      timing = new();
+      timing.decode(committed, max_layers);
+    endfunction
+
+    function void set_enable(input bit value);
+      if (value && !enable && !running && !core_in_reset) take_now();
+      enable = value;
+    endfunction
+
+    // Immediate take, at ENABLE or at the end of a core reset
+    function void take_now();
+      slv_tb_cfg cfg;
+      int        lines_left;
+      longint    distance;
+      cfg = new();
+      cfg.decode(committed, max_layers);
+      timing  = cfg;
+      running = 1;
+      expect_frames++;
+      take_cycle = cycle;
+      lines_left = (cfg.v_total - cfg.lead_lines) - display_line;
+      distance   = longint'(lines_left) * line_cycles + cfg.lead_cycles;
+      if (lines_left > 0 && distance > T_TAKE + 600) begin
+        frame_cfg[display_frame+1]  = cfg;
+        frame_mode[display_frame+1] = MODE_PRODUCED;
+      end else if (lines_left > 0 && distance > 200) begin
+        frame_mode[display_frame+1] = MODE_IGNORE;
+        frame_cfg[display_frame+2]  = cfg;
+        frame_mode[display_frame+2] = MODE_PRODUCED;
+      end else begin
+        frame_mode[display_frame+1] = MODE_IDLE;
+        frame_cfg[display_frame+2]  = cfg;
+        frame_mode[display_frame+2] = MODE_PRODUCED;
+      end
+    endfunction
+
+    function void core_reset(input bit asserted);
+      if (asserted) begin
+        reset_core_state();
+        core_in_reset = 1;
+        frame_mode[display_frame] = MODE_IGNORE;
+        frame_mode[display_frame+1] = MODE_IGNORE;
+        frame_mode.delete(display_frame + 2);
+        rowpair.delete();
+        binned.delete();
+      end else begin
+        core_in_reset = 0;
+        if (enable) take_now();
+      end
+    endfunction
+
+    function void apb_reset();
+      reset_images();
+    endfunction
+
+    function tb_frame_mode_e mode_of(input int frame);
+      if (!frame_mode.exists(frame)) return MODE_IDLE;
+      return frame_mode[frame];
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Display events
+    // -------------------------------------------------------------------------
+    function void line_start(input int frame, input int line);
+      int        slice_line;
+      slv_tb_cfg cfg;
+      if (last_line_start >= 0) line_cycles = int'(cycle - last_line_start);
+      last_line_start = cycle;
+      display_frame = frame;
+      display_line = line;
+      if (line == 0) begin
+        if (mode_of(frame) == MODE_PRODUCED && frame_cfg.exists(frame)) timing = frame_cfg[frame];
+        retire(frame - 1);
+      end
+
+      // Take point of the next frame
+      if (line == timing.height && running && !core_in_reset) begin
+        if (mode_of(frame + 1) == MODE_IDLE && !frame_cfg.exists(frame + 1)) begin
+          if (enable) begin
+            cfg = new();
+            cfg.decode(committed, max_layers);
+            frame_cfg[frame+1]  = cfg;
+            frame_mode[frame+1] = MODE_PRODUCED;
+            expect_frames++;
+          end else begin
+            running = 0;
+          end
+        end
+      end
+
+      // Slice boundaries
+      slice_line = (line + timing.lead_lines) % timing.v_total;
+      if (slice_line % 32 == 0 && slice_line < timing.height && !core_in_reset) begin
+        boundary_cycle = cycle + timing.lead_cycles;
+        boundary_slice = slice_line / 32;
+        boundary_frame = (line >= timing.height || line + timing.lead_lines >= timing.v_total)
+            ? frame + 1 : frame;
+      end
+    endfunction
+
+    function void retire(input int frame);
+      longint key;
+      longint doomed[$];
+      if (rowpair.first(key)) begin
+        do begin if (rowpair[key].frame < frame) doomed.push_back(key);
+            end while (rowpair.next(key));
+      end
+      foreach (doomed[k]) rowpair.delete(doomed[k]);
+      model.retire(frame);
+    endfunction
+
+    // One core cycle of the pose port, before the boundary check
+    function void pose_cycle(input bit valid, input bit ready, input slv_pose_t data);
+      if (ready === 1'b1) begin
+        if (ready_first < 0) ready_first = cycle;
+        ready_last = cycle;
+        ready_count++;
+      end
+      if (valid === 1'b1 && ready === 1'b1) begin
+        offered = pose_from_bits(data);
+        offered_cycle = cycle;
+        offered_valid = 1;
+      end
+      if (cycle == boundary_cycle) boundary();
+    endfunction
+
+    function void boundary();
+      longint key;
+      int     window;
+      bit     checked;
+      key = longint'(boundary_frame) * 64 + boundary_slice;
+      window = timing.pose_window;
+      checked = (mode_of(boundary_frame) == MODE_PRODUCED);
+      if (checked && running) begin
+        if (ready_count != window || ready_first != cycle - window || ready_last != cycle - 1)
+          error($sformatf(
+                "pose window of frame %0d slice %0d: ready for %0d cycles from %0d to %0d, expected %0d cycles from %0d to %0d",
+                boundary_frame,
+                boundary_slice,
+                ready_count,
+                ready_first,
+                ready_last,
+                window,
+                cycle - window,
+                cycle - 1
+                ));
+      end
+      if (offered_valid) begin
+        latched = offered;
+        slice_handshake[key] = offered_cycle;
+      end else begin
+        slice_handshake[key] = -1;
+        if (checked) expect_late_poses++;
+        else idle_boundaries++;
+      end
+      slice_pose[key] = latched;
+      slice_boundary[key] = cycle;
+      offered_valid = 0;
+      ready_first = -1;
+      ready_last = -1;
+      ready_count = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Expected row pairs
+    // -------------------------------------------------------------------------
+    function slv_tb_rowpair get_rowpair(input int eye, input int frame, input int top_row);
+      longint key;
+      longint slice_key;
+      longint bin_key;
+      int low, high;
+      key = (longint'(frame) * 2 + eye) * 4096 + top_row;
+      if (rowpair.exists(key)) return rowpair[key];
+      if (!frame_cfg.exists(frame)) return null;
+      slice_key = longint'(frame) * 64 + top_row / 32;
+      if (!slice_pose.exists(slice_key)) return null;
+      bin_key = slice_key * 2 + eye;
+      if (!binned.exists(bin_key)) begin
+        model.bin_slice(frame_cfg[frame], slice_pose[slice_key], eye, frame, top_row / 32, low,
+                        high);
+        expect_drops_low[eye] += low;
+        expect_drops_high[eye] += high;
+        binned[bin_key] = 1;
+      end
+      rowpair[key] =
+          model.row_pair(frame_cfg[frame], slice_pose[slice_key], eye, frame, top_row & ~1);
+      return rowpair[key];
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Stream checks
+    // -------------------------------------------------------------------------
+    function int channel_error(input logic [29:0] a, input logic [29:0] b);
+      int worst, d;
+      worst = 0;
+      for (int k = 0; k < 3; k++) begin
+        d = int'(a[10*k+:10]) - int'(b[10*k+:10]);
+        if (d < 0) d = -d;
+        if (d > worst) worst = d;
+      end
+      return worst;
+    endfunction
+
+    // One transferred pixel, returns 1 when it may be an underflow fill
+    function void pixel(input int eye, input int frame, input int row, input int col,
+                        input logic [31:0] data, input bit underflow, inout bit in_run,
+                        input longint transfer_cycle);
+      slv_tb_rowpair         rp;
+      tb_frame_mode_e        mode;
+      logic           [29:0] background;
+      int                    index;
+      int nominal, alternate, best;
+      longint key;
+      mode = mode_of(frame);
+      if (mode == MODE_IGNORE) return;
+      if (data[31:30] !== 2'b00)
+        error($sformatf("eye %0d pixel (%0d, %0d): TDATA[31:30] set", eye, col, row));
+      if (mode == MODE_IDLE) begin
+        if (data[29:0] !== timing.background)
+          error($sformatf(
+                "eye %0d frame %0d pixel (%0d, %0d): 0x%08h in a frame not produced, expected background 0x%08h",
+                eye,
+                frame,
+                col,
+                row,
+                data,
+                timing.background
+                ));
+        return;
+      end
+
+      produced_slots++;
+      background = frame_cfg[frame].background;
+      rp = get_rowpair(eye, frame, row & ~1);
+      if (rp == null) begin
+        error($sformatf(
+              "eye %0d frame %0d row %0d: no slice pose was latched for it", eye, frame, row));
+        return;
+      end
+      index = (row % 2) * rp.width + col;
+
+      // Underflow fills
+      if (underflow) begin
+        underflow_cycles[eye]++;
+        in_run = 1;
+        if (data[29:0] !== background)
+          error($sformatf(
+                "eye %0d frame %0d pixel (%0d, %0d): underflow slot carries 0x%08h, not the background",
+                eye,
+                frame,
+                col,
+                row,
+                data
+                ));
+        return;
+      end
+      if (in_run) begin
+        if (data[29:0] === background) begin
+          if (rp.pixel[index] === background) background_either[eye]++;
+          else background_slots[eye]++;
+          return;
+        end
+        in_run = 0;
+      end
+
+      // Pose latency at the first pixel of each slice
+      if (col == 0 && row % 32 == 0) begin
+        key = longint'(frame) * 64 + row / 32;
+        if (slice_handshake.exists(key) && slice_handshake[key] >= 0) begin
+          best = int'(transfer_cycle - slice_handshake[key]);
+          pose_latency_count++;
+          if (best > largest_pose_latency) largest_pose_latency = best;
+          if (best < smallest_pose_latency) smallest_pose_latency = best;
+          best = int'(transfer_cycle - slice_boundary[key]);
+          if (best > largest_lead) largest_lead = best;
+          if (best < smallest_lead) smallest_lead = best;
+        end
+      end
+      if (!compare_pixels) return;
+
+      nominal = channel_error(data[29:0], rp.pixel[index]);
+      alternate = channel_error(data[29:0], rp.alt_pixel[index]);
+      best = (alternate < nominal) ? alternate : nominal;
+      pixels_checked++;
+      if (rp.ambiguous[index]) pixels_ambiguous++;
+      if (best <= 1) pixels_within_one++;
+      if (best > largest_error) largest_error = best;
+      if (best > 3)
+        error($sformatf(
+              "eye %0d frame %0d pixel (%0d, %0d): got 0x%08h, expected 0x%08h (or 0x%08h), off by %0d",
+              eye,
+              frame,
+              col,
+              row,
+              data[29:0],
+              rp.pixel[index],
+              rp.alt_pixel[index],
+              best
+              ));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Lane probe checks
+    // -------------------------------------------------------------------------
+    function void lane_sample(input int eye, input int lane, input int row, input int col,
+                              input slv_sample_t sample);
+      int              frame;
+      slv_tb_rowpair   rp;
+      tb_lane_expect_t wanted;
+      int              layer;
+      int              index;
+      longint unsigned line;
+      longint unsigned first;
+      tb_layer_t       desc;
+      int x, y, fx, fy, alt_level;
+      real error_x, error_y;
+      if (core_in_reset) return;
+      frame = (display_line <= row && display_line < timing.height) ? display_frame
+          : display_frame + 1;
+      if (mode_of(frame) != MODE_PRODUCED) begin
+        samples_unplaced++;
+        return;
+      end
+      rp = get_rowpair(eye, frame, row & ~1);
+      if (rp == null) begin
+        samples_unplaced++;
+        return;
+      end
+      if (!sample.hit) return;
+      index = (row % 2) * rp.width + col;
+
+      // Find the layer by its texture
+      layer = -1;
+      line  = longint'(sample.line);
+      for (int n = 0; n < LAYER_LIMIT; n++) begin
+        desc  = frame_cfg[frame].layer[n];
+        first = desc.tex_base / 128;
+        if (rp.lane[index*LAYER_LIMIT+n].listed && line >= first && line < first + texture_lines(
+                desc.w0, desc.h0, desc.levels
+            ))
+          layer = n;
+      end
+      if (layer < 0) begin
+        error($sformatf(
+              "eye %0d lane %0d pixel (%0d, %0d) frame %0d: hit on line 0x%0h, which no kept layer holds",
+              eye,
+              lane,
+              col,
+              row,
+              frame,
+              line
+              ));
+        return;
+      end
+      desc   = frame_cfg[frame].layer[layer];
+      wanted = rp.lane[index*LAYER_LIMIT+layer];
+      samples_checked++;
+      if (!wanted.in_rect && !wanted.near_edge) begin
+        error($sformatf(
+              "eye %0d lane %0d pixel (%0d, %0d) layer %0d: hit, expected a miss (u %f, v %f)",
+              eye,
+              lane,
+              col,
+              row,
+              layer,
+              wanted.u,
+              wanted.v
+              ));
+        return;
+      end
+
+      // Level
+      if (int'(sample.level) != wanted.level) begin
+        alt_level = -1;
+        if (fabs(wanted.lambda - $floor(wanted.lambda + 0.5)) < LEVEL_SLACK)
+          alt_level = model.level_of(
+              desc, $floor(wanted.lambda + 0.5)
+          ) == wanted.level ? model.level_of(
+              desc, $floor(wanted.lambda + 0.5) + 1.0
+          ) : model.level_of(
+              desc, $floor(wanted.lambda + 0.5)
+          );
+        if (int'(sample.level) != alt_level) begin
+          level_mismatches++;
+          error($sformatf(
+                "eye %0d lane %0d pixel (%0d, %0d) layer %0d: level %0d, expected %0d (lod %f)",
+                eye,
+                lane,
+                col,
+                row,
+                layer,
+                sample.level,
+                wanted.level,
+                wanted.lambda
+                ));
+          return;
+        end
+      end
+
+      // Texel position at the level the lane chose
+      model.footprint(desc, int'(sample.level), wanted.u, wanted.v, x, y, fx, fy);
+      error_x = fabs((real'(sample.x) + sample.frac_x / 256.0) - (x + fx / 256.0));
+      error_y = fabs((real'(sample.y) + sample.frac_y / 256.0) - (y + fy / 256.0));
+      if (wanted.near_edge) return;
+      if (error_x > largest_texel_error) largest_texel_error = error_x;
+      if (error_y > largest_texel_error) largest_texel_error = error_y;
+      if (error_x > 1.0 / 64.0 || error_y > 1.0 / 64.0)
+        error($sformatf(
+              "eye %0d lane %0d pixel (%0d, %0d) layer %0d level %0d: texel (%0d + %0d/256, %0d + %0d/256), expected (%0d + %0d/256, %0d + %0d/256)",
+              eye,
+              lane,
+              col,
+              row,
+              layer,
+              sample.level,
+              sample.x,
+              sample.frac_x,
+              sample.y,
+              sample.frac_y,
+              x,
+              fx,
+              y,
+              fy
+              ));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Summary
+    // -------------------------------------------------------------------------
+    function real fraction_within_one();
+      return (pixels_checked == 0) ? 0.0 : real'(pixels_within_one) / real'(pixels_checked);
+    endfunction
+
+    function void report_pixels();
+      $display(
+          "FIGURE pixels checked %0d, within 1 LSB %0.4f%%, largest error %0d LSB, ambiguous %0d",
+          pixels_checked, 100.0 * fraction_within_one(), largest_error, pixels_ambiguous);
+      $display(
+          "FIGURE lane samples checked %0d, unplaced %0d, largest texel error %0.5f, level mismatches %0d",
+          samples_checked, samples_unplaced, largest_texel_error, level_mismatches);
+      $display("FIGURE underflow cycles left %0d right %0d, background slots left %0d right %0d",
+               underflow_cycles[0], underflow_cycles[1], background_slots[0], background_slots[1]);
+    endfunction
+
+    // Accuracy targets of the pixel comparison
+    function void check_accuracy(input longint minimum_pixels);
+      if (pixels_checked < minimum_pixels)
+        error($sformatf(
+              "only %0d pixels were compared, expected at least %0d", pixels_checked, minimum_pixels
+              ));
+      if (pixels_checked > 0 && fraction_within_one() < 0.999)
+        error($sformatf(
+              "%0.4f%% of pixels within 1 LSB, target 99.9%%", 100.0 * fraction_within_one()));
+      if (largest_error > 3) error($sformatf("largest error %0d LSB, target 3", largest_error));
+      if (largest_texel_error > 1.0 / 64.0)
+        error($sformatf("largest texel error %0.5f, target 1/64", largest_texel_error));
+    endfunction
+  endclass
+
+  slv_tb_scoreboard sb;
+
+endpackage
