@@ -48,27 +48,48 @@ module slv_cfg_cdc
   );
 
   // ---------------------------------------------------------------------------
+  // Reset of the other side
+  // ---------------------------------------------------------------------------
+  // Each side keeps a reset synchronizer of the other side's reset. It falls
+  // at once with that reset, however short, and is used to return the
+  // handshake halves on this side to idle. A requester on the other side can
+  // then never take an acknowledge that predates its own reset.
+  logic pclk_core_alive;
+  logic clk_apb_alive;
+  logic pclk_cross_rst_n;
+  logic clk_cross_rst_n;
+
+  slv_sync_bit u_core_alive_sync (
+      .clk     (pclk),
+      .rst_n   (rst_n),
+      .async_in(1'b1),
+      .sync_out(pclk_core_alive)
+  );
+
+  slv_sync_bit u_apb_alive_sync (
+      .clk     (clk),
+      .rst_n   (presetn),
+      .async_in(1'b1),
+      .sync_out(clk_apb_alive)
+  );
+
+  assign pclk_cross_rst_n = presetn && pclk_core_alive;
+  assign clk_cross_rst_n = rst_n && clk_apb_alive;
+
+  assign cdc_regs_core_ready = pclk_core_alive;
+
+  // ---------------------------------------------------------------------------
   // Levels crossing into pclk
   // ---------------------------------------------------------------------------
-  logic core_ready_q;
   logic core_running_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      core_ready_q   <= 1'b0;
       core_running_q <= 1'b0;
     end else begin
-      core_ready_q   <= 1'b1;
       core_running_q <= frame_cdc_running;
     end
   end
-
-  slv_sync_bit u_ready_sync (
-      .clk     (pclk),
-      .rst_n   (presetn),
-      .async_in(core_ready_q),
-      .sync_out(cdc_regs_core_ready)
-  );
 
   slv_sync_bit u_running_sync (
       .clk     (pclk),
@@ -89,7 +110,8 @@ module slv_cfg_cdc
       .clk                 (clk),
       .rst_n               (rst_n),
       .pclk                (pclk),
-      .presetn             (presetn),
+      .pclk_cross_rst_n    (pclk_cross_rst_n),
+      .clk_apb_alive       (clk_apb_alive),
       .regs_cdc_committed  (regs_cdc_committed),
       .cdc_regs_take_busy  (cdc_regs_take_busy),
       .frame_cdc_take_req  (frame_cdc_take_req),
@@ -159,10 +181,11 @@ module slv_cfg_cdc
   ) u_counters (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .clk_cross_rst_n     (clk_cross_rst_n),
       .pclk                (pclk),
       .presetn             (presetn),
       .core_count_increment(count_increment),
-      .pclk_core_ready     (cdc_regs_core_ready),
+      .pclk_core_alive     (pclk_core_alive),
       .regs_cdc_count_req  (regs_cdc_count_req),
       .regs_cdc_count_index(regs_cdc_count_index),
       .cdc_regs_count_ack  (cdc_regs_count_ack),
@@ -174,12 +197,13 @@ module slv_cfg_cdc
   // ---------------------------------------------------------------------------
   for (genvar bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin : g_event
     slv_cfg_event_sync u_event_sync (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .pclk      (pclk),
-        .presetn   (presetn),
-        .core_event(core_event[bit_index]),
-        .regs_event(cdc_regs_event[bit_index])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .clk_cross_rst_n (clk_cross_rst_n),
+        .pclk            (pclk),
+        .pclk_cross_rst_n(pclk_cross_rst_n),
+        .core_event      (core_event[bit_index]),
+        .regs_event      (cdc_regs_event[bit_index])
     );
   end
 

@@ -9,6 +9,7 @@ module slv_cfg_counters
 ) (
     input logic clk,
     input logic rst_n,
+    input logic clk_cross_rst_n,
     input logic pclk,
     input logic presetn,
 
@@ -16,14 +17,12 @@ module slv_cfg_counters
     input logic [COUNTERS-1:0][INCREMENT_W-1:0] core_count_increment,
 
     // Register side (pclk)
-    input  logic                 pclk_core_ready,
+    input  logic                 pclk_core_alive,
     input  logic                 regs_cdc_count_req,
     input  logic [          3:0] regs_cdc_count_index,
     output logic                 cdc_regs_count_ack,
     output logic [COUNTER_W-1:0] cdc_regs_count_value
 );
-
-  localparam int unsigned SETTLE_CYCLES = 2;
 
   typedef enum logic [1:0] {
     READ_IDLE,
@@ -60,7 +59,7 @@ module slv_cfg_counters
 
   slv_handshake_ack u_ack (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (clk_cross_rst_n),
       .hs_req    (pclk_fetch_req_q),
       .hs_ack    (core_regs_ack),
       .ack_new   (core_answer),
@@ -89,18 +88,16 @@ module slv_cfg_counters
   // ---------------------------------------------------------------------------
   // Register side requester
   // ---------------------------------------------------------------------------
-  read_state_e                     state_q;
-  read_state_e                     state_d;
-  logic                            pclk_ack_sync;
-  logic                            unused_hold;
-  logic        [SETTLE_CYCLES-1:0] settle_q;
-  logic                            core_known;
-  logic                            core_down;
-  logic                            launch;
-  logic                            answer_core;
-  logic                            answer_zero;
-  logic                            answer_now;
-  logic        [    COUNTER_W-1:0] pclk_value_q;
+  read_state_e                 state_q;
+  read_state_e                 state_d;
+  logic                        pclk_ack_sync;
+  logic                        unused_hold;
+  logic                        core_down;
+  logic                        launch;
+  logic                        answer_core;
+  logic                        answer_zero;
+  logic                        answer_now;
+  logic        [COUNTER_W-1:0] pclk_value_q;
 
   // Resets high, so a register file fresh out of reset waits for an old
   // core acknowledge to fall before it raises a new request.
@@ -113,19 +110,8 @@ module slv_cfg_counters
       .sync_out(pclk_ack_sync)
   );
 
-  // The core ready level is trusted only once its synchronizer has refilled
-  // after an APB reset.
-  always_ff @(posedge pclk or negedge presetn) begin
-    if (!presetn) begin
-      settle_q <= '0;
-    end else if (!core_known) begin
-      settle_q <= {settle_q[SETTLE_CYCLES-2:0], 1'b1};
-    end
-  end
-
   assign unused_hold = core_hold;
-  assign core_known  = settle_q[SETTLE_CYCLES-1];
-  assign core_down   = core_known && !pclk_core_ready;
+  assign core_down   = !pclk_core_alive;
 
   always_comb begin
     state_d     = state_q;
@@ -137,7 +123,7 @@ module slv_cfg_counters
       READ_IDLE: begin
         if (regs_cdc_count_req && core_down) begin
           answer_now = 1'b1;
-        end else if (regs_cdc_count_req && core_known && !pclk_ack_sync) begin
+        end else if (regs_cdc_count_req && !pclk_ack_sync) begin
           launch  = 1'b1;
           state_d = READ_WAIT;
         end

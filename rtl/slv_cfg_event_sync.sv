@@ -5,8 +5,9 @@
 module slv_cfg_event_sync (
     input  logic clk,
     input  logic rst_n,
+    input  logic clk_cross_rst_n,
     input  logic pclk,
-    input  logic presetn,
+    input  logic pclk_cross_rst_n,
     input  logic core_event,
     output logic regs_event
 );
@@ -17,7 +18,8 @@ module slv_cfg_event_sync (
   // Events that arrive while a handshake is in flight merge into one pending
   // request, because the status bit behind the crossing is sticky. A toggle
   // crossing is not used, since a reset of either side alone would make its
-  // toggle look like a new event.
+  // toggle look like a new event. The pending flag survives an APB reset, so
+  // an event raised by that reset is delivered once it ends.
   logic core_pending_q;
   logic core_ready;
   logic core_launch;
@@ -37,7 +39,7 @@ module slv_cfg_event_sync (
 
   slv_handshake_req u_req (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (clk_cross_rst_n),
       .req_start(core_launch),
       .req_ready(core_ready),
       .req_done (core_done),
@@ -52,7 +54,7 @@ module slv_cfg_event_sync (
 
   slv_handshake_ack u_ack (
       .clk       (pclk),
-      .rst_n     (presetn),
+      .rst_n     (pclk_cross_rst_n),
       .hs_req    (core_regs_req),
       .hs_ack    (regs_core_ack),
       .ack_new   (regs_event),

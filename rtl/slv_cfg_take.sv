@@ -10,7 +10,8 @@ module slv_cfg_take
     input logic clk,
     input logic rst_n,
     input logic pclk,
-    input logic presetn,
+    input logic pclk_cross_rst_n,
+    input logic clk_apb_alive,
 
     // Register side (pclk)
     input  slv_cfg_t regs_cdc_committed,
@@ -50,7 +51,7 @@ module slv_cfg_take
 
   slv_handshake_ack u_ack (
       .clk       (pclk),
-      .rst_n     (presetn),
+      .rst_n     (pclk_cross_rst_n),
       .hs_req    (core_take_req_q),
       .hs_ack    (pclk_take_ack),
       .ack_new   (pclk_take_new),
@@ -97,13 +98,15 @@ module slv_cfg_take
         end
       end
       TAKE_REQUEST: begin
-        if (core_ack_sync) begin
+        if (core_ack_sync && clk_apb_alive) begin
           capture = 1'b1;
           state_d = TAKE_HOLD;
         end
       end
+      // An APB reset is seen through its own synchronizer as well, because a
+      // short one can come and go between two samples of the acknowledge.
       TAKE_HOLD: begin
-        if (!core_ack_sync) begin
+        if (!core_ack_sync || !clk_apb_alive) begin
           discard = 1'b1;
           state_d = TAKE_IDLE;
         end else if (hold_count_q == HOLD_LAST) begin

@@ -12,6 +12,7 @@ module slv_cfg_cdc_check
     input logic                               take_req,
     input logic                               take_ack_sync,
     input logic                               take_ack,
+    input logic                               apb_alive,
     input logic                               cdc_regs_take_busy,
     input logic                               cdc_frame_take_done,
     input logic                               cdc_frame_take_valid,
@@ -58,20 +59,27 @@ module slv_cfg_cdc_check
   ))
   else $error("%m: take request raised before the acknowledge fell");
 
-  // A request that falls with the acknowledge still high has seen it high for
-  // the capture cycle and the whole hold window.
+  // A request that falls with the acknowledge still high, and no APB reset
+  // seen, has seen it high for the capture cycle and the whole hold window.
+  logic                 take_req_q;
+  logic                 apb_alive_q;
+  logic [HOLD_CYCLES:0] take_ack_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_req_q         <= 1'b0;
+      apb_alive_q        <= 1'b0;
+      take_ack_history_q <= '0;
+    end else begin
+      take_req_q         <= take_req;
+      apb_alive_q        <= apb_alive;
+      take_ack_history_q <= {take_ack_history_q[HOLD_CYCLES-1:0], take_ack_sync};
+    end
+  end
+
   a_take_hold_window :
-  assert property (@(posedge clk) disable iff (!rst_n) take_req ##1 (!take_req && $past(
-      take_ack_sync
-  )) |-> $past(
-      take_ack_sync, 2
-  ) && $past(
-      take_ack_sync, 3
-  ) && $past(
-      take_ack_sync, 4
-  ) && $past(
-      take_ack_sync, HOLD_CYCLES + 1
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_req_q && !take_req && take_ack_history_q[0] && apb_alive_q |-> &take_ack_history_q)
   else $error("%m: take released before the hold window");
 
   a_take_done_pulse :
@@ -134,6 +142,7 @@ bind slv_cfg_cdc slv_cfg_cdc_check u_cfg_cdc_check (
     .take_req            (u_take.core_take_req_q),
     .take_ack_sync       (u_take.core_ack_sync),
     .take_ack            (u_take.pclk_take_ack),
+    .apb_alive           (clk_apb_alive),
     .cdc_regs_take_busy  (cdc_regs_take_busy),
     .cdc_frame_take_done (cdc_frame_take_done),
     .cdc_frame_take_valid(cdc_frame_take_valid),

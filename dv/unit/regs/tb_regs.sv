@@ -1016,8 +1016,10 @@ module tb_regs;
           // Reset asserted asynchronously inside the hold window, after the
           // copy has been captured
           wait (dut_cdc.u_take.capture === 1'b1);
+          @(posedge clk);
           repeat ($urandom_range(0, 2)) @(negedge clk);
-          #($urandom_range(0, 2 * clk_half_ps - 1));
+          // Off both clock edges, to keep the assertion sampling free of races
+          #(1 + $urandom_range(0, clk_half_ps - 2) + ($urandom_range(1) ? clk_half_ps : 0));
           presetn = 1'b0;
           model_apb_reset();
           irq_model = '0;
@@ -1043,6 +1045,91 @@ module tb_regs;
       check(valid, "take after APB reset not valid");
       check_active(cfg_of(committed_model), "take after APB reset");
     end
+  endtask
+
+  // Core reset in the middle of a take, with a COMMIT held behind it
+  task automatic test_core_reset_during_take();
+    repeat (12) begin
+      logic [31:0] rdata;
+      bit error;
+      int unsigned waits;
+      bit valid;
+      random_textures();
+      apb_write('h008, 32'h1);
+      random_pending(6);
+      fork
+        begin
+          @(negedge clk);
+          frame_cdc_take_req = 1'b1;
+          while (cdc_frame_take_done !== 1'b1 && rst_n === 1'b1) @(negedge clk);
+          frame_cdc_take_req = 1'b0;
+        end
+        begin
+          if ($urandom_range(1)) begin
+            wait (cdc_regs_take_busy === 1'b1);
+            fork
+              begin
+                apb_transfer('h008, 1'b1, 32'h1, 4'hF, rdata, error, waits);
+                model_write('h008, 32'h1, 4'hF);
+              end
+            join_none
+            repeat ($urandom_range(0, 4)) @(negedge clk);
+          end else begin
+            repeat ($urandom_range(2, 200)) @(negedge clk);
+          end
+          core_reset($urandom_range(1, 20));
+        end
+      join
+      wait fork;
+      check(cdc_core_active === '0, "active copy not cleared by a core reset during a take");
+      settle();
+      check(regs_cdc_committed === cfg_of(committed_model),
+            "committed copy after a core reset during a take");
+      core_take(valid);
+      check(valid, "take after a core reset during a take not valid");
+      check_active(cfg_of(committed_model), "take after a core reset during a take");
+    end
+  endtask
+
+  // APB reset in the middle of a counter read, then an immediate read of
+  // another counter, which must not take the old acknowledge as its own
+  task automatic test_apb_reset_during_read();
+    repeat (12) begin
+      logic [31:0] data;
+      bit error;
+      int unsigned waits;
+      int first = $urandom_range(COUNTERS - 1);
+      int second = (first + 1 + $urandom_range(COUNTERS - 2)) % COUNTERS;
+      events_on = 1'b1;
+      repeat ($urandom_range(20, 80)) @(negedge clk);
+      events_on = 1'b0;
+      repeat (4) @(negedge clk);
+      fork
+        begin
+          fork
+            apb_transfer(APB_ADDR_W'('h100 + 4 * first), 1'b0, '0, '0, data, error, waits);
+          join_none
+          wait (regs_cdc_count_req === 1'b1);
+          repeat ($urandom_range(0, 8)) @(negedge pclk);
+          disable fork;
+        end
+      join
+      apb_psel    = 1'b0;
+      apb_penable = 1'b0;
+      presetn     = 1'b0;
+      model_apb_reset();
+      irq_model = '0;
+      repeat ($urandom_range(1, 2)) @(negedge pclk);
+      presetn = 1'b1;
+      apb_transfer(APB_ADDR_W'('h100 + 4 * second), 1'b0, '0, '0, data, error, waits);
+      check(!error && data === 32'(count_model[second]), $sformatf(
+            "read after an APB reset mid-read returned %0d, expected counter %0d = %0d",
+            data,
+            second,
+            count_model[second]
+            ));
+    end
+    read_counters_exact("after APB resets during reads");
   endtask
 
   task automatic apb_traffic(int unsigned transfers);
@@ -1209,7 +1296,9 @@ module tb_regs;
     test_core_reset_reads();
     test_apb_reset_during_take();
     test_core_reset_midtraffic();
+    test_core_reset_during_take();
     test_apb_reset_midtraffic();
+    test_apb_reset_during_read();
     test_first_cycle_after_reset();
     $display(
         "tb_regs: %s take %0d to %0d clk cycles (%0d pclk), counter read %0d to %0d wait states (%0d clk)",
@@ -1231,8 +1320,7 @@ module tb_regs;
 
   initial begin
     int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     // Core clock 2.7 times faster than pclk
     clk_half_ps  = 1000;
     pclk_half_ps = 2700;
