@@ -5,69 +5,701 @@
 module slv_frame_ctrl
   import slv_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Configuration
-    input  logic                 cdc_frame_enable,
-    output logic                 frame_cdc_take_req,
-    input  logic                 cdc_frame_take_done,
-    input  logic                 cdc_frame_take_valid,
-    output logic                 frame_cdc_running,
-    input  slv_global_cfg_t      cdc_frame_global,
+    input  logic            cdc_frame_enable,
+    output logic            frame_cdc_take_req,
+    input  logic            cdc_frame_take_done,
+    input  logic            cdc_frame_take_valid,
+    output logic            frame_cdc_running,
+    input  slv_global_cfg_t cdc_frame_global,
 
     // Display timing
-    input  logic                 disp_line_start,
-    input  logic [COORD_W-1:0]   disp_line_index,
+    input logic               disp_line_start,
+    input logic [COORD_W-1:0] disp_line_index,
 
     // Pose port
-    input  logic                 pose_valid,
-    output logic                 pose_ready,
-    input  slv_pose_t            pose_data,
+    input  logic      pose_valid,
+    output logic      pose_ready,
+    input  slv_pose_t pose_data,
 
     // Slice setup
-    output logic                 frame_setup_frame_start,
-    input  logic                 setup_frame_frame_done,
-    output logic                 frame_setup_slice_start,
-    output logic [SLICE_W-1:0]   frame_setup_slice_index,
-    output logic                 frame_setup_slice_bank,
-    output slv_pose_t            frame_setup_slice_pose,
-    input  logic                 setup_frame_slice_done,
+    output logic                    frame_setup_frame_start,
+    input  logic                    setup_frame_frame_done,
+    output logic                    frame_setup_slice_start,
+    output logic      [SLICE_W-1:0] frame_setup_slice_index,
+    output logic                    frame_setup_slice_bank,
+    output slv_pose_t               frame_setup_slice_pose,
+    input  logic                    setup_frame_slice_done,
 
     // Grid fetch
-    output logic                 frame_grid_frame_start,
+    output logic frame_grid_frame_start,
 
     // Eye pipelines
-    output logic                 frame_eye_running,
-    output logic                 frame_eye_frame_start,
-    output logic                 frame_eye_frame_parity,
-    output logic                 frame_eye_abandon,
-    input  logic [EYES-1:0]      eye_frame_slice_done,
-    input  logic [EYES-1:0]      eye_frame_frame_done,
+    output logic            frame_eye_running,
+    output logic            frame_eye_frame_start,
+    output logic            frame_eye_frame_parity,
+    output logic            frame_eye_abandon,
+    input  logic [EYES-1:0] eye_frame_slice_done,
+    input  logic [EYES-1:0] eye_frame_frame_done,
 
     // Events
-    output logic                 frame_event_frame,
-    output logic                 frame_event_late_pose,
-    output logic                 frame_event_late_slice,
-    output logic                 frame_event_timing_error
+    output logic frame_event_frame,
+    output logic frame_event_late_pose,
+    output logic frame_event_late_slice,
+    output logic frame_event_timing_error
 );
 
-  assign frame_cdc_take_req = 1'b0;
-  assign frame_cdc_running = 1'b0;
-  assign pose_ready = 1'b0;
-  assign frame_setup_frame_start = 1'b0;
-  assign frame_setup_slice_start = 1'b0;
-  assign frame_setup_slice_index = '0;
-  assign frame_setup_slice_bank = 1'b0;
-  assign frame_setup_slice_pose = '0;
-  assign frame_grid_frame_start = 1'b0;
-  assign frame_eye_running = 1'b0;
-  assign frame_eye_frame_start = 1'b0;
-  assign frame_eye_frame_parity = 1'b0;
-  assign frame_eye_abandon = 1'b0;
-  assign frame_event_frame = 1'b0;
-  assign frame_event_late_pose = 1'b0;
-  assign frame_event_late_slice = 1'b0;
-  assign frame_event_timing_error = 1'b0;
+  localparam int unsigned CYCLE_W = 16;
+  localparam int unsigned OFFSET_W = CYCLE_W + 2;
+  localparam int unsigned BACK_LINES_W = 5;
+  localparam int unsigned BACK_LINES_LIMIT = (1 << BACK_LINES_W) - 1;
+  localparam int unsigned SUM_W = COORD_W + 1;
+  localparam int unsigned SLICE_SHIFT = $clog2(SLICE_ROWS);
+
+  localparam slv_pose_t IDENTITY_POSE = '{
+      orientation: '{x: FP32_ZERO, y: FP32_ZERO, z: FP32_ZERO, w: FP32_ONE},
+      position: '{x: FP32_ZERO, y: FP32_ZERO, z: FP32_ZERO}
+  };
+
+  typedef logic signed [OFFSET_W-1:0] offset_t;
+
+  typedef enum logic [1:0] {
+    TAKE_IDLE    = 2'd0,
+    TAKE_REQUEST = 2'd1,
+    TAKE_START   = 2'd2,
+    TAKE_WORK    = 2'd3
+  } take_state_e;
+
+  typedef enum logic [1:0] {
+    WINDOW_IDLE = 2'd0,
+    WINDOW_BACK = 2'd1,
+    WINDOW_WRAP = 2'd2
+  } window_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Line length and V_TOTAL
+  // ---------------------------------------------------------------------------
+  logic [CYCLE_W-1:0] line_cycles_q;
+  logic [CYCLE_W-1:0] line_length_q;
+  logic               line_seen_q;
+  logic               line_length_valid_q;
+  logic [COORD_W-1:0] v_total_q;
+  logic               v_total_pending_q;
+  logic               take_apply_now;
+  logic               take_apply_later;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_cycles_q       <= '0;
+      line_length_q       <= '0;
+      line_seen_q         <= 1'b0;
+      line_length_valid_q <= 1'b0;
+    end else if (disp_line_start) begin
+      line_cycles_q       <= CYCLE_W'(1);
+      line_seen_q         <= 1'b1;
+      line_length_valid_q <= line_seen_q;
+      if (line_seen_q) begin
+        line_length_q <= line_cycles_q;
+      end
+    end else if (line_cycles_q != '1) begin
+      line_cycles_q <= line_cycles_q + 1'b1;
+    end
+  end
+
+  // A running engine keeps the old V_TOTAL until the next line 0, because the
+  // lines before it still belong to the old timing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_total_q         <= '0;
+      v_total_pending_q <= 1'b0;
+    end else if (take_apply_now) begin
+      v_total_q         <= cdc_frame_global.v_total;
+      v_total_pending_q <= 1'b0;
+    end else if (take_apply_later) begin
+      v_total_pending_q <= 1'b1;
+    end else if (disp_line_start && (disp_line_index == '0) && v_total_pending_q) begin
+      v_total_q         <= cdc_frame_global.v_total;
+      v_total_pending_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pose window placement
+  // ---------------------------------------------------------------------------
+  // The window opens POSE_WINDOW cycles before a boundary, which can lie lines
+  // before the boundary's own line start. It is placed at an offset after the
+  // start of an earlier line, found by adding whole measured lines.
+  window_state_e                    window_state_q;
+  offset_t                          window_search_q;
+  logic          [BACK_LINES_W-1:0] window_back_q;
+  logic          [       SUM_W-1:0] window_wrap_q;
+  logic          [     CYCLE_W-1:0] window_offset_q;
+  logic          [     COORD_W-1:0] window_lines_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_state_q  <= WINDOW_IDLE;
+      window_search_q <= '0;
+      window_back_q   <= '0;
+      window_wrap_q   <= '0;
+      window_offset_q <= CYCLE_W'(1);
+      window_lines_q  <= '0;
+    end else begin
+      unique case (window_state_q)
+        WINDOW_IDLE: begin
+          if (disp_line_start && line_length_valid_q) begin
+            window_state_q <= WINDOW_BACK;
+            window_search_q <= offset_t'(cdc_frame_global.lead_cycles) -
+                offset_t'(cdc_frame_global.pose_window);
+            window_back_q <= '0;
+          end
+        end
+        WINDOW_BACK: begin
+          if ((window_search_q < offset_t'(1)) && (32'(window_back_q) < BACK_LINES_LIMIT)) begin
+            window_search_q <= window_search_q + offset_t'(line_length_q);
+            window_back_q   <= window_back_q + 1'b1;
+          end else begin
+            window_state_q <= WINDOW_WRAP;
+            window_wrap_q  <= SUM_W'(window_back_q) + SUM_W'(cdc_frame_global.lead_lines);
+          end
+        end
+        WINDOW_WRAP: begin
+          if ((window_wrap_q >= SUM_W'(v_total_q)) && (v_total_q != '0)) begin
+            window_wrap_q <= window_wrap_q - SUM_W'(v_total_q);
+          end else begin
+            window_state_q <= WINDOW_IDLE;
+            window_lines_q <= COORD_W'(window_wrap_q);
+            window_offset_q <= (window_search_q < offset_t'(1)) ? CYCLE_W'(1) :
+                CYCLE_W'(window_search_q);
+          end
+        end
+        default: window_state_q <= WINDOW_IDLE;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next line decode
+  // ---------------------------------------------------------------------------
+  // The line after each strobe is decoded ahead, so a boundary at LEAD_CYCLES 0
+  // needs only an index compare in the strobe cycle.
+  logic [COORD_W-1:0] next_line_q;
+  logic [        1:0] decode_step_q;
+  logic [  SUM_W-1:0] boundary_sum_q;
+  logic [  SUM_W-1:0] window_sum_q;
+  logic               next_valid_q;
+  logic               next_boundary_q;
+  logic [SLICE_W-1:0] next_boundary_slice_q;
+  logic               next_window_q;
+  logic [SLICE_W-1:0] next_window_slice_q;
+  logic               line_predicted;
+  logic [SLICE_W-1:0] frame_slices;
+
+  assign frame_slices = SLICE_W'(cdc_frame_global.height >> SLICE_SHIFT);
+
+  // Display width, background, grid bases and eye poses belong to other units
+  logic unused_global;
+
+  assign unused_global = ^{cdc_frame_global.width, cdc_frame_global.background,
+                           cdc_frame_global.grid_base, cdc_frame_global.eye_pose};
+
+  function automatic logic [SUM_W-1:0] wrap_line(logic [SUM_W-1:0] sum, logic [COORD_W-1:0] total);
+    return (sum >= SUM_W'(total)) ? sum - SUM_W'(total) : sum;
+  endfunction
+
+  function automatic logic slice_line(logic [SUM_W-1:0] row, logic [COORD_W-1:0] height);
+    return (row < SUM_W'(height)) && (row[SLICE_SHIFT-1:0] == '0);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_line_q           <= '0;
+      decode_step_q         <= '0;
+      boundary_sum_q        <= '0;
+      window_sum_q          <= '0;
+      next_valid_q          <= 1'b0;
+      next_boundary_q       <= 1'b0;
+      next_boundary_slice_q <= '0;
+      next_window_q         <= 1'b0;
+      next_window_slice_q   <= '0;
+    end else if (disp_line_start) begin
+      next_line_q   <= (32'(disp_line_index) + 1 >= 32'(v_total_q)) ? '0 : disp_line_index + 1'b1;
+      decode_step_q <= 2'd1;
+      next_valid_q  <= 1'b0;
+    end else if (decode_step_q == 2'd1) begin
+      boundary_sum_q <= SUM_W'(next_line_q) + SUM_W'(cdc_frame_global.lead_lines);
+      window_sum_q   <= SUM_W'(next_line_q) + SUM_W'(window_lines_q);
+      decode_step_q  <= 2'd2;
+    end else if (decode_step_q == 2'd2) begin
+      logic [SUM_W-1:0] boundary_row;
+      logic [SUM_W-1:0] window_row;
+      boundary_row = wrap_line(boundary_sum_q, v_total_q);
+      window_row   = wrap_line(window_sum_q, v_total_q);
+      next_boundary_q       <= slice_line(boundary_row, cdc_frame_global.height);
+      next_boundary_slice_q <= SLICE_W'(boundary_row >> SLICE_SHIFT);
+      next_window_q         <= slice_line(window_row, cdc_frame_global.height);
+      next_window_slice_q   <= SLICE_W'(window_row >> SLICE_SHIFT);
+      next_valid_q          <= (next_line_q < v_total_q);
+      decode_step_q         <= 2'd0;
+    end
+  end
+
+  assign line_predicted = disp_line_start && next_valid_q && (disp_line_index == next_line_q);
+
+  // ---------------------------------------------------------------------------
+  // Boundary and window timers
+  // ---------------------------------------------------------------------------
+  logic               boundary_armed_q;
+  logic [CYCLE_W-1:0] boundary_count_q;
+  logic [SLICE_W-1:0] boundary_slice_q;
+  logic               boundary_now;
+  logic [SLICE_W-1:0] boundary_now_slice;
+  logic               window_armed_q;
+  logic [CYCLE_W-1:0] window_count_q;
+  logic [SLICE_W-1:0] window_slice_q;
+  logic               window_open_q;
+  logic               window_engaged;
+  logic               window_opens;
+  logic [SLICE_W-1:0] window_opens_slice;
+  logic               strobe_boundary;
+  logic               strobe_window;
+
+  assign strobe_boundary = line_predicted && next_boundary_q;
+  assign strobe_window   = line_predicted && next_window_q;
+
+  always_comb begin
+    boundary_now       = 1'b0;
+    boundary_now_slice = boundary_slice_q;
+    if (strobe_boundary && (cdc_frame_global.lead_cycles == '0)) begin
+      boundary_now       = 1'b1;
+      boundary_now_slice = next_boundary_slice_q;
+    end else if (boundary_armed_q && (boundary_count_q == '0)) begin
+      boundary_now = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boundary_armed_q <= 1'b0;
+      boundary_count_q <= '0;
+      boundary_slice_q <= '0;
+    end else if (strobe_boundary && (cdc_frame_global.lead_cycles != '0)) begin
+      boundary_armed_q <= 1'b1;
+      boundary_count_q <= cdc_frame_global.lead_cycles - 1'b1;
+      boundary_slice_q <= next_boundary_slice_q;
+    end else if (boundary_armed_q) begin
+      boundary_armed_q <= (boundary_count_q != '0);
+      boundary_count_q <= boundary_count_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    window_opens       = 1'b0;
+    window_opens_slice = window_slice_q;
+    if (strobe_window && (window_offset_q == CYCLE_W'(1))) begin
+      window_opens       = 1'b1;
+      window_opens_slice = next_window_slice_q;
+    end else if (window_armed_q && (window_count_q == CYCLE_W'(1))) begin
+      window_opens = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_armed_q <= 1'b0;
+      window_count_q <= '0;
+      window_slice_q <= '0;
+    end else if (strobe_window && (window_offset_q != CYCLE_W'(1))) begin
+      window_armed_q <= 1'b1;
+      window_count_q <= window_offset_q - 1'b1;
+      window_slice_q <= next_window_slice_q;
+    end else if (window_armed_q) begin
+      window_armed_q <= (window_count_q != CYCLE_W'(1));
+      window_count_q <= window_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_open_q <= 1'b0;
+    end else if (boundary_now) begin
+      window_open_q <= 1'b0;
+    end else if (window_opens && window_engaged) begin
+      window_open_q <= 1'b1;
+    end
+  end
+
+  assign pose_ready = window_open_q && !boundary_now;
+
+  // ---------------------------------------------------------------------------
+  // Pending and slice pose
+  // ---------------------------------------------------------------------------
+  slv_pose_t               pending_pose_q;
+  logic                    pending_valid_q;
+  slv_pose_t               slice_pose_q;
+  logic                    boundary_q;
+  logic      [SLICE_W-1:0] boundary_slice_index_q;
+  logic                    boundary_engaged;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boundary_q             <= 1'b0;
+      boundary_slice_index_q <= '0;
+    end else begin
+      boundary_q <= boundary_now;
+      if (boundary_now) begin
+        boundary_slice_index_q <= boundary_now_slice;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q <= 1'b0;
+      slice_pose_q    <= IDENTITY_POSE;
+    end else if (boundary_q) begin
+      pending_valid_q <= 1'b0;
+      if (boundary_engaged && pending_valid_q) begin
+        slice_pose_q <= pending_pose_q;
+      end
+    end else if (pose_valid && pose_ready) begin
+      pending_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pose_valid && pose_ready) begin
+      pending_pose_q <= pose_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine state
+  // ---------------------------------------------------------------------------
+  take_state_e            take_state_q;
+  logic                   enable_q;
+  logic                   immediate_allowed_q;
+  logic                   running_q;
+  logic                   armed_q;
+  logic                   armed_immediate_q;
+  logic                   take_point_wait_q;
+  logic                   take_wanted_q;
+  logic                   work_done_q;
+  logic                   producing_q;
+  logic                   setup_busy_q;
+  logic                   take_line_seen_q;
+  logic                   parity_q;
+  logic        [EYES-1:0] eye_done_q;
+  logic                   stopped;
+  logic                   immediate_take;
+  logic                   take_point;
+  logic                   frame_start;
+  logic                   take_done_ok;
+  logic                   take_discarded;
+  logic                   boundary_first;
+  logic                   boundary_produce;
+  logic                   boundary_skip;
+  logic                   abandon;
+
+  assign stopped = !running_q && !armed_q && !take_point_wait_q;
+  assign immediate_take = stopped && enable_q && immediate_allowed_q && (take_state_q == TAKE_IDLE);
+  assign take_point     = disp_line_start && (disp_line_index == cdc_frame_global.height) &&
+      (running_q || take_point_wait_q) && !armed_q;
+  assign take_done_ok   = (take_state_q == TAKE_REQUEST) && cdc_frame_take_done && cdc_frame_take_valid;
+  assign take_discarded = (take_state_q == TAKE_REQUEST) && cdc_frame_take_done && !cdc_frame_take_valid;
+  assign frame_start = (take_state_q == TAKE_START) && !setup_busy_q;
+
+  // Slice 0's boundary decides the fate of the frame that follows
+  assign boundary_first = boundary_q && (boundary_slice_index_q == '0);
+  assign boundary_produce = boundary_first && armed_q && (work_done_q || !armed_immediate_q);
+  assign boundary_skip = boundary_first && armed_q && !work_done_q && armed_immediate_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= cdc_frame_enable;
+    end
+  end
+
+  // An immediate take needs ENABLE seen low since the last discarded take, so an
+  // APB reset during a take does not start a frame from the reset copy.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      immediate_allowed_q <= 1'b1;
+    end else if (take_discarded) begin
+      immediate_allowed_q <= 1'b0;
+    end else if (!enable_q) begin
+      immediate_allowed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q         <= 1'b0;
+      take_point_wait_q <= 1'b0;
+    end else if (boundary_first) begin
+      running_q         <= boundary_produce;
+      take_point_wait_q <= boundary_skip;
+    end else if (take_point) begin
+      take_point_wait_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q           <= 1'b0;
+      armed_immediate_q <= 1'b0;
+      take_wanted_q     <= 1'b0;
+    end else if (immediate_take || (take_point && enable_q)) begin
+      armed_q           <= 1'b1;
+      armed_immediate_q <= immediate_take;
+      take_wanted_q     <= 1'b1;
+    end else begin
+      if (take_discarded || boundary_first) begin
+        armed_q <= 1'b0;
+      end
+      if ((take_state_q == TAKE_IDLE) && !producing_q) begin
+        take_wanted_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Take
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_state_q <= TAKE_IDLE;
+      work_done_q  <= 1'b0;
+    end else begin
+      unique case (take_state_q)
+        TAKE_IDLE: begin
+          if (take_wanted_q && !producing_q) begin
+            take_state_q <= TAKE_REQUEST;
+            work_done_q  <= 1'b0;
+          end
+        end
+        TAKE_REQUEST: begin
+          if (take_done_ok) begin
+            take_state_q <= TAKE_START;
+          end else if (take_discarded) begin
+            take_state_q <= TAKE_IDLE;
+          end
+        end
+        TAKE_START: begin
+          if (frame_start) begin
+            take_state_q <= TAKE_WORK;
+          end
+        end
+        TAKE_WORK: begin
+          if (setup_frame_frame_done) begin
+            take_state_q <= TAKE_IDLE;
+            work_done_q  <= 1'b1;
+          end
+        end
+        default: take_state_q <= TAKE_IDLE;
+      endcase
+    end
+  end
+
+  // The crossing starts a take on a level in its idle state, so the request
+  // drops in the cycle that reports the take done.
+  assign frame_cdc_take_req = (take_state_q == TAKE_REQUEST) && !cdc_frame_take_done;
+
+  assign take_apply_now = frame_start && armed_immediate_q;
+  assign take_apply_later = frame_start && !armed_immediate_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_eye_frame_start   <= 1'b0;
+      frame_grid_frame_start  <= 1'b0;
+      frame_setup_frame_start <= 1'b0;
+      frame_event_frame       <= 1'b0;
+      parity_q                <= 1'b0;
+    end else begin
+      frame_eye_frame_start   <= frame_start;
+      frame_grid_frame_start  <= frame_start;
+      frame_setup_frame_start <= frame_start;
+      frame_event_frame       <= frame_start;
+      if (frame_start) begin
+        parity_q <= !parity_q;
+      end
+    end
+  end
+
+  assign frame_eye_frame_parity = parity_q;
+
+  // ---------------------------------------------------------------------------
+  // Production of the previous frame
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      producing_q <= 1'b0;
+      eye_done_q  <= '0;
+    end else if (frame_start) begin
+      producing_q <= 1'b1;
+      eye_done_q  <= '0;
+    end else if (boundary_skip) begin
+      producing_q <= 1'b0;
+    end else begin
+      eye_done_q <= eye_done_q | eye_frame_frame_done;
+      if (&(eye_done_q | eye_frame_frame_done)) begin
+        producing_q <= 1'b0;
+      end
+    end
+  end
+
+  // Abandon at the line start after the take point if the frame is unfinished
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_line_seen_q <= 1'b0;
+    end else if (frame_start) begin
+      take_line_seen_q <= 1'b0;
+    end else if (disp_line_start) begin
+      take_line_seen_q <= running_q && (disp_line_index == cdc_frame_global.height);
+    end
+  end
+
+  assign abandon = disp_line_start && take_line_seen_q && producing_q && !frame_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_eye_abandon <= 1'b0;
+    end else begin
+      frame_eye_abandon <= abandon;
+    end
+  end
+
+  assign frame_eye_running = running_q;
+  assign frame_cdc_running = running_q;
+
+  // ---------------------------------------------------------------------------
+  // Slice dispatch
+  // ---------------------------------------------------------------------------
+  logic                        dispatch_open_q;
+  logic [SLICE_W:0]            slices_due_q;
+  logic [SLICE_W:0]            next_setup_q;
+  logic [SLICE_W:0]            frame_slices_q;
+  logic [ EYES-1:0][SLICE_W:0] slices_done_q;
+  logic                        bank_free;
+  logic                        setup_ready;
+  logic                        dispatch;
+  logic                        boundary_in_frame;
+
+  // Bank k mod 2 is free once both eyes have finished slice k - 2
+  always_comb begin
+    bank_free = 1'b1;
+    for (int eye = 0; eye < EYES; eye++) begin
+      if ((next_setup_q >= (SLICE_W + 1)'(2)) && (slices_done_q[eye] + 1'b1 < next_setup_q)) begin
+        bank_free = 1'b0;
+      end
+    end
+  end
+
+  assign setup_ready = !setup_busy_q && (take_state_q == TAKE_IDLE) && bank_free &&
+      ((next_setup_q != '0) || work_done_q);
+  assign dispatch = dispatch_open_q && (next_setup_q < slices_due_q) && setup_ready &&
+      !frame_setup_slice_start;
+
+  // Later boundaries of a produced frame, slice 0 counted by boundary_produce
+  assign boundary_in_frame = boundary_q && running_q && dispatch_open_q &&
+      (boundary_slice_index_q != '0) && ((SLICE_W + 1)'(boundary_slice_index_q) < frame_slices_q);
+  assign boundary_engaged = boundary_produce || boundary_in_frame;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_open_q <= 1'b0;
+      slices_due_q    <= '0;
+      next_setup_q    <= '0;
+      frame_slices_q  <= '0;
+    end else begin
+      if (boundary_produce) begin
+        dispatch_open_q <= 1'b1;
+        slices_due_q    <= (SLICE_W + 1)'(1);
+        next_setup_q    <= '0;
+        frame_slices_q  <= (SLICE_W + 1)'(frame_slices);
+      end else begin
+        if (boundary_in_frame && ((SLICE_W + 1)'(boundary_slice_index_q) >= slices_due_q)) begin
+          slices_due_q <= (SLICE_W + 1)'(boundary_slice_index_q) + 1'b1;
+        end
+        if (dispatch) begin
+          next_setup_q <= next_setup_q + 1'b1;
+        end
+        if (abandon || (boundary_first && !boundary_produce)) begin
+          dispatch_open_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slices_done_q <= '0;
+    end else if (frame_start) begin
+      slices_done_q <= '0;
+    end else begin
+      for (int eye = 0; eye < EYES; eye++) begin
+        if (eye_frame_slice_done[eye]) begin
+          slices_done_q[eye] <= slices_done_q[eye] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_busy_q <= 1'b0;
+    end else if (frame_setup_frame_start || frame_setup_slice_start) begin
+      setup_busy_q <= 1'b1;
+    end else if (setup_frame_frame_done || setup_frame_slice_done) begin
+      setup_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_setup_slice_start <= 1'b0;
+      frame_setup_slice_index <= '0;
+      frame_setup_slice_bank  <= 1'b0;
+      frame_setup_slice_pose  <= IDENTITY_POSE;
+    end else begin
+      frame_setup_slice_start <= dispatch;
+      if (dispatch) begin
+        frame_setup_slice_index <= SLICE_W'(next_setup_q);
+        frame_setup_slice_bank  <= next_setup_q[0];
+        frame_setup_slice_pose  <= slice_pose_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window engagement and events
+  // ---------------------------------------------------------------------------
+  // Slice 0's window opens for a frame that is armed. Later windows open while
+  // a frame is in production, or armed when LEAD_LINES puts them before line 0.
+  assign window_engaged = (window_opens_slice == '0) ? armed_q :
+      ((running_q && dispatch_open_q) || armed_q);
+
+  logic late_slice;
+
+  // A setup that cannot start in the cycle after its boundary is late
+  assign late_slice = boundary_in_frame &&
+      !((next_setup_q == (SLICE_W + 1)'(boundary_slice_index_q)) && setup_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_event_late_pose    <= 1'b0;
+      frame_event_late_slice   <= 1'b0;
+      frame_event_timing_error <= 1'b0;
+    end else begin
+      frame_event_late_pose    <= boundary_q && boundary_engaged && !pending_valid_q;
+      frame_event_late_slice   <= late_slice;
+      frame_event_timing_error <= boundary_produce && !work_done_q;
+    end
+  end
 
 endmodule

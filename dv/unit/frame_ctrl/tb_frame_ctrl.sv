@@ -1,0 +1,789 @@
+// =============================================================================
+// tb_frame_ctrl.sv : frame control against display, take, setup and eye models
+// =============================================================================
+
+module tb_frame_ctrl;
+
+  import slv_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 3000000;
+  localparam int unsigned TAKE_CYCLES = 24;
+  localparam int unsigned HISTORY = 4096;
+
+  // Cycles from a boundary to the setup start that it causes
+  localparam int unsigned START_DELAY = 3;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  string       scenario = "reset";
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL tb_frame_ctrl: watchdog in scenario %s", scenario);
+      $finish;
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors < 40) $display("ERROR %0d [%s]: %s", cycle, scenario, message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration seen by the core
+  // ---------------------------------------------------------------------------
+  slv_global_cfg_t committed;
+  slv_global_cfg_t active;
+  logic            enable = 1'b0;
+
+  function automatic slv_global_cfg_t timing(int unsigned height, int unsigned v_total,
+                                             int unsigned lead_lines, int unsigned lead_cycles,
+                                             int unsigned window);
+    slv_global_cfg_t config_value;
+    config_value             = '0;
+    config_value.width       = COORD_W'(256);
+    config_value.height      = COORD_W'(height);
+    config_value.v_total     = COORD_W'(v_total);
+    config_value.lead_lines  = 8'(lead_lines);
+    config_value.lead_cycles = 16'(lead_cycles);
+    config_value.pose_window = 16'(window);
+    return config_value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Display timing generator
+  // ---------------------------------------------------------------------------
+  int unsigned               line_length = 100;
+  int unsigned               display_v_total = 280;
+  int unsigned               display_next_v_total = 280;
+  int unsigned               display_count = 0;
+  int unsigned               display_line = 0;
+  int unsigned               line_start_cycle           [HISTORY];
+  logic                      disp_line_start;
+  logic        [COORD_W-1:0] disp_line_index;
+
+  always @(posedge clk) begin
+    if (display_count + 1 >= line_length) begin
+      display_count <= 0;
+      if (display_line + 1 >= display_v_total) begin
+        display_line    <= 0;
+        display_v_total <= display_next_v_total;
+      end else begin
+        display_line <= display_line + 1;
+      end
+    end else begin
+      display_count <= display_count + 1;
+    end
+  end
+
+  assign disp_line_start = (display_count == 0);
+  assign disp_line_index = COORD_W'(display_line);
+
+  always @(posedge clk) begin
+    if (disp_line_start) line_start_cycle[display_line] = cycle;
+  end
+
+  task automatic wait_line(int unsigned line);
+    do @(negedge clk); while (!(disp_line_start && (display_line == line)));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic                    take_req;
+  logic                    take_done = 1'b0;
+  logic                    take_valid = 1'b0;
+  logic                    cdc_running;
+  logic                    pose_valid = 1'b0;
+  logic                    pose_ready;
+  slv_pose_t               pose_data = '0;
+  logic                    setup_frame_start;
+  logic                    setup_frame_done = 1'b0;
+  logic                    slice_start;
+  logic      [SLICE_W-1:0] slice_index;
+  logic                    slice_bank;
+  slv_pose_t               slice_pose;
+  logic                    setup_slice_done = 1'b0;
+  logic                    grid_frame_start;
+  logic                    eye_running;
+  logic                    eye_frame_start;
+  logic                    eye_parity;
+  logic                    eye_abandon;
+  logic      [   EYES-1:0] eye_slice_done = '0;
+  logic      [   EYES-1:0] eye_frame_done = '0;
+  logic                    event_frame;
+  logic                    event_late_pose;
+  logic                    event_late_slice;
+  logic                    event_timing_error;
+
+  slv_frame_ctrl u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cdc_frame_enable        (enable),
+      .frame_cdc_take_req      (take_req),
+      .cdc_frame_take_done     (take_done),
+      .cdc_frame_take_valid    (take_valid),
+      .frame_cdc_running       (cdc_running),
+      .cdc_frame_global        (active),
+      .disp_line_start         (disp_line_start),
+      .disp_line_index         (disp_line_index),
+      .pose_valid              (pose_valid),
+      .pose_ready              (pose_ready),
+      .pose_data               (pose_data),
+      .frame_setup_frame_start (setup_frame_start),
+      .setup_frame_frame_done  (setup_frame_done),
+      .frame_setup_slice_start (slice_start),
+      .frame_setup_slice_index (slice_index),
+      .frame_setup_slice_bank  (slice_bank),
+      .frame_setup_slice_pose  (slice_pose),
+      .setup_frame_slice_done  (setup_slice_done),
+      .frame_grid_frame_start  (grid_frame_start),
+      .frame_eye_running       (eye_running),
+      .frame_eye_frame_start   (eye_frame_start),
+      .frame_eye_frame_parity  (eye_parity),
+      .frame_eye_abandon       (eye_abandon),
+      .eye_frame_slice_done    (eye_slice_done),
+      .eye_frame_frame_done    (eye_frame_done),
+      .frame_event_frame       (event_frame),
+      .frame_event_late_pose   (event_late_pose),
+      .frame_event_late_slice  (event_late_slice),
+      .frame_event_timing_error(event_timing_error)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Take model: a fixed delay, the active copy replaced with the done pulse
+  // ---------------------------------------------------------------------------
+  int unsigned take_count = 0;
+  int unsigned take_busy = 0;
+  int unsigned take_request_cycle = 0;
+  bit          discard_next = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_busy  <= 0;
+      take_done  <= 1'b0;
+      take_valid <= 1'b0;
+      active     <= '0;
+    end else begin
+      take_done  <= 1'b0;
+      take_valid <= 1'b0;
+      if (take_done && take_req) fail("take request still high in the done cycle");
+      if (take_busy == 0) begin
+        if (take_req && !take_done) begin
+          take_busy          <= TAKE_CYCLES;
+          take_request_cycle <= cycle;
+        end
+      end else if (take_busy == 1) begin
+        take_busy  <= 0;
+        take_done  <= 1'b1;
+        take_valid <= !discard_next;
+        if (!discard_next) begin
+          active     <= committed;
+          take_count <= take_count + 1;
+        end
+        discard_next <= 1'b0;
+      end else begin
+        take_busy <= take_busy - 1;
+        if (!take_req) fail("take request dropped before done");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Setup model: fixed program lengths, one program at a time
+  // ---------------------------------------------------------------------------
+  int unsigned setup_frame_cycles = 800;
+  int unsigned setup_slice_cycles = 300;
+  int unsigned setup_busy = 0;
+  bit          setup_busy_slice = 1'b0;
+  int unsigned setup_current = 0;
+  int unsigned work_done_cycle = 0;
+  int unsigned frame_start_cycle = 0;
+  bit          setup_ready_slice        [64];
+
+  // Slice starts seen, in order
+  int unsigned start_cycle              [ $];
+  int unsigned start_boundary           [ $];
+  int unsigned start_index              [ $];
+  slv_pose_t   start_pose               [ $];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_busy       <= 0;
+      setup_frame_done <= 1'b0;
+      setup_slice_done <= 1'b0;
+    end else begin
+      setup_frame_done <= 1'b0;
+      setup_slice_done <= 1'b0;
+      if ((setup_frame_start || slice_start) && (setup_busy != 0)) fail("setup started while busy");
+      if (setup_frame_start && slice_start) fail("frame and slice setup together");
+      if (setup_frame_start) begin
+        setup_busy       <= setup_frame_cycles;
+        setup_busy_slice <= 1'b0;
+        frame_start_cycle = cycle;
+      end else if (slice_start) begin
+        setup_busy       <= setup_slice_cycles;
+        setup_busy_slice <= 1'b1;
+        setup_current    <= slice_index;
+        if (slice_bank !== slice_index[0]) fail("slice bank is not the index parity");
+        start_cycle.push_back(cycle);
+        start_boundary.push_back(line_start_cycle[boundary_line(slice_index, active, display_v_total
+                                 )] + active.lead_cycles);
+        start_index.push_back(slice_index);
+        start_pose.push_back(slice_pose);
+      end else if (setup_busy == 1) begin
+        setup_busy <= 0;
+        if (setup_busy_slice) begin
+          setup_slice_done <= 1'b1;
+          setup_ready_slice[setup_current] = 1'b1;
+        end else begin
+          setup_frame_done <= 1'b1;
+          work_done_cycle = cycle;
+        end
+      end else if (setup_busy > 1) begin
+        setup_busy <= setup_busy - 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Eye models: slices in order after their setup, frame done after the last
+  // ---------------------------------------------------------------------------
+  int unsigned eye_slice_cycles = 200;
+  int          eye_stall_slice = -1;
+  int unsigned eye_stall_cycles = 0;
+  int unsigned abandon_count = 0;
+  int unsigned abandon_cycle = 0;
+
+  for (genvar eye = 0; eye < EYES; eye++) begin : g_eye
+    int unsigned done_count;
+    int unsigned busy;
+    bit          frame_over;
+    bit          producing;
+    int unsigned slices;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        done_count = 0;
+        busy       = 0;
+        frame_over = 1'b1;
+        producing  = 1'b0;
+        eye_slice_done[eye] <= 1'b0;
+        eye_frame_done[eye] <= 1'b0;
+      end else begin
+        eye_slice_done[eye] <= 1'b0;
+        eye_frame_done[eye] <= 1'b0;
+        if (eye_frame_start) begin
+          done_count = 0;
+          busy       = 0;
+          frame_over = 1'b0;
+          producing  = 1'b0;
+          slices     = active.height / SLICE_ROWS;
+          if (eye == 0) for (int k = 0; k < 64; k++) setup_ready_slice[k] = 1'b0;
+        end else if (eye_abandon && !frame_over) begin
+          frame_over = 1'b1;
+          eye_frame_done[eye] <= 1'b1;
+        end else if (!frame_over) begin
+          if (!producing && setup_ready_slice[done_count]) begin
+            producing = 1'b1;
+            busy = eye_slice_cycles + eye;
+            if (int'(done_count) == eye_stall_slice) busy = busy + eye_stall_cycles;
+          end else if (producing) begin
+            if (busy > 1) begin
+              busy = busy - 1;
+            end else begin
+              producing = 1'b0;
+              eye_slice_done[eye] <= 1'b1;
+              done_count++;
+              if (done_count == slices) begin
+                frame_over = 1'b1;
+                eye_frame_done[eye] <= 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pose port driver and monitors
+  // ---------------------------------------------------------------------------
+  int unsigned handshake_cycle        [$];
+  slv_pose_t   handshake_pose         [$];
+  int unsigned window_rise = 0;
+  int unsigned window_fall = 0;
+  logic        pose_ready_q = 1'b0;
+  int unsigned late_pose_count = 0;
+  int unsigned late_slice_count = 0;
+  int unsigned timing_error_count = 0;
+  int unsigned frame_event_count = 0;
+  int unsigned eye_start_count = 0;
+
+  always @(posedge clk) begin
+    pose_ready_q <= pose_ready;
+    if (pose_ready && !pose_ready_q) window_rise = cycle;
+    if (!pose_ready && pose_ready_q) window_fall = cycle;
+    if (pose_valid && pose_ready) begin
+      handshake_cycle.push_back(cycle);
+      handshake_pose.push_back(pose_data);
+    end
+    if (event_late_pose) late_pose_count++;
+    if (event_late_slice) late_slice_count++;
+    if (event_timing_error) timing_error_count++;
+    if (event_frame) frame_event_count++;
+    if (eye_frame_start) eye_start_count++;
+    if (eye_abandon) begin
+      abandon_count++;
+      abandon_cycle = cycle;
+    end
+    if (rst_n && $isunknown({pose_ready, take_req, slice_start, setup_frame_start, eye_running}))
+      fail("control output unknown");
+  end
+
+  function automatic slv_pose_t make_pose(int unsigned tag);
+    slv_pose_t pose;
+    pose = '0;
+    pose.orientation.w = FP32_ONE;
+    pose.position.x = 32'(tag);
+    return pose;
+  endfunction
+
+  // Offer one pose from a given cycle until it is taken
+  task automatic offer_pose(int unsigned at_cycle, int unsigned tag);
+    while (cycle < at_cycle) @(negedge clk);
+    pose_valid = 1'b1;
+    pose_data  = make_pose(tag);
+    do @(posedge clk); while (!pose_ready);
+    @(negedge clk);
+    pose_valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Expected boundaries
+  // ---------------------------------------------------------------------------
+  function automatic int unsigned boundary_line(int unsigned slice, slv_global_cfg_t config_value,
+                                                int unsigned v_total);
+    int line;
+    line = int'(slice * SLICE_ROWS) - int'(config_value.lead_lines);
+    if (line < 0) line = line + int'(v_total);
+    return line;
+  endfunction
+
+  // Checks every slice start after a given point against its boundary
+  task automatic check_starts(int unsigned first, int unsigned v_total, bit check_windows);
+    for (int unsigned n = first; n < start_cycle.size(); n++) begin
+      if (start_cycle[n] != start_boundary[n] + START_DELAY) begin
+        fail($sformatf(
+             "slice %0d started at %0d, boundary at %0d",
+             start_index[n],
+             start_cycle[n],
+             start_boundary[n]
+             ));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenario helpers
+  // ---------------------------------------------------------------------------
+  task automatic core_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    start_cycle.delete();
+    start_boundary.delete();
+    start_index.delete();
+    start_pose.delete();
+    handshake_cycle.delete();
+    handshake_pose.delete();
+    late_pose_count    = 0;
+    late_slice_count   = 0;
+    timing_error_count = 0;
+    frame_event_count  = 0;
+    eye_start_count    = 0;
+    abandon_count      = 0;
+    eye_stall_slice    = -1;
+    rst_n              = 1'b1;
+  endtask
+
+  // Waits for the next slice start of a given index, or fails after a limit
+  task automatic wait_slice(int unsigned index, int unsigned limit);
+    int unsigned deadline;
+    deadline = cycle + limit;
+    do @(negedge clk); while (!(slice_start && (slice_index == index)) && (cycle < deadline));
+    if (cycle >= deadline) fail($sformatf("no setup of slice %0d", index));
+    @(negedge clk);
+  endtask
+
+  // Verifies that the slices of one frame start in order and exactly once
+  task automatic check_order(int unsigned first, int unsigned count);
+    if (start_index.size() < first + count) begin
+      fail($sformatf("%0d slice starts, expected at least %0d", start_index.size() - first, count));
+      return;
+    end
+    for (int unsigned n = 0; n < count; n++) begin
+      if (start_index[first+n] != n) begin
+        fail($sformatf("start %0d is slice %0d", n, start_index[first+n]));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  // Take after reset, boundaries, pose window edges and late pose
+  task automatic scenario_windows();
+    int unsigned first;
+    int unsigned boundary;
+    int unsigned hold_tag;
+    scenario             = "windows";
+    line_length          = 100;
+    display_next_v_total = 280;
+    committed            = timing(256, 280, 2, 10, 150);
+    enable               = 1'b1;
+    core_reset();
+
+    // Immediate take at once
+    repeat (4) @(negedge clk);
+    if (!take_req && (take_busy == 0) && (take_count == 0)) fail("no take after reset");
+
+    // First produced frame: wait for its slice 0, then offer poses per slice
+    wait_slice(0, 200000);
+    first = start_cycle.size() - 1;
+    if (!eye_running) fail("not running after slice 0");
+    wait_slice(0, 200000);
+    first = start_cycle.size() - 1;
+
+    // Slice 1: one handshake in the window; slice 2: last cycle of the window
+    boundary = line_start_cycle[boundary_line(0, active, 280)] + active.lead_cycles;
+    boundary = boundary + 32 * line_length;
+    offer_pose(boundary - 100, 11);
+    wait_slice(1, 10000);
+    if (start_pose[$] !== make_pose(11)) fail("slice 1 did not take its pose");
+    if (window_fall != boundary)
+      fail($sformatf("window closed at %0d, boundary %0d", window_fall, boundary));
+    if (window_rise != boundary - 150)
+      fail($sformatf("window opened at %0d, expected %0d", window_rise, boundary - 150));
+
+    boundary = boundary + 32 * line_length;
+    offer_pose(boundary - 1, 12);
+    if (handshake_cycle[$] != boundary - 1) fail("handshake not in the last window cycle");
+    wait_slice(2, 10000);
+    if (start_pose[$] !== make_pose(12)) fail("slice 2 did not take a pose from the last cycle");
+
+    // Slice 3: offered at the boundary, taken in slice 4's window
+    boundary = boundary + 32 * line_length;
+    hold_tag = late_pose_count;
+    offer_pose(boundary, 13);
+    if (handshake_cycle[$] != boundary + 32 * line_length - 150)
+      fail("late offer not taken at the next window");
+    if (start_pose[start_pose.size()-2] !== make_pose(12))
+      fail("slice 3 did not hold the old pose");
+    if (late_pose_count != hold_tag + 1) fail("late pose not counted for slice 3");
+    wait_slice(4, 10000);
+    if (start_pose[$] !== make_pose(13)) fail("slice 4 did not take the waiting pose");
+
+    // Several handshakes: the newest wins
+    boundary = boundary + 64 * line_length;
+    offer_pose(boundary - 140, 14);
+    offer_pose(boundary - 60, 15);
+    wait_slice(5, 10000);
+    if (start_pose[$] !== make_pose(15)) fail("slice 5 did not take the newest pose");
+
+    wait_slice(0, 100000);
+    check_starts(first, 280, 1'b1);
+    check_order(first, 8);
+    if (late_slice_count != 0) fail("late slice without a busy bank");
+    if (timing_error_count != 0) fail("timing error with enough blanking");
+    if (eye_start_count != frame_event_count) fail("frame starts and frame events differ");
+    $display("tb_frame_ctrl: windows checked, %0d frames, %0d late poses", frame_event_count,
+             late_pose_count);
+  endtask
+
+  // V_TOTAL switch from 1950 to 280 lines and back (design review R12)
+  task automatic scenario_v_total();
+    int unsigned first;
+    scenario             = "v_total";
+    line_length          = 40;
+    setup_frame_cycles   = 600;
+    setup_slice_cycles   = 300;
+    eye_slice_cycles     = 200;
+    display_next_v_total = 1950;
+    committed            = timing(1920, 1950, 2, 10, 150);
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 400000);
+    first = start_cycle.size() - 1;
+    wait_slice(59, 400000);
+    check_order(first, 60);
+    check_starts(first, 1950, 1'b0);
+
+    // Commit the small timing; the display follows at its next line 0
+    committed = timing(256, 280, 2, 10, 150);
+    display_next_v_total = 280;
+    wait_line(0);
+    wait_slice(0, 400000);
+    first = start_cycle.size() - 1;
+    if (display_v_total != 280) fail("display did not switch");
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 280, 1'b0);
+
+    // And back to 1950
+    committed = timing(1920, 1950, 2, 10, 150);
+    display_next_v_total = 1950;
+    wait_line(0);
+    wait_slice(0, 400000);
+    first = start_cycle.size() - 1;
+    wait_slice(59, 400000);
+    check_order(first, 60);
+    check_starts(first, 1950, 1'b0);
+    if (timing_error_count != 0) fail("timing error across the switch");
+    $display("tb_frame_ctrl: V_TOTAL switched 1950, 280, 1950 with %0d frames", frame_event_count);
+  endtask
+
+  // Busy bank: slice 1 held in the eyes past boundaries 3 and 4 (design review R13)
+  task automatic scenario_busy_bank();
+    int unsigned first;
+    scenario             = "busy_bank";
+    line_length          = 100;
+    setup_frame_cycles   = 800;
+    display_next_v_total = 280;
+    committed            = timing(256, 280, 2, 10, 150);
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    wait_slice(0, 200000);
+    first = start_cycle.size() - 1;
+    eye_stall_slice = 1;
+    eye_stall_cycles = 3 * 32 * line_length + 500;
+    wait_slice(7, 100000);
+    eye_stall_slice = -1;
+    check_order(first, 8);
+    if (late_slice_count != 2) fail($sformatf("%0d late slices, expected 2", late_slice_count));
+    for (int unsigned n = first + 3; n < first + 6; n++) begin
+      if (start_cycle[n] <= start_cycle[n-1]) fail("waiting setups out of order");
+    end
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    wait_slice(7, 100000);
+    check_starts(first, 280, 1'b0);
+    $display("tb_frame_ctrl: busy bank gave %0d late slices and recovered", late_slice_count);
+  endtask
+
+  // Blanking at the minimum and one line below (design review R9)
+  task automatic scenario_timing_error();
+    int unsigned first;
+    int unsigned work;
+    int unsigned minimum;
+    scenario             = "timing_error";
+    line_length          = 100;
+    setup_frame_cycles   = 1500;
+    display_next_v_total = 280;
+    committed            = timing(256, 280, 2, 10, 150);
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    wait_line(256);
+    wait_slice(0, 200000);
+    work = work_done_cycle - line_start_cycle[256];
+
+    // Smallest blanking with (V_TOTAL - LEAD_LINES - H) N_L + LEAD_CYCLES >= work
+    minimum = 256 + 2 + (work - 10 + line_length - 1) / line_length;
+    committed = timing(256, minimum, 2, 10, 150);
+    display_next_v_total = minimum;
+    wait_line(0);
+    wait_slice(0, 200000);
+    wait_slice(0, 200000);
+    first = timing_error_count;
+    if (timing_error_count != 0) fail("timing error at the minimum blanking");
+
+    committed = timing(256, minimum - 1, 2, 10, 150);
+    display_next_v_total = minimum - 1;
+    wait_line(0);
+    wait_slice(0, 200000);
+    wait_slice(0, 200000);
+    if (timing_error_count == 0) fail("no timing error one line below the minimum");
+    if (start_cycle[$] != work_done_cycle + START_DELAY)
+      fail("slice 0 did not start when the work was done");
+    first = start_cycle.size() - 1;
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    $display("tb_frame_ctrl: take work %0d cycles, minimum V_TOTAL %0d, %0d timing errors below",
+             work, minimum, timing_error_count);
+  endtask
+
+  // ENABLE rising while stopped: immediate take, V_TOTAL applied at once
+  task automatic scenario_enable_rise();
+    int unsigned first;
+    scenario             = "enable_rise";
+    line_length          = 100;
+    setup_frame_cycles   = 800;
+    display_next_v_total = 300;
+    committed            = timing(256, 280, 2, 10, 150);
+    enable               = 1'b0;
+    core_reset();
+    wait_line(0);
+    wait_line(0);
+    if (take_count != 0 && take_busy != 0) fail("take while ENABLE is low");
+    committed = timing(256, 300, 2, 10, 150);
+    wait_line(100);
+    enable = 1'b1;
+    repeat (4) @(negedge clk);
+    if (!take_req) fail("no immediate take after ENABLE rose");
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    if (display_line != 300 - 2)
+      fail($sformatf("slice 0 at line %0d, expected %0d", display_line, 298));
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    $display("tb_frame_ctrl: ENABLE rise took at once");
+  endtask
+
+  // Abandon one line after the take point
+  task automatic scenario_abandon();
+    int unsigned frames;
+    scenario             = "abandon";
+    line_length          = 100;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    wait_slice(0, 200000);
+    eye_stall_slice  = 7;
+    eye_stall_cycles = 1000000;
+    wait_line(257);
+    repeat (2) @(negedge clk);
+    if (abandon_count != 1) fail("no abandon one line after the take point");
+    if (abandon_cycle != line_start_cycle[257] + 1) fail("abandon not at the line start");
+    eye_stall_slice = -1;
+    frames = frame_event_count;
+    wait_slice(0, 100000);
+    wait_slice(7, 100000);
+    if (frame_event_count != frames + 1) fail("no take after the abandon");
+    $display("tb_frame_ctrl: abandon at line H + 1");
+  endtask
+
+  // ENABLE falling mid-frame (design review R14)
+  task automatic scenario_enable_fall();
+    int unsigned first;
+    int unsigned takes;
+    scenario = "enable_fall";
+    line_length = 100;
+    enable = 1'b1;
+    wait_slice(0, 200000);
+    first = start_cycle.size() - 1;
+    wait_slice(3, 100000);
+    enable = 1'b0;
+    takes  = take_count;
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    wait_line(0);
+    if (eye_running) fail("still running after the frame");
+    wait_line(0);
+    if (take_count != takes) fail("take after ENABLE fell");
+    if (start_cycle.size() != first + 8) fail("setup after ENABLE fell");
+    if (pose_ready) fail("pose window open while stopped");
+    $display("tb_frame_ctrl: ENABLE fall finished the frame and stopped");
+  endtask
+
+  // Core reset mid-frame resumes at a later frame (design review R11)
+  task automatic scenario_reset_mid_frame();
+    int unsigned first;
+    scenario = "reset_mid_frame";
+    enable   = 1'b1;
+    wait_line(0);
+    wait_slice(0, 200000);
+    wait_slice(3, 100000);
+    core_reset();
+    wait_slice(0, 200000);
+    first = start_cycle.size() - 1;
+    if (start_index[0] != 0) fail("first setup after reset is not slice 0");
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    $display("tb_frame_ctrl: reset mid-frame resumed at slice 0");
+  endtask
+
+  // ENABLE rising too close to slice 0: that frame is skipped, the next produced
+  task automatic scenario_enable_skip();
+    int unsigned first;
+    int unsigned frames;
+    scenario             = "enable_skip";
+    line_length          = 100;
+    setup_frame_cycles   = 800;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b0;
+    wait_line(0);
+    core_reset();
+    wait_line(300 - 2 - 5);
+    enable = 1'b1;
+    wait_line(0);
+    if (start_cycle.size() != 0) fail("slice set up for a frame whose take work was late");
+    if (eye_running) fail("running during a skipped frame");
+    if (timing_error_count != 0) fail("timing error for a skipped frame");
+    frames = frame_event_count;
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    if (frame_event_count != frames + 1) fail("no take at the skipped frame's take point");
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    $display("tb_frame_ctrl: late immediate take skipped one frame");
+  endtask
+
+  // A discarded take starts no frame, and the engine waits for ENABLE to fall
+  task automatic scenario_discard();
+    int unsigned starts;
+    scenario = "discard";
+    enable   = 1'b1;
+    wait_slice(0, 200000);
+    wait_slice(4, 100000);
+    discard_next = 1'b1;
+    starts = eye_start_count;
+    wait_line(0);
+    wait_line(100);
+    if (eye_start_count != starts) fail("frame started from a discarded take");
+    if (eye_running) fail("running after a discarded take");
+    wait_line(0);
+    if (take_busy != 0 || eye_start_count != starts) fail("take again with ENABLE still high");
+    enable = 1'b0;
+    repeat (10) @(negedge clk);
+    enable = 1'b1;
+    wait_slice(7, 200000);
+    if (eye_start_count != starts + 1) fail("no take after ENABLE rose again");
+    $display("tb_frame_ctrl: discarded take started no frame");
+  endtask
+
+  initial begin
+    committed = '0;
+    repeat (3) @(negedge clk);
+    scenario_windows();
+    scenario_v_total();
+    scenario_busy_bank();
+    scenario_timing_error();
+    scenario_enable_rise();
+    scenario_abandon();
+    scenario_enable_fall();
+    scenario_reset_mid_frame();
+    scenario_enable_skip();
+    scenario_discard();
+    if (errors == 0) $display("PASS tb_frame_ctrl");
+    else $display("FAIL tb_frame_ctrl: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

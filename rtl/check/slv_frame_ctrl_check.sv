@@ -1,0 +1,134 @@
+// =============================================================================
+// slv_frame_ctrl_check.sv : take, window and dispatch assertions
+// =============================================================================
+
+module slv_frame_ctrl_check
+  import slv_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               frame_cdc_take_req,
+    input logic               cdc_frame_take_done,
+    input logic               pose_ready,
+    input logic               boundary_now,
+    input logic               setup_busy_q,
+    input logic               frame_setup_frame_start,
+    input logic               frame_setup_slice_start,
+    input logic [SLICE_W-1:0] frame_setup_slice_index,
+    input logic               frame_setup_slice_bank,
+    input logic [  SLICE_W:0] next_setup_q,
+    input logic [  SLICE_W:0] slices_due_q,
+    input logic [  SLICE_W:0] frame_slices_q,
+    input logic               dispatch_open_q,
+    input logic               frame_eye_frame_start,
+    input logic               frame_eye_abandon,
+    input logic               frame_eye_running,
+    input logic               boundary_first,
+    input logic               frame_event_late_slice,
+    input logic               frame_event_timing_error
+);
+
+  // Slice index of the previous setup
+  logic [SLICE_W-1:0] last_slice_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_slice_q <= '0;
+    end else if (frame_setup_slice_start) begin
+      last_slice_q <= frame_setup_slice_index;
+    end
+  end
+
+  a_take_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_cdc_take_req |=> frame_cdc_take_req || cdc_frame_take_done)
+  else $error("%m: take request dropped before done");
+
+  a_take_drop_on_done :
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_frame_take_done |-> !frame_cdc_take_req)
+  else $error("%m: take request high in the done cycle");
+
+  a_ready_closed_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_now |-> !pose_ready)
+  else $error("%m: pose port ready in a boundary cycle");
+
+  a_setup_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (frame_setup_frame_start || frame_setup_slice_start) |-> !setup_busy_q)
+  else $error("%m: setup started while busy");
+
+  a_one_setup_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(frame_setup_frame_start && frame_setup_slice_start))
+  else $error("%m: frame and slice setup started together");
+
+  a_slice_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_setup_slice_start |-> (frame_setup_slice_bank == frame_setup_slice_index[0]))
+  else $error("%m: slice set up in the wrong bank");
+
+  a_slice_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_setup_slice_start |->
+      (frame_setup_slice_index == '0) || (frame_setup_slice_index == last_slice_q + 1'b1))
+  else $error("%m: slice %0d set up out of order", frame_setup_slice_index);
+
+  a_dispatch_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch_open_q |-> (next_setup_q <= slices_due_q) && (slices_due_q <= frame_slices_q))
+  else $error("%m: slice counters out of range");
+
+  a_running_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) (frame_eye_running != $past(
+      frame_eye_running
+  )) |-> $past(
+      boundary_first
+  ))
+  else $error("%m: running changed away from slice 0's boundary");
+
+  a_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (frame_eye_frame_start || frame_eye_abandon || frame_event_late_slice ||
+       frame_event_timing_error) |=>
+      !(frame_eye_frame_start || frame_eye_abandon || frame_event_timing_error))
+  else $error("%m: frame pulse held for more than a cycle");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        frame_cdc_take_req,
+        pose_ready,
+        frame_setup_frame_start,
+        frame_setup_slice_start,
+        frame_eye_frame_start,
+        frame_eye_abandon,
+        frame_eye_running
+      }
+  ))
+  else $error("%m: control output unknown");
+
+endmodule
+
+bind slv_frame_ctrl slv_frame_ctrl_check u_frame_ctrl_check (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .frame_cdc_take_req      (frame_cdc_take_req),
+    .cdc_frame_take_done     (cdc_frame_take_done),
+    .pose_ready              (pose_ready),
+    .boundary_now            (boundary_now),
+    .setup_busy_q            (setup_busy_q),
+    .frame_setup_frame_start (frame_setup_frame_start),
+    .frame_setup_slice_start (frame_setup_slice_start),
+    .frame_setup_slice_index (frame_setup_slice_index),
+    .frame_setup_slice_bank  (frame_setup_slice_bank),
+    .next_setup_q            (next_setup_q),
+    .slices_due_q            (slices_due_q),
+    .frame_slices_q          (frame_slices_q),
+    .dispatch_open_q         (dispatch_open_q),
+    .frame_eye_frame_start   (frame_eye_frame_start),
+    .frame_eye_abandon       (frame_eye_abandon),
+    .frame_eye_running       (frame_eye_running),
+    .boundary_first          (boundary_first),
+    .frame_event_late_slice  (frame_event_late_slice),
+    .frame_event_timing_error(frame_event_timing_error)
+);
