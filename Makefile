@@ -41,16 +41,16 @@ lint: $(BUILDS:%=lint-%) lint-check
 lint-%:
 	@echo "lint $*: $(BUILD_$*)"
 	@$(VERILATOR_LINT) -F $(RTL_LIST) --top-module $(TOP) $(BUILD_$*:%=-G%)
-	@slang -q -F $(RTL_LIST) --top $(TOP) $(BUILD_$*:%=-G%)
+	@slang -q -Werror -F $(RTL_LIST) --top $(TOP) $(BUILD_$*:%=-G%)
 
 # The checkers are linted bound into the top and into every library module
 lint-check:
 	@echo "lint checkers"
 	@$(VERILATOR_LINT) -F $(RTL_LIST) -F $(CHECK_LIST) --top-module $(TOP)
-	@slang -q -F $(RTL_LIST) -F $(CHECK_LIST) --top $(TOP)
+	@slang -q -Werror -F $(RTL_LIST) -F $(CHECK_LIST) --top $(TOP)
 	@for module in $(LIB_MODULES); do \
 	  $(VERILATOR_LINT) -F $(RTL_LIST) -F $(CHECK_LIST) --top-module $$module || exit 1; \
-	  slang -q -F $(RTL_LIST) -F $(CHECK_LIST) --top $$module || exit 1; \
+	  slang -q -Werror -F $(RTL_LIST) -F $(CHECK_LIST) --top $$module || exit 1; \
 	done
 	@$(VERILATOR_LINT) -F $(RTL_LIST) -F $(CHECK_LIST) --top-module slv_fifo -GDEPTH=64
 

@@ -5,7 +5,7 @@
 `verilator_config
 
 // Package constants serve every build, and a small build leaves some unread
-lint_off -rule UNUSEDPARAM -file "*slv_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 
 // A zero-latency delay is a plain wire and has no use for its clock and reset
 lint_off -rule UNUSEDSIGNAL -file "*lib/slv_delay.sv" -match "*'clk'*"
