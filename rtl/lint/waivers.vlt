@@ -26,20 +26,12 @@ lint_off -rule UNUSEDSIGNAL -file "*slv_eye.sv" -match "*'filter_blend_tag'*"
 // -----------------------------------------------------------------------------
 // A port-only frame reads none of its inputs or parameters. Each pair below is
 // removed when its unit is written.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_regs.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_regs.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_cfg_cdc.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_cfg_cdc.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_frame_ctrl.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/slv_frame_ctrl.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_setup.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_setup.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_grid_fetch.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/slv_grid_fetch.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_axi_read.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/slv_axi_read.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_xform_table.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_xform_table.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_binner.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/slv_binner.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_raygen.sv"
@@ -48,8 +40,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_lane.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/slv_lane.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_texel_fetch.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/slv_texel_fetch.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_filter.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_filter.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_blend.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/slv_blend.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_stream_out.sv"
