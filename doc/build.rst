@@ -151,7 +151,7 @@ Each test runs in its own folder ``build/test/<name>/``, where its log is kept a
 5. Lint Waivers
 ===============
 
-All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carries a comment with its reason. The waivers of the port-only unit frames are grouped at the end of the file and are removed unit by unit as the units are written. slang runs without waivers.
+All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carries a comment with its reason. The waivers of the port-only unit frames are grouped at the end of the file and are removed unit by unit as the units are written. slang runs without waivers, and any warning it gives fails the target.
 
 6. Continuous Integration
 =========================
