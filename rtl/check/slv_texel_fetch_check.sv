@@ -93,9 +93,23 @@ module slv_texel_fetch_check
   else $error("%m: footprint tag unknown");
 
   // A tag stall always ends
+  localparam int unsigned STALL_LIMIT = 20000;
+
+  logic [$clog2(STALL_LIMIT+1)-1:0] stall_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_cycles_q <= '0;
+    end else if (issue_valid_q && !advance) begin
+      stall_cycles_q <= (32'(stall_cycles_q) < STALL_LIMIT) ? stall_cycles_q + 1'b1 : stall_cycles_q;
+    end else begin
+      stall_cycles_q <= '0;
+    end
+  end
+
   a_stall_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) (issue_valid_q && !advance) [* 20000] |-> 1'b0)
-  else $error("%m: tag stage stalled for 20,000 cycles");
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(stall_cycles_q) < STALL_LIMIT)
+  else $error("%m: tag stage stalled for %0d cycles", STALL_LIMIT);
 
 endmodule
 
