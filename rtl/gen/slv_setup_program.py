@@ -501,7 +501,7 @@ def write_program(results_by_layers, fma_latency, path):
         for name in ("frame", "slice"):
             words = results[name][0]
             rows = [f"          {name.upper()}_PC_W'({pc}): {name}_word = "
-                    f"SETUP_INSTR_W'('h{word:0{hex_w}x});" for pc, word in enumerate(words)]
+                    f"{INSTR_W}'h{word:0{hex_w}x};" for pc, word in enumerate(words)]
             cases.append(f"""      always_comb begin
         case (setup_program_pc)
 {chr(10).join(rows)}
@@ -538,6 +538,10 @@ module slv_setup_program
 
   if (FP_FMA_LATENCY != SCHEDULED_FMA_LATENCY) begin : g_stale
     $error("slv_setup_program: scheduled for another multiply-add latency");
+  end
+
+  if (SETUP_INSTR_W != {INSTR_W}) begin : g_format
+    $error("slv_setup_program: instruction format differs from the package");
   end
 
   case (MAX_LAYERS)
