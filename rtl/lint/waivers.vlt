@@ -21,6 +21,10 @@ lint_off -rule UNUSEDSIGNAL -file "*slv_eye.sv" -match "*'lane_fetch_tag'*"
 lint_off -rule UNUSEDSIGNAL -file "*slv_eye.sv" -match "*'filter_blend_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*slv_eye.sv" -match "*'filter_blend_tag'*"
 
+// Setup register indexes are sized for 16 layers, and a smaller register file
+// leaves their top bit unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_setup.sv" -match "*'read_b_index_s1'*"
+
 // -----------------------------------------------------------------------------
 // Unit frames
 // -----------------------------------------------------------------------------
