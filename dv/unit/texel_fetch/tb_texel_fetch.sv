@@ -659,6 +659,31 @@ module tb_texel_fetch
     end
   end
 
+  // Lookups of lane 0 that repeat a miss made one, two or three clocks before
+  int                     reuse_seen        [4];
+  logic [LINE_ADDR_W-1:0] miss_line_history [4];
+  bit                     miss_history_valid[4];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int distance = 0; distance < 4; distance++) miss_history_valid[distance] <= 1'b0;
+    end else begin
+      if (u_texel_fetch.g_lane[0].u_tag.lookup_s2) begin
+        for (int distance = 1; distance < 4; distance++) begin
+          if (miss_history_valid[distance] && miss_line_history[distance] == u_texel_fetch.g_lane[0].u_tag.line_s2) begin
+            reuse_seen[distance]++;
+          end
+        end
+      end
+      for (int distance = 2; distance < 4; distance++) begin
+        miss_line_history[distance]  <= miss_line_history[distance-1];
+        miss_history_valid[distance] <= miss_history_valid[distance-1];
+      end
+      miss_line_history[1]  <= u_texel_fetch.g_lane[0].u_tag.line_s2;
+      miss_history_valid[1] <= u_texel_fetch.g_lane[0].u_tag.alloc;
+    end
+  end
+
   // Rate measurement
   longint window_start_cycle;
   longint window_start_pixels;
@@ -712,6 +737,12 @@ module tb_texel_fetch
       reuse_after_miss(1 + round % 3, round);
     end
     wait_drained("reuse after miss");
+    $display("lookups repeating a miss after 1, 2 and 3 clocks: %0d, %0d, %0d", reuse_seen[1],
+             reuse_seen[2], reuse_seen[3]);
+    if (reuse_seen[1] == 0 || reuse_seen[2] == 0 || reuse_seen[3] == 0) begin
+      $error("a repeat lookup one, two or three clocks after a miss was not exercised");
+      errors++;
+    end
 
     // Magnification at 8 pixels per texel
     ready_percent = 70;
