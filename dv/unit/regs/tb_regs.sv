@@ -771,6 +771,19 @@ module tb_regs;
   // Take tests
   // ---------------------------------------------------------------------------
   int unsigned take_clk_max = 0;
+  int unsigned busy_run = 0;
+  int unsigned busy_max = 0;
+
+  // Longest stretch of COMMIT hold per take, in pclk cycles
+  always @(posedge pclk) begin
+    if (cdc_regs_take_busy === 1'b1 && presetn && rst_n) begin
+      busy_run++;
+      if (busy_run > busy_max) busy_max = busy_run;
+    end else begin
+      busy_run = 0;
+    end
+  end
+
   int unsigned take_pclk_max = 0;
   int unsigned take_clk_min = 1 << 30;
 
@@ -1310,6 +1323,8 @@ module tb_regs;
     $display(
         "tb_regs: %s reads across a core reset returned zero %0d and the value %0d times, %0d discards",
         label, reset_read_zero, reset_read_value, discard_seen);
+    $display("tb_regs: %s TAKE_BUSY lasts up to %0d pclk cycles", label, busy_max);
+    busy_max         = 0;
     commit_waited    = 0;
     commit_saw_old   = 0;
     commit_saw_new   = 0;
