@@ -2,8 +2,6 @@
 // slv_xform_table.sv : two banks of per-layer transforms for one eye
 // =============================================================================
 
-// Flops rather than RAM: every port reads a whole 24-word entry each cycle and
-// writes are single words, so a RAM would need a copy per port and a write mask.
 module slv_xform_table
   import slv_pkg::*;
 #(
@@ -27,48 +25,79 @@ module slv_xform_table
     output slv_table_entry_t [READ_PORTS-1:0]              table_unit_entry
 );
 
-  localparam int unsigned BANKS = 2;
+  localparam int unsigned ROWS = 2 * MAX_LAYERS;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned HALF_W = XFORM_WORDS * 32;
+  localparam int unsigned BOUND_PORT = READ_PORTS - 1;
+  localparam logic [TABLE_WORD_W-1:0] LAST_COUNT = TABLE_WORD_W'(TABLE_WORDS - 1);
 
   // ---------------------------------------------------------------------------
-  // Storage, word writes
+  // Entry assembly
   // ---------------------------------------------------------------------------
-  fp32_t [BANKS-1:0][MAX_LAYERS-1:0][TABLE_WORDS-1:0] table_word_q;
+  // The setup writes the 24 words of one entry before any word of the next, in
+  // any order. They gather here and the entry goes to the RAMs with its last
+  // word, so a RAM row is written whole and needs no write mask.
+  fp32_t [ TABLE_WORDS-1:0] staged_q;
+  logic  [TABLE_WORD_W-1:0] staged_count_q;
+  fp32_t [ TABLE_WORDS-1:0] entry_words;
+  logic                     entry_write;
+  logic  [       ROW_W-1:0] entry_row;
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    for (genvar layer = 0; layer < MAX_LAYERS; layer++) begin : g_layer
-      for (genvar word = 0; word < TABLE_WORDS; word++) begin : g_word
-        logic word_write;
-
-        assign word_write = setup_table_write && (setup_table_bank == 1'(bank)) &&
-            (32'(setup_table_layer) == layer) && (32'(setup_table_word) == word);
-
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            table_word_q[bank][layer][word] <= '0;
-          end else if (word_write) begin
-            table_word_q[bank][layer][word] <= setup_table_data;
-          end
-        end
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_count_q <= '0;
+    end else if (setup_table_write) begin
+      staged_count_q <= (staged_count_q == LAST_COUNT) ? '0 : staged_count_q + 1'b1;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (setup_table_write) begin
+      staged_q[setup_table_word] <= setup_table_data;
+    end
+  end
+
+  always_comb begin
+    entry_words = staged_q;
+    entry_words[setup_table_word] = setup_table_data;
+  end
+
+  assign entry_write = setup_table_write && (staged_count_q == LAST_COUNT);
+  assign entry_row   = ROW_W'({setup_table_layer, setup_table_bank});
 
   // ---------------------------------------------------------------------------
   // Read ports
   // ---------------------------------------------------------------------------
+  // The binner's port, the last one, returns the bound record and the lanes'
+  // ports the transform, so each port keeps a RAM of half an entry.
   for (genvar port = 0; port < READ_PORTS; port++) begin : g_port
-    slv_table_entry_t entry;
+    logic              port_read;
+    logic [ ROW_W-1:0] port_row;
+    logic [HALF_W-1:0] port_half;
+
+    assign port_read = unit_table_read[port] && (32'(unit_table_layer[port]) < MAX_LAYERS);
+    assign port_row  = ROW_W'({unit_table_layer[port], unit_table_bank[port]});
+
+    slv_ram_1r1w #(
+        .WIDTH(HALF_W),
+        .DEPTH(ROWS)
+    ) u_ram (
+        .clk(clk),
+        .wr_en(entry_write),
+        .wr_addr(entry_row),
+        .wr_data((port == BOUND_PORT) ? entry_words[TABLE_WORDS-1:XFORM_WORDS] :
+                                        entry_words[XFORM_WORDS-1:0]),
+        .rd_en(port_read),
+        .rd_addr(port_row),
+        .rd_data(port_half)
+    );
 
     always_comb begin
-      entry = '0;
-      if (32'(unit_table_layer[port]) < MAX_LAYERS) begin
-        entry = table_word_q[unit_table_bank[port]][unit_table_layer[port]];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (unit_table_read[port]) begin
-        table_unit_entry[port] <= entry;
+      table_unit_entry[port] = '0;
+      if (port == BOUND_PORT) begin
+        table_unit_entry[port].bound = port_half;
+      end else begin
+        table_unit_entry[port].xform = port_half;
       end
     end
   end

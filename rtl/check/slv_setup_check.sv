@@ -5,17 +5,19 @@
 module slv_setup_check
   import slv_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic [     1:0] state_q,
-    input logic            program_slice_q,
-    input logic            frame_setup_frame_start,
-    input logic            frame_setup_slice_start,
-    input logic            setup_frame_frame_done,
-    input logic            setup_frame_slice_done,
-    input logic            setup_table_write,
-    input logic [EYES-1:0] setup_eye_ready,
-    input logic            route_valid_wb
+    input logic               clk,
+    input logic               rst_n,
+    input logic [        1:0] state_q,
+    input logic               program_slice_q,
+    input logic               frame_setup_frame_start,
+    input logic               frame_setup_slice_start,
+    input logic               setup_frame_frame_done,
+    input logic               setup_frame_slice_done,
+    input logic               setup_table_write,
+    input logic               setup_table_eye,
+    input logic [LAYER_W-1:0] setup_table_layer,
+    input logic [   EYES-1:0] setup_eye_ready,
+    input logic               route_valid_wb
 );
 
   localparam logic [1:0] IDLE = 2'd0;
@@ -32,6 +34,28 @@ module slv_setup_check
       left_ready_seen <= 1'b1;
     end
   end
+
+  // Words written of the entry in progress, per eye
+  logic [EYES-1:0][TABLE_WORD_W-1:0] entry_count_q;
+  logic [EYES-1:0][     LAYER_W-1:0] entry_layer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_count_q <= '0;
+      entry_layer_q <= '0;
+    end else if (setup_table_write) begin
+      entry_layer_q[setup_table_eye] <= setup_table_layer;
+      entry_count_q[setup_table_eye] <=
+          (32'(entry_count_q[setup_table_eye]) == TABLE_WORDS - 1) ? '0 :
+          entry_count_q[setup_table_eye] + 1'b1;
+    end
+  end
+
+  a_entry_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (setup_table_write && (entry_count_q[setup_table_eye] != '0)) |->
+      (setup_table_layer == entry_layer_q[setup_table_eye]))
+  else $error("%m: table entry interleaved with another of the same eye");
 
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -83,6 +107,8 @@ bind slv_setup slv_setup_check u_setup_check (
     .setup_frame_frame_done (setup_frame_frame_done),
     .setup_frame_slice_done (setup_frame_slice_done),
     .setup_table_write      (setup_table_write),
+    .setup_table_eye        (setup_table_eye),
+    .setup_table_layer      (setup_table_layer),
     .setup_eye_ready        (setup_eye_ready),
     .route_valid_wb         (route_valid_wb)
 );

@@ -61,6 +61,7 @@ X_BASE = [0, 32]
 E_BASE = [X_BASE[0] + ALT_BIT, X_BASE[1] + ALT_BIT]
 LAYER_BASE = 64
 LAYER_WORDS = 17
+TABLE_WORDS = 24
 SEED_INDEX_W = 6
 SEED_FRACTION_W = 10
 
@@ -396,6 +397,14 @@ def schedule(program, latency, fixed, temp_base, reg_limit):
             op.reg = fixed[op.dest]
     if next_reg > reg_limit:
         raise SystemExit(f"program needs {next_reg} registers, limit {reg_limit}")
+
+    # The table gathers an entry's words and writes it whole with its last word
+    for eye in range(EYES):
+        writes = [op for op in slots if op is not None and op.word is not None and op.eye == eye]
+        for start in range(0, len(writes), TABLE_WORDS):
+            entry = writes[start:start + TABLE_WORDS]
+            if len({op.layer for op in entry}) != 1 or len({op.word for op in entry}) != TABLE_WORDS:
+                raise SystemExit("table entries of one eye are not written one at a time")
 
     # Markers: the last table write of each eye, the last operation
     for eye in range(EYES):

@@ -84,12 +84,13 @@ module tb_setup;
       .setup_eye_bank         (eye_bank)
   );
 
+  // Port 0 stands for a lane and returns the transform, port 1 for the binner
   for (genvar eye = 0; eye < EYES; eye++) begin : g_table
-    slv_table_entry_t [0:0] entry;
+    slv_table_entry_t [1:0] entry;
 
     slv_xform_table #(
         .MAX_LAYERS(MAX_LAYERS),
-        .READ_PORTS(1)
+        .READ_PORTS(2)
     ) u_table (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -98,13 +99,19 @@ module tb_setup;
         .setup_table_layer(table_layer),
         .setup_table_word (table_word),
         .setup_table_data (table_data),
-        .unit_table_read  (read_enable[eye]),
-        .unit_table_bank  (read_bank),
-        .unit_table_layer (read_layer),
+        .unit_table_read  ({2{read_enable[eye]}}),
+        .unit_table_bank  ({2{read_bank}}),
+        .unit_table_layer ({2{read_layer}}),
         .table_unit_entry (entry)
     );
 
-    assign read_entry[eye] = entry[0];
+    always_comb begin
+      read_entry[eye].xform = entry[0].xform;
+      read_entry[eye].bound = entry[1].bound;
+      if ((entry[0].bound != '0) || (entry[1].xform != '0)) begin
+        read_entry[eye] = '0;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
