@@ -41,19 +41,23 @@ module slv_tb_apb
                           input logic [31:0] wdata, input logic [3:0] strobe,
                           output logic [31:0] rdata, output bit slverr, output bit aborted);
     int waited;
-    apb_paddr   <= address;
-    apb_pwrite  <= is_write;
-    apb_pwdata  <= is_write ? wdata : $urandom;
-    apb_pstrb   <= is_write ? strobe : 4'h0;
-    apb_pprot   <= 3'($urandom);
-    apb_psel    <= 1'b1;
-    apb_penable <= 1'b0;
-    @(posedge pclk);
-    apb_penable <= 1'b1;
-    waited  = 0;
-    aborted = 0;
+
+    // Drive and sample on the falling edge, away from the block's own edge
+    if (pclk !== 1'b0) @(negedge pclk);
+    apb_paddr   = address;
+    apb_pwrite  = is_write;
+    apb_pwdata  = is_write ? wdata : $urandom;
+    apb_pstrb   = is_write ? strobe : 4'h0;
+    apb_pprot   = 3'($urandom);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    @(negedge pclk);
+    apb_penable = 1'b1;
+    waited      = 0;
+    aborted     = 0;
     forever begin
-      @(posedge pclk);
+      // Let outputs that follow PENABLE settle before sampling them
+      #1;
       if (!presetn) begin
         aborted = 1;
         break;
@@ -65,6 +69,7 @@ module slv_tb_apb
         aborted = 1;
         break;
       end
+      @(negedge pclk);
     end
     if (waited > longest_wait) longest_wait = waited;
     rdata  = apb_prdata;
@@ -73,8 +78,9 @@ module slv_tb_apb
             apb_prdata
         )))
       sb.error($sformatf("APB access to 0x%03h completed with unknown PSLVERR or PRDATA", address));
-    apb_psel    <= 1'b0;
-    apb_penable <= 1'b0;
+    @(negedge pclk);
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
     if (is_write && !aborted && !slverr) sb.apb_written(int'(address), wdata, strobe);
   endtask
 

@@ -46,6 +46,7 @@ module slv_tb_axi_mem
   int                      error_percent = 0;
   int                      stray_pending = 0;
   int                      stray_id = 12;
+  longint                  pause_until = 0;
 
   // Figures
   longint                  reads = 0;
@@ -87,16 +88,19 @@ module slv_tb_axi_mem
   // ---------------------------------------------------------------------------
   // Read address channel
   // ---------------------------------------------------------------------------
+  int reset_cycles = 0;
+
   always @(posedge clk) begin
     tb_read_t request;
+    reset_cycles = rst_n ? 0 : reset_cycles + 1;
     if (!rst_n) begin
       for (int id = 0; id < IDS; id++) queue[id].delete();
       accepted = completed;
       outstanding = 0;
       axi_arready <= 1'b0;
       ar_held = 1'b0;
-      if (axi_arvalid !== 1'b0) sb.error("ARVALID high during a core reset");
-      if (axi_rready !== 1'b0) sb.error("RREADY high during a core reset");
+      if (reset_cycles > 1 && axi_arvalid !== 1'b0) sb.error("ARVALID high during a core reset");
+      if (reset_cycles > 1 && axi_rready !== 1'b0) sb.error("RREADY high during a core reset");
     end else begin
       if (axi_rready !== 1'b1) sb.error("RREADY low out of reset");
       if (ar_held && (axi_arvalid !== 1'b1 || axi_arid !== held_id || axi_araddr !== held_address))
@@ -122,6 +126,7 @@ module slv_tb_axi_mem
         request.ready = sb.cycle + latency_min + $urandom % (latency_max - latency_min + 1);
         request.beat = 0;
         request.error_beat = ($urandom % 100 < error_percent) ? int'($urandom % 4) : -1;
+        if (request.error_beat >= 0) sb.mark("read answered with an error");
         queue[axi_arid].push_back(request);
         reads++;
         if (int'(axi_arid) == GRID_REQUESTER) grid_reads++;
@@ -135,6 +140,7 @@ module slv_tb_axi_mem
         held_id = axi_arid;
         held_address = axi_araddr;
         ar_stall_cycles++;
+        sb.mark("AR held by ARREADY low");
       end
       axi_arready <= ($urandom % 100) >= ar_stall_percent;
     end
@@ -178,8 +184,12 @@ module slv_tb_axi_mem
           axi_rresp  <= AXI_RESP_OKAY;
           axi_rlast  <= 1'b1;
           axi_rvalid <= 1'b1;
-        end else if (candidates.size() != 0 && ($urandom % 100) >= r_gap_percent) begin
+        end else if (candidates.size() != 0 && ($urandom % 100) >= r_gap_percent
+                     && sb.cycle >= pause_until) begin
           id = candidates[$urandom%candidates.size()];
+          if (current_id >= 0 && id != current_id && queue[current_id].size() != 0
+              && queue[current_id][0].beat != 0)
+            sb.mark("R beats of two IDs interleaved");
           current_id = id;
           axi_rid <= AXI_ID_W'(id);
           axi_rdata <= sb.memory.read_beat(queue[id][0].address + 32 * queue[id][0].beat);

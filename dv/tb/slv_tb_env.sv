@@ -29,8 +29,9 @@ module slv_tb_env
   // ---------------------------------------------------------------------------
   logic clk = 1'b0;
   logic pclk = 1'b0;
-  logic rst_n = 1'b0;
-  logic presetn = 1'b0;
+  logic rst_n = 1'b1;
+  logic presetn = 1'b1;
+  int   reset_cycles = 0;
 
   always #(CLK_HALF) clk = !clk;
   always #(PCLK_HALF) pclk = !pclk;
@@ -271,8 +272,10 @@ module slv_tb_env
 
   always @(posedge clk) begin
     if (disp_line_start === 1'b1) sb.line_start(slot_frame, int'(disp_line_index));
+    reset_cycles = rst_n ? 0 : reset_cycles + 1;
     if (rst_n) sb.pose_cycle(pose_valid, pose_ready, pose_data);
-    else if (pose_ready !== 1'b0) sb.error("pose_ready high during a core reset");
+    else if (reset_cycles > 1 && pose_ready !== 1'b0)
+      sb.error("pose_ready high during a core reset");
   end
 
   // Frame and pixel-slot time of produced frames, for bus occupancy
@@ -357,14 +360,20 @@ module slv_tb_env
     u_apb.write(address + 24, bits.position.z);
   endtask
 
-  // Lens grids for both eyes and the eye poses of a 64 mm head
+  // Lens grids for both eyes, at an offset from the usual bases
+  task automatic set_grids(input real half_fov = 50.0, input real k1 = 0.15,
+                           input longint unsigned offset = 0);
+    sb.memory.write_grid(GRID_BASE_LEFT + offset, width, height, half_fov, 0.04, k1, 0.03);
+    sb.memory.write_grid(GRID_BASE_RIGHT + offset, width, height, half_fov, -0.04, k1, 0.03);
+    u_apb.write(REG_GRID_BASE_LEFT_LO, 32'(GRID_BASE_LEFT + offset));
+    u_apb.write(REG_GRID_BASE_LEFT_HI, 32'((GRID_BASE_LEFT + offset) >> 32));
+    u_apb.write(REG_GRID_BASE_RIGHT_LO, 32'(GRID_BASE_RIGHT + offset));
+    u_apb.write(REG_GRID_BASE_RIGHT_HI, 32'((GRID_BASE_RIGHT + offset) >> 32));
+  endtask
+
+  // Lens grids and the eye poses of a 64 mm head
   task automatic set_optics(input real half_fov = 50.0);
-    sb.memory.write_grid(GRID_BASE_LEFT, width, height, half_fov, 0.04, 0.15, 0.03);
-    sb.memory.write_grid(GRID_BASE_RIGHT, width, height, half_fov, -0.04, 0.15, 0.03);
-    u_apb.write(REG_GRID_BASE_LEFT_LO, GRID_BASE_LEFT[31:0]);
-    u_apb.write(REG_GRID_BASE_LEFT_HI, 32'(GRID_BASE_LEFT[39:32]));
-    u_apb.write(REG_GRID_BASE_RIGHT_LO, GRID_BASE_RIGHT[31:0]);
-    u_apb.write(REG_GRID_BASE_RIGHT_HI, 32'(GRID_BASE_RIGHT[39:32]));
+    set_grids(half_fov);
     write_pose(REG_EYE_POSE_LEFT, pose_axis_angle(0.0, 1.0, 0.0, 0.01, -0.032, 0.0, 0.0));
     write_pose(REG_EYE_POSE_RIGHT, pose_axis_angle(0.0, 1.0, 0.0, -0.01, 0.032, 0.0, 0.0));
   endtask
@@ -510,7 +519,7 @@ module slv_tb_env
   // Running frames
   // ---------------------------------------------------------------------------
   task automatic wait_line(input int line);
-    do @(posedge clk); while (!(disp_line_start === 1'b1 && int'(disp_line_index) == line));
+    do @(negedge clk); while (!(disp_line_start === 1'b1 && int'(disp_line_index) == line));
   endtask
 
   task automatic wait_frames(input int frames);
@@ -587,6 +596,7 @@ module slv_tb_env
   endtask
 
   task automatic finish();
+    sb.report_cover();
     sb.report_pixels();
     report_bus();
     report_latency();

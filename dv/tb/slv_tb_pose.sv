@@ -45,13 +45,19 @@ module slv_tb_pose
     );
   endfunction
 
-  // Hold a pose until it is taken
+  // Hold a pose until it is taken. Driving and sampling happen on the
+  // falling edge, where the block's outputs are settled.
   task automatic offer(input slv_pose_t pose);
-    pose_data  <= pose;
-    pose_valid <= 1'b1;
-    do @(posedge clk); while (!(pose_ready === 1'b1 && rst_n));
-    pose_valid <= 1'b0;
-    pose_data  <= slv_pose_t'({7{$urandom}});
+    pose_data  = pose;
+    pose_valid = 1'b1;
+    #1;
+    while (!(pose_ready === 1'b1 && rst_n)) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    pose_valid = 1'b0;
+    pose_data  = slv_pose_t'({7{$urandom}});
     sent++;
   endtask
 
@@ -61,22 +67,22 @@ module slv_tb_pose
   initial begin
     int delay;
     forever begin
-      @(posedge clk);
+      @(negedge clk);
       if (!active || !rst_n || pose_ready !== 1'b1) continue;
       if (late_windows > 0) begin
         late_windows--;
-        do @(posedge clk); while (pose_ready === 1'b1);
+        while (pose_ready === 1'b1) @(negedge clk);
         offer(random_pose());
         continue;
       end
       delay = $urandom % (window_cycles * 3 / 4 + 1);
-      repeat (delay) @(posedge clk);
+      repeat (delay) @(negedge clk);
       offer(random_pose());
       if ($urandom % 100 < repeat_percent) begin
-        repeat ($urandom % 8) @(posedge clk);
+        repeat ($urandom % 8) @(negedge clk);
         if (pose_ready === 1'b1) offer(random_pose());
       end
-      while (pose_ready === 1'b1) @(posedge clk);
+      while (pose_ready === 1'b1) @(negedge clk);
     end
   end
 

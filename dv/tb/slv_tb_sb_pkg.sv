@@ -128,6 +128,17 @@ package slv_tb_sb_pkg;
       produced_cycles = 0;
     endfunction
 
+    int cover_count[string];
+
+    function void mark(input string name);
+      if (cover_count.exists(name)) cover_count[name]++;
+      else cover_count[name] = 1;
+    endfunction
+
+    function void report_cover();
+      foreach (cover_count[name]) $display("COVER %-44s %0d", name, cover_count[name]);
+    endfunction
+
     function void clear_latency();
       largest_pose_latency = 0;
       smallest_pose_latency = 1 << 30;
@@ -323,6 +334,7 @@ package slv_tb_sb_pkg;
         ready_count++;
       end
       if (valid === 1'b1 && ready === 1'b1) begin
+        if (offered_valid) mark("second pose in one window");
         offered = pose_from_bits(data);
         offered_cycle = cycle;
         offered_valid = 1;
@@ -356,8 +368,12 @@ package slv_tb_sb_pkg;
         slice_handshake[key] = offered_cycle;
       end else begin
         slice_handshake[key] = -1;
-        if (checked) expect_late_poses++;
-        else idle_boundaries++;
+        if (checked) begin
+          expect_late_poses++;
+          mark("late pose");
+        end else begin
+          idle_boundaries++;
+        end
       end
       slice_pose[key] = latched;
       slice_boundary[key] = cycle;
@@ -384,6 +400,7 @@ package slv_tb_sb_pkg;
       if (!binned.exists(bin_key)) begin
         model.bin_slice(frame_cfg[frame], slice_pose[slice_key], eye, frame, top_row / 32, low,
                         high);
+        if (high > 0) mark("layer dropped in a slice");
         expect_drops_low[eye] += low;
         expect_drops_high[eye] += high;
         binned[bin_key] = 1;
@@ -447,6 +464,7 @@ package slv_tb_sb_pkg;
 
       // Underflow fills
       if (underflow) begin
+        mark("underflow slot");
         underflow_cycles[eye]++;
         in_run = 1;
         if (data[29:0] !== background)
@@ -561,6 +579,21 @@ package slv_tb_sb_pkg;
       desc   = frame_cfg[frame].layer[layer];
       wanted = rp.lane[index*LAYER_LIMIT+layer];
       samples_checked++;
+      if (int'(sample.level) == 0 && wanted.lambda < 0.0) mark("level clamped at 0");
+      if (int'(sample.level) == desc.levels - 1 && wanted.lambda > desc.levels - 1)
+        mark("level clamped at the last level");
+      if (int'(sample.x) == level_width(
+              desc.w0, int'(sample.level)
+          ) - 1 || int'(sample.y) == level_width(
+              desc.h0, int'(sample.level)
+          ) - 1)
+        mark("texel clamped at the far edge");
+      mark($sformatf(
+           "sample of format %0d, straight %0d, texture alpha %0d",
+           desc.format,
+           desc.straight_alpha,
+           desc.use_alpha
+           ));
       if (!wanted.in_rect && !wanted.near_edge) begin
         error($sformatf(
               "eye %0d lane %0d pixel (%0d, %0d) layer %0d: hit, expected a miss (u %f, v %f)",

@@ -55,7 +55,6 @@ module slv_tb_stream
       in_run = 1'b0;
     end else begin
       if (slot === 1'b1 && slot_active === 1'b1) begin
-        if (int'(slot_col) == 0 && int'(slot_row) == 0) lost = 1'b0;
         if (int'(slot_col) == 0 && pending.size() != 0 && !lost)
           sb.error($sformatf(
                    "eye %0d: %0d slots of row %0d were not served by the next line",
@@ -64,13 +63,14 @@ module slv_tb_stream
                    pending[0].row
                    ));
         if (int'(slot_col) == 0) pending.delete();
+        if (int'(slot_col) == 0 && int'(slot_row) == 0) lost = 1'b0;
         head.frame = slot_frame;
         head.row = int'(slot_row);
         head.col = int'(slot_col);
         head.cycle = sb.cycle;
         head.underflow = 1'b0;
         head.refilled = 1'b0;
-        pending.push_back(head);
+        if (!lost) pending.push_back(head);
       end
 
       // The head slot is served, or marked as underflow

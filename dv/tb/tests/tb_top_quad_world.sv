@@ -6,7 +6,8 @@ module tb_top_quad_world #(
     parameter int MAX_LAYERS    = 16,
     parameter int LANES_PER_EYE = 4,
     parameter int CACHE_KIB     = 32,
-    parameter int MAX_WIDTH     = 1920
+    parameter int MAX_WIDTH     = 1920,
+    parameter int V_TOTAL       = 276
 );
 
   import slv_pkg::*;
@@ -25,7 +26,7 @@ module tb_top_quad_world #(
   initial begin
     tb_layer_t layer;
     u_env.reset_all();
-    u_env.set_display();
+    u_env.set_display(256, 256, 288, V_TOTAL);
     u_env.set_optics();
     u_env.set_background(30'h0804_0201);
     layer = u_env.quad(pose_facing(2.0, 6.0, -4.0, 20.0, 15.0, 10.0), 1.6, 1.2, 160, 120, 1);

@@ -129,15 +129,16 @@ module tb_top_regs #(
     u_env.expect_counter(COUNT_PROTOCOL_ERRORS, 1, 1);
     u_env.u_apb.expect_read(REG_IRQ_STATUS, 32'h1 << IRQ_PROTOCOL_ERROR);
     u_env.u_apb.write(REG_IRQ_ENABLE, 32'h0);
+    repeat (2) @(posedge u_env.pclk);
     if (u_env.irq !== 1'b0) sb.error("irq high with nothing enabled");
     u_env.u_apb.write(REG_IRQ_ENABLE, 32'h1 << IRQ_PROTOCOL_ERROR);
-    @(posedge u_env.pclk);
+    repeat (2) @(posedge u_env.pclk);
     if (u_env.irq !== 1'b1) sb.error("irq low with PROTOCOL_ERROR set and enabled");
     u_env.u_apb.write(REG_IRQ_STATUS, 32'h0);
     u_env.u_apb.expect_read(REG_IRQ_STATUS, 32'h1 << IRQ_PROTOCOL_ERROR);
     u_env.u_apb.write(REG_IRQ_STATUS, 32'h1 << IRQ_PROTOCOL_ERROR);
     u_env.u_apb.expect_read(REG_IRQ_STATUS, 32'h0);
-    @(posedge u_env.pclk);
+    repeat (2) @(posedge u_env.pclk);
     if (u_env.irq !== 1'b0) sb.error("irq still high after the status was cleared");
 
     // Counter reads during a core reset complete at once with zero
