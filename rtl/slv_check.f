@@ -13,3 +13,4 @@ check/slv_cfg_cdc_check.sv
 check/slv_fetch_tag_check.sv
 check/slv_texel_fetch_check.sv
 check/slv_axi_read_check.sv
+check/slv_stream_out_check.sv

@@ -361,6 +361,7 @@ package slv_pkg;
   localparam int unsigned FILTER_LINEAR_W = FILTER_FRAC_W + 1;
   localparam int unsigned BLEND_LATENCY = 12;
   localparam int unsigned PIXEL_BUFFER_ROWS = 3;
+  localparam int unsigned ROW_SLOT_W = 2;
 
   // ---------------------------------------------------------------------------
   // Texel fetch

@@ -30,6 +30,8 @@ slv_axi_read.sv
 slv_xform_table.sv
 slv_binner.sv
 slv_raygen.sv
+slv_lane_pipe.sv
+slv_lane_level.sv
 slv_lane.sv
 slv_fetch_gather.sv
 slv_fetch_tag.sv
@@ -41,6 +43,7 @@ slv_filter_unpack.sv
 slv_filter.sv
 slv_blend_order.sv
 slv_blend.sv
+slv_pixel_buffer.sv
 slv_stream_out.sv
 slv_eye.sv
 slv_top.sv

@@ -7,42 +7,402 @@ module slv_stream_out
 #(
     parameter int unsigned MAX_WIDTH = 1920
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  slv_global_cfg_t        cdc_eye_global,
-    input  logic                   frame_eye_running,
-    input  logic                   disp_line_start,
-    input  logic [COORD_W-1:0]     disp_line_index,
+    input logic                          clk,
+    input logic                          rst_n,
+    input slv_global_cfg_t               cdc_eye_global,
+    input logic                          frame_eye_running,
+    input logic                          disp_line_start,
+    input logic            [COORD_W-1:0] disp_line_index,
 
     // Pixels from the blend
-    input  logic                   blend_out_valid,
-    input  slv_pixel_tag_t         blend_out_tag,
-    input  logic [PIXEL_W-1:0]     blend_out_pixel,
+    input logic                         blend_out_valid,
+    input slv_pixel_tag_t               blend_out_tag,
+    input logic           [PIXEL_W-1:0] blend_out_pixel,
 
     // Buffer space for the texel fetch head
-    input  logic                   fetch_out_head_valid,
-    input  slv_pixel_tag_t         fetch_out_head_tag,
-    output logic                   out_fetch_ready,
+    input  logic           fetch_out_head_valid,
+    input  slv_pixel_tag_t fetch_out_head_tag,
+    output logic           out_fetch_ready,
 
     // Next slot, for the ray generator's row pair skip
-    output slv_slot_t              out_raygen_slot,
+    output slv_slot_t out_raygen_slot,
 
     // AXI4-Stream
-    output logic [TDATA_W-1:0]     axis_tdata,
-    output logic                   axis_tvalid,
-    input  logic                   axis_tready,
-    output logic                   axis_tuser,
-    output logic                   axis_tlast,
+    output logic [TDATA_W-1:0] axis_tdata,
+    output logic               axis_tvalid,
+    input  logic               axis_tready,
+    output logic               axis_tuser,
+    output logic               axis_tlast,
 
-    output logic                   out_event_underflow
+    output logic out_event_underflow
 );
 
-  assign out_fetch_ready = 1'b0;
-  assign out_raygen_slot = '0;
-  assign axis_tdata = '0;
-  assign axis_tvalid = 1'b0;
-  assign axis_tuser = 1'b0;
-  assign axis_tlast = 1'b0;
-  assign out_event_underflow = 1'b0;
+  localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned COUNT_W = 2;
+
+  typedef enum logic [1:0] {
+    STREAM_WAIT,
+    STREAM_ACTIVE,
+    STREAM_ARMED
+  } stream_state_e;
+
+  typedef struct packed {
+    logic [PIXEL_W-1:0] pixel;
+    logic               user;
+    logic               last;
+  } beat_t;
+
+  // Row modulo 3, from the sum of base-4 digits
+  function automatic logic [ROW_SLOT_W-1:0] row_slot(input logic [COORD_W-1:0] row);
+    logic [4:0] digit_sum;
+    logic [2:0] folded;
+    digit_sum = '0;
+    for (int digit = 0; digit < COORD_W / 2; digit++) begin
+      digit_sum = digit_sum + 5'(row[2*digit+:2]);
+    end
+    folded = 3'(digit_sum[1:0]) + 3'(digit_sum[3:2]) + 3'(digit_sum[4]);
+    unique case (folded)
+      3'd0, 3'd3, 3'd6: return 2'd0;
+      3'd1, 3'd4, 3'd7: return 2'd1;
+      default: return 2'd2;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Frame and slot state
+  // ---------------------------------------------------------------------------
+  stream_state_e                  state;
+  logic                           frame;
+  logic                           live;
+  logic                           armed_frame;
+  logic                           armed_known;
+  logic          [   COORD_W-1:0] last_col;
+  logic          [   COORD_W-1:0] last_row;
+  logic          [   COORD_W-1:0] issue_row;
+  logic          [   COORD_W-1:0] issue_col;
+  logic          [ROW_SLOT_W-1:0] issue_row_slot;
+  logic          [   COORD_W-1:0] issue_row_ahead;
+  logic                           underflow_run;
+
+  logic                           line_zero;
+  logic                           line_resync;
+  logic                           line_blank;
+  logic                           line_event;
+  logic                           flush;
+  logic                           frame_next;
+  logic                           current_frame;
+  logic                           head_first_pixel;
+  logic                           issue_pixel;
+  logic                           issue_background;
+  logic                           issue_filler;
+  logic                           issue_slot;
+  logic                           underflow_cycle;
+  logic                           slot_reached;
+  logic                           last_slot_of_row;
+  logic                           last_slot_of_frame;
+  logic                           frame_done;
+  logic                           buffer_out_present;
+
+  // Active lines other than 0 place a stream that has lost its position, and
+  // blanking lines tell it that line 0 comes next.
+  assign line_zero = disp_line_start && (disp_line_index == '0);
+  assign line_resync = disp_line_start && (state != STREAM_ACTIVE) && (disp_line_index != '0)
+      && (disp_line_index < cdc_eye_global.height);
+  assign line_blank = disp_line_start && (state == STREAM_WAIT)
+      && (disp_line_index >= cdc_eye_global.height);
+  assign line_event = line_zero || line_resync || line_blank;
+
+  // A stream armed for line 0 keeps what it has prepared
+  assign flush = line_resync || line_blank || (line_zero && (state != STREAM_ARMED));
+
+  assign current_frame = (state == STREAM_ARMED) ? armed_frame : frame;
+
+  // A running frame follows the last one, and the producer's first pixel of a
+  // frame, seen at the fetch head before line 0, names its parity.
+  always_comb begin
+    unique case (state)
+      STREAM_ARMED: frame_next = frame_eye_running ? armed_frame : frame;
+      STREAM_WAIT:  frame_next = armed_known ? armed_frame : frame;
+      default:      frame_next = frame_eye_running ? !frame : frame;
+    endcase
+  end
+
+  assign head_first_pixel = fetch_out_head_valid && (state != STREAM_ACTIVE)
+      && (fetch_out_head_tag.row == '0) && (fetch_out_head_tag.col == '0);
+
+  assign last_slot_of_row = (issue_col == last_col);
+  assign last_slot_of_frame = last_slot_of_row && (issue_row == last_row);
+  assign frame_done = issue_slot && last_slot_of_frame && (state == STREAM_ACTIVE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state           <= STREAM_WAIT;
+      frame           <= 1'b0;
+      live            <= 1'b0;
+      last_col        <= '0;
+      last_row        <= '0;
+      issue_row       <= '0;
+      issue_col       <= '0;
+      issue_row_slot  <= '0;
+      issue_row_ahead <= COORD_W'(PIXEL_BUFFER_ROWS);
+      underflow_run   <= 1'b0;
+    end else if (line_event) begin
+      last_col      <= cdc_eye_global.width - COORD_W'(1);
+      last_row      <= cdc_eye_global.height - COORD_W'(1);
+      underflow_run <= 1'b0;
+      if (line_zero) begin
+        state <= STREAM_ACTIVE;
+        frame <= frame_next;
+        live  <= frame_eye_running;
+      end else if (line_resync) begin
+        state <= STREAM_ACTIVE;
+        live  <= 1'b0;
+      end else begin
+        state <= STREAM_ARMED;
+      end
+      if (flush) begin
+        issue_row       <= line_resync ? disp_line_index : '0;
+        issue_col       <= '0;
+        issue_row_slot  <= line_resync ? row_slot(disp_line_index) : '0;
+        issue_row_ahead <= (line_resync ? disp_line_index : '0) + COORD_W'(PIXEL_BUFFER_ROWS);
+      end
+    end else begin
+      if (issue_slot) begin
+        if (last_slot_of_row) begin
+          issue_col <= '0;
+          issue_row <= issue_row + COORD_W'(1);
+          issue_row_ahead <= issue_row_ahead + COORD_W'(1);
+          issue_row_slot <= (issue_row_slot == ROW_SLOT_W'(PIXEL_BUFFER_ROWS - 1)) ? '0
+                                                                                   : issue_row_slot + ROW_SLOT_W'(1);
+        end else begin
+          issue_col <= issue_col + COORD_W'(1);
+        end
+      end
+      if (frame_done) begin
+        state           <= STREAM_ARMED;
+        last_col        <= cdc_eye_global.width - COORD_W'(1);
+        last_row        <= cdc_eye_global.height - COORD_W'(1);
+        issue_row       <= '0;
+        issue_col       <= '0;
+        issue_row_slot  <= '0;
+        issue_row_ahead <= COORD_W'(PIXEL_BUFFER_ROWS);
+        underflow_run   <= 1'b0;
+      end else if (underflow_cycle) begin
+        underflow_run <= 1'b1;
+      end else if (issue_pixel) begin
+        underflow_run <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_frame <= 1'b0;
+      armed_known <= 1'b0;
+    end else if (frame_done) begin
+      armed_frame <= !frame;
+      armed_known <= 1'b1;
+    end else if (head_first_pixel) begin
+      armed_frame <= fetch_out_head_tag.frame;
+      armed_known <= 1'b1;
+    end else if (line_blank) begin
+      armed_frame <= armed_known ? armed_frame : !frame;
+      armed_known <= 1'b1;
+    end
+  end
+
+  assign out_raygen_slot = '{frame: current_frame, row: issue_row, col: issue_col};
+
+  // ---------------------------------------------------------------------------
+  // Buffer writes
+  // ---------------------------------------------------------------------------
+  logic      write_accept;
+  slv_slot_t write_slot;
+
+  assign write_slot = '{
+          frame: blend_out_tag.frame,
+          row: blend_out_tag.row,
+          col: blend_out_tag.col
+      };
+
+  // A pixel whose slot has been decided is dropped, and so is one released
+  // before a line 0 that moved the stream back
+  always_comb begin
+    if (state == STREAM_WAIT) begin
+      write_accept = blend_out_valid && (!armed_known || (blend_out_tag.frame == armed_frame))
+          && (blend_out_tag.row < COORD_W'(PIXEL_BUFFER_ROWS));
+    end else begin
+      write_accept = blend_out_valid && (blend_out_tag.frame == current_frame)
+          && ((blend_out_tag.row > issue_row)
+              || ((blend_out_tag.row == issue_row) && (blend_out_tag.col >= issue_col)))
+          && ((blend_out_tag.row < issue_row_ahead)
+              || ((blend_out_tag.row == issue_row_ahead) && (blend_out_tag.col < issue_col)));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Release of the texel fetch head
+  // ---------------------------------------------------------------------------
+  // Pixel (c, r) may enter once slot (c, r - 3) has been read. A pixel of
+  // another frame is late and is released only to be dropped.
+  always_comb begin
+    logic same_frame;
+    same_frame = (fetch_out_head_tag.frame == current_frame);
+    if (state == STREAM_WAIT) begin
+      out_fetch_ready = fetch_out_head_valid
+          && ((armed_known && !same_frame)
+              || (fetch_out_head_tag.row < COORD_W'(PIXEL_BUFFER_ROWS)));
+    end else begin
+      out_fetch_ready = fetch_out_head_valid
+          && (!same_frame || (fetch_out_head_tag.row < issue_row_ahead)
+              || ((fetch_out_head_tag.row == issue_row_ahead)
+                  && (fetch_out_head_tag.col < issue_col)));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pixel buffer
+  // ---------------------------------------------------------------------------
+  logic [PIXEL_W-1:0] buffer_out_pixel;
+
+  slv_pixel_buffer #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_buffer (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .out_buffer_write        (write_accept),
+      .out_buffer_write_slot   (write_slot),
+      .out_buffer_write_pixel  (blend_out_pixel),
+      .out_buffer_clear        (line_resync || frame_done),
+      .out_buffer_restart      (line_zero && (state != STREAM_ARMED)),
+      .out_buffer_restart_frame(frame_next),
+      .out_buffer_lookup_slot  (out_raygen_slot),
+      .buffer_out_present      (buffer_out_present),
+      .out_buffer_read         (issue_pixel),
+      .out_buffer_read_row_slot(issue_row_slot),
+      .out_buffer_read_col     (issue_col),
+      .buffer_out_pixel        (buffer_out_pixel)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slot decisions
+  // ---------------------------------------------------------------------------
+  logic [COUNT_W-1:0] queue_count;
+  logic               fetch_valid;
+  logic               fetch_background;
+  logic               fetch_user;
+  logic               fetch_last;
+  logic [COUNT_W-1:0] ahead;
+  logic               queue_credit;
+  logic               beat_taken;
+
+  assign beat_taken = axis_tvalid && axis_tready;
+  assign ahead = queue_count + COUNT_W'(fetch_valid);
+  assign queue_credit = (ahead < COUNT_W'(QUEUE_DEPTH));
+
+  // A slot is reached once every slot before it has gone or goes now
+  assign slot_reached = (ahead == '0) || ((ahead == COUNT_W'(1)) && beat_taken);
+  assign underflow_cycle = (state == STREAM_ACTIVE) && live && axis_tready && !axis_tvalid;
+
+  // Within a run each missing slot takes the background as it is reached,
+  // one per clock, so a lost row cannot overrun the line. An armed stream
+  // only prepares pixels that are already there.
+  always_comb begin
+    issue_pixel      = 1'b0;
+    issue_background = 1'b0;
+    issue_filler     = 1'b0;
+    if (!line_event) begin
+      unique case (state)
+        STREAM_WAIT:  issue_filler = axis_tready && !axis_tvalid;
+        STREAM_ARMED: issue_pixel = buffer_out_present && queue_credit;
+        default: begin
+          if (!live) begin
+            issue_background = queue_credit;
+          end else if (underflow_cycle) begin
+            issue_background = 1'b1;
+          end else if (buffer_out_present) begin
+            issue_pixel = queue_credit;
+          end else begin
+            issue_background = underflow_run && slot_reached;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign issue_slot = issue_pixel || issue_background;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_event_underflow <= 1'b0;
+    end else begin
+      out_event_underflow <= issue_background && live;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fetched beat, one cycle after its decision
+  // ---------------------------------------------------------------------------
+  beat_t fetched_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid <= 1'b0;
+    end else begin
+      fetch_valid <= issue_slot || issue_filler;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_slot || issue_filler) begin
+      fetch_background <= !issue_pixel;
+      fetch_user       <= issue_slot && (issue_row == '0) && (issue_col == '0);
+      fetch_last       <= issue_slot && last_slot_of_row;
+    end
+  end
+
+  assign fetched_beat = '{
+          pixel: fetch_background ? cdc_eye_global.background : buffer_out_pixel,
+          user: fetch_user,
+          last: fetch_last
+      };
+
+  // ---------------------------------------------------------------------------
+  // Output queue, oldest beat first
+  // ---------------------------------------------------------------------------
+  beat_t [QUEUE_DEPTH-1:0] queue;
+  beat_t                   head_beat;
+  logic                    fetch_taken;
+
+  assign head_beat   = (queue_count != '0) ? queue[0] : fetched_beat;
+  assign axis_tvalid = (queue_count != '0) || fetch_valid;
+  assign fetch_taken = beat_taken && (queue_count == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count <= '0;
+    end else if (flush) begin
+      queue_count <= '0;
+    end else begin
+      queue_count <= queue_count - COUNT_W'(beat_taken && !fetch_taken)
+          + COUNT_W'(fetch_valid && !fetch_taken);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      logic [COUNT_W-1:0] fill;
+      fill = queue_count - COUNT_W'(beat_taken && !fetch_taken);
+      if (fetch_valid && !fetch_taken && (fill == COUNT_W'(entry))) begin
+        queue[entry] <= fetched_beat;
+      end else if (beat_taken && !fetch_taken && (entry < QUEUE_DEPTH - 1)) begin
+        queue[entry] <= queue[entry+1];
+      end
+    end
+  end
+
+  assign axis_tdata = TDATA_W'(head_beat.pixel);
+  assign axis_tuser = head_beat.user;
+  assign axis_tlast = head_beat.last;
 
 endmodule

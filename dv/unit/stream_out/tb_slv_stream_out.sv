@@ -1,0 +1,503 @@
+// =============================================================================
+// tb_slv_stream_out.sv : slot-locked stream with display and producer models
+// =============================================================================
+
+module tb_slv_stream_out;
+
+  import slv_pkg::*;
+
+  parameter int unsigned MAX_WIDTH = 256;
+  parameter int unsigned WIDTH = 64;
+  parameter int unsigned HEIGHT = 32;
+
+  localparam int unsigned BLANK_LINES = 8;
+  localparam int unsigned V_TOTAL = HEIGHT + BLANK_LINES;
+  localparam int unsigned H_BLANK = 6 * WIDTH;
+  localparam int unsigned LINE_CYCLES = (WIDTH * 121) / 100 + H_BLANK;
+  localparam int unsigned TAKE_DELAY = 40;
+  localparam int unsigned PIPE_LATENCY = 24;
+  localparam int unsigned WATCHDOG = 2000000;
+  localparam logic [PIXEL_W-1:0] BACKGROUND = '1;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+  slv_global_cfg_t               cdc_eye_global;
+  logic                          frame_eye_running = 1'b0;
+  logic                          disp_line_start = 1'b0;
+  logic            [COORD_W-1:0] disp_line_index = '0;
+  logic                          blend_out_valid = 1'b0;
+  slv_pixel_tag_t                blend_out_tag = '0;
+  logic            [PIXEL_W-1:0] blend_out_pixel = '0;
+  logic                          fetch_out_head_valid = 1'b0;
+  slv_pixel_tag_t                fetch_out_head_tag = '0;
+  logic                          out_fetch_ready;
+  slv_slot_t                     out_raygen_slot;
+  logic            [TDATA_W-1:0] axis_tdata;
+  logic                          axis_tvalid;
+  logic                          axis_tready = 1'b0;
+  logic                          axis_tuser;
+  logic                          axis_tlast;
+  logic                          out_event_underflow;
+
+  always #5 clk = !clk;
+
+  always_comb begin
+    cdc_eye_global            = '0;
+    cdc_eye_global.width      = COORD_W'(WIDTH);
+    cdc_eye_global.height     = COORD_W'(HEIGHT);
+    cdc_eye_global.v_total    = COORD_W'(V_TOTAL);
+    cdc_eye_global.background = BACKGROUND;
+  end
+
+  slv_stream_out #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cdc_eye_global      (cdc_eye_global),
+      .frame_eye_running   (frame_eye_running),
+      .disp_line_start     (disp_line_start),
+      .disp_line_index     (disp_line_index),
+      .blend_out_valid     (blend_out_valid),
+      .blend_out_tag       (blend_out_tag),
+      .blend_out_pixel     (blend_out_pixel),
+      .fetch_out_head_valid(fetch_out_head_valid),
+      .fetch_out_head_tag  (fetch_out_head_tag),
+      .out_fetch_ready     (out_fetch_ready),
+      .out_raygen_slot     (out_raygen_slot),
+      .axis_tdata          (axis_tdata),
+      .axis_tvalid         (axis_tvalid),
+      .axis_tready         (axis_tready),
+      .axis_tuser          (axis_tuser),
+      .axis_tlast          (axis_tlast),
+      .out_event_underflow (out_event_underflow)
+  );
+
+  // Every pixel carries its own frame parity and position
+  function automatic logic [PIXEL_W-1:0] pixel_value(input logic frame, input int row,
+                                                     input int col);
+    return {1'b0, frame, COORD_W'(row), COORD_W'(col), 4'h5};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks and counters
+  // ---------------------------------------------------------------------------
+  int unsigned     errors = 0;
+  bit              verbose = $test$plusargs("verbose");
+  longint unsigned cycle = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR %0t: %s", $time, what);
+    end
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Display model: line strobes, one TREADY slot at a time at 1.21 clocks a slot
+  // ---------------------------------------------------------------------------
+  int          display_line = 0;
+  int          display_col = 0;
+  bit          display_active = 1'b0;
+  bit          display_frame_live = 1'b0;
+  logic        display_frame_parity = 1'b0;
+  bit          display_checked = 1'b0;
+  int          line_restart_at = -1;
+  int          line_cycle = 0;
+  int unsigned slot_lateness = 0;
+  int unsigned transfers = 0;
+  int unsigned largest_lateness = 0;
+  int unsigned overruns = 0;
+
+  // Scenario marks
+  int          missing_row_from = -1;
+  int          missing_row_to = -1;
+  int          missing_col = -1;
+  int          missing_col_row = -1;
+
+  // Counts per scenario
+  int unsigned background_slots = 0;
+  int unsigned underflow_pulses = 0;
+  int unsigned real_slots = 0;
+  int unsigned frames_checked = 0;
+
+  // Producer frame in production, which the display shows from line 0
+  logic        producer_parity = 1'b0;
+  bit          producer_started = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && out_event_underflow) begin
+      underflow_pulses++;
+    end
+  end
+
+  // Transfers are checked against the display's own slot position
+  always @(posedge clk) begin
+    if (axis_tvalid && axis_tready) begin
+      logic [PIXEL_W-1:0] data;
+      transfers++;
+      data = axis_tdata[PIXEL_W-1:0];
+      if (axis_tdata[TDATA_W-1:PIXEL_W] != '0) begin
+        fail("TDATA bits 31:30 set");
+      end
+      if (display_checked) begin
+        if (axis_tuser !== ((display_line == 0) && (display_col == 0))) begin
+          fail($sformatf("TUSER %b at (%0d, %0d)", axis_tuser, display_col, display_line));
+        end
+        if (axis_tlast !== (display_col == WIDTH - 1)) begin
+          fail($sformatf("TLAST %b at (%0d, %0d)", axis_tlast, display_col, display_line));
+        end
+        if (data == BACKGROUND) begin
+          if (display_frame_live) begin
+            background_slots++;
+            if (verbose) begin
+              $display("tb_slv_stream_out: background at (%0d, %0d)", display_col, display_line);
+            end
+          end
+        end else if (!display_frame_live) begin
+          fail($sformatf("pixel %h in a frame that is not produced", data));
+        end else if (data != pixel_value(display_frame_parity, display_line, display_col)) begin
+          fail($sformatf(
+               "slot (%0d, %0d) of frame %0d got %h",
+               display_col,
+               display_line,
+               display_frame_parity,
+               data
+               ));
+        end else begin
+          real_slots++;
+          if ((display_line >= missing_row_from) && (display_line <= missing_row_to)) begin
+            fail($sformatf(
+                 "slot (%0d, %0d) of a skipped row shows a pixel", display_col, display_line));
+          end
+          if ((display_line == missing_col_row) && (display_col == missing_col)) begin
+            fail($sformatf("held-back pixel (%0d, %0d) shown", display_col, display_line));
+          end
+        end
+      end
+    end
+  end
+
+  task automatic display_line_run(input int line);
+    int          start;
+    int          due;
+    int unsigned taken;
+    @(negedge clk);
+    disp_line_start <= 1'b1;
+    disp_line_index <= COORD_W'(line);
+    display_line = line;
+    if (line == 0) begin
+      display_frame_live   = frame_eye_running;
+      display_frame_parity = producer_parity;
+      display_checked      = rst_n;
+    end
+    @(negedge clk);
+    disp_line_start <= 1'b0;
+    start = int'(cycle);
+    if (verbose) begin
+      $display("tb_slv_stream_out: line %0d at cycle %0d", line, start);
+    end
+    if (line < HEIGHT) begin
+      for (int col = 0; col < WIDTH; col++) begin
+        due = start + (col * 121) / 100;
+        while (int'(cycle) < due) begin
+          @(negedge clk);
+        end
+        if ((line_restart_at >= 0) && (col == line_restart_at)) begin
+          line_restart_at = -1;
+          axis_tready = 1'b0;
+          return;
+        end
+        display_col = col;
+        taken       = transfers;
+        axis_tready = 1'b1;
+        @(negedge clk);
+        while (transfers == taken) begin
+          @(negedge clk);
+        end
+        slot_lateness = int'(cycle) - 1 - due;
+        if (slot_lateness > largest_lateness) begin
+          largest_lateness = slot_lateness;
+        end
+        axis_tready = 1'b0;
+      end
+    end
+    while (int'(cycle) < start + LINE_CYCLES - 1) begin
+      @(negedge clk);
+    end
+    if (int'(cycle) > start + LINE_CYCLES) begin
+      overruns++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Producer model: row pairs left to right, quads in raster order
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned cycle;
+    slv_pixel_tag_t  tag;
+  } flight_t;
+
+  flight_t         flight               [$];
+  bit              producing = 1'b0;
+  int              produce_pair = 0;
+  int              produce_quad = 0;
+  int              produce_pixel = 0;
+  int              skip_pair = -1;
+  int              hold_row = -1;
+  int              hold_col = -1;
+  bit              hold_released = 1'b0;
+  int unsigned     late_released = 0;
+  int              stall_row = -1;
+  int              stall_col = -1;
+  int unsigned     stall_cycles = 0;
+  longint unsigned stall_until = 0;
+
+  function automatic slv_pixel_tag_t producer_tag();
+    slv_pixel_tag_t tag;
+    tag            = '0;
+    tag.frame      = producer_parity;
+    tag.row        = COORD_W'(2 * produce_pair + produce_pixel / 2);
+    tag.col        = COORD_W'(2 * produce_quad + produce_pixel % 2);
+    tag.quad_pos   = slv_quad_pos_e'(produce_pixel);
+    tag.first_pass = 1'b1;
+    tag.last_pass  = 1'b1;
+    return tag;
+  endfunction
+
+  function automatic void producer_advance();
+    produce_pixel++;
+    if (produce_pixel == 4) begin
+      produce_pixel = 0;
+      produce_quad++;
+      if (produce_quad == WIDTH / 2) begin
+        produce_quad = 0;
+        produce_pair++;
+        if (produce_pair == skip_pair) begin
+          produce_pair++;
+        end
+        if (produce_pair == HEIGHT / 2) begin
+          producing = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_out_head_valid <= 1'b0;
+      blend_out_valid      <= 1'b0;
+      flight.delete();
+    end else begin
+      bit held;
+
+      // Released pixels reach the buffer a fixed time later
+      blend_out_valid <= 1'b0;
+      if ((flight.size() != 0) && (cycle >= flight[0].cycle + PIPE_LATENCY)) begin
+        flight_t item;
+        item = flight.pop_front();
+        blend_out_valid <= 1'b1;
+        blend_out_tag   <= item.tag;
+        blend_out_pixel <= pixel_value(item.tag.frame, int'(item.tag.row), int'(item.tag.col));
+      end
+
+      if (fetch_out_head_valid && out_fetch_ready) begin
+        flight.push_back('{cycle: cycle, tag: fetch_out_head_tag});
+        if ((int'(fetch_out_head_tag.row) == hold_row)
+            && (int'(fetch_out_head_tag.col) == hold_col)) begin
+          late_released++;
+        end
+        producer_advance();
+      end
+
+      held = (int'(producer_tag().row) == hold_row) && (int'(producer_tag().col) == hold_col)
+          && !hold_released;
+      if (producing && (int'(producer_tag().row) == stall_row)
+          && (int'(producer_tag().col) == stall_col)) begin
+        stall_until = cycle + stall_cycles;
+        stall_row   = -1;
+      end
+      fetch_out_head_valid <= producing && !held && (cycle >= stall_until);
+      fetch_out_head_tag   <= producer_tag();
+    end
+  end
+
+  // The held pixel goes once its slot has been filled
+  always @(posedge clk) begin
+    if ((hold_row >= 0) && !hold_released && axis_tvalid && axis_tready
+        && (display_line == hold_row) && (display_col == hold_col)) begin
+      hold_released <= 1'b1;
+    end
+  end
+
+  task automatic start_frame();
+    producer_parity = !producer_parity;
+    produce_pair    = (skip_pair == 0) ? 1 : 0;
+    produce_quad    = 0;
+    produce_pixel   = 0;
+    producing       = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Frames
+  // ---------------------------------------------------------------------------
+  // The producer starts a frame shortly after line H, as at a take point
+  task automatic run_frame(input bit produce_next, input int restart_line = -1,
+                           input int restart_col = -1, input int reset_line = -1);
+    for (int line = 0; line < V_TOTAL; line++) begin
+      if ((line == HEIGHT) && produce_next) begin
+        fork
+          begin
+            repeat (TAKE_DELAY) @(negedge clk);
+            start_frame();
+          end
+        join_none
+      end
+      if (line == reset_line) begin
+        fork
+          begin
+            repeat (LINE_CYCLES / 5) @(negedge clk);
+            rst_n = 1'b0;
+            display_checked = 1'b0;
+            producing = 1'b0;
+            repeat (3) @(negedge clk);
+            rst_n = 1'b1;
+          end
+        join_none
+      end
+      if (line == restart_line) begin
+        line_restart_at = restart_col;
+        display_line_run(line);
+        break;
+      end
+      display_line_run(line);
+    end
+    if (display_checked) begin
+      frames_checked++;
+    end
+  endtask
+
+  task automatic check_counts(input string scenario, input int unsigned least_background,
+                              input int unsigned most_background);
+    repeat (4) @(negedge clk);
+    $display("tb_slv_stream_out: %s: %0d pixels, %0d background slots, %0d underflow pulses",
+             scenario, real_slots, background_slots, underflow_pulses);
+    if (underflow_pulses != background_slots) begin
+      fail($sformatf(
+           "%s: %0d underflow pulses for %0d background slots",
+           scenario,
+           underflow_pulses,
+           background_slots
+           ));
+    end
+    if ((background_slots < least_background) || (background_slots > most_background)) begin
+      fail($sformatf(
+           "%s: %0d background slots, expected %0d to %0d",
+           scenario,
+           background_slots,
+           least_background,
+           most_background
+           ));
+    end
+    background_slots = 0;
+    underflow_pulses = 0;
+    real_slots       = 0;
+  endtask
+
+  initial begin
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Frame before the first produced one, then clean frames
+    frame_eye_running = 1'b0;
+    run_frame(1'b1);
+    frame_eye_running = 1'b1;
+    run_frame(1'b1);
+    run_frame(1'b1);
+    check_counts("clean frames", 0, 0);
+
+    // One pixel held until its slot has passed
+    // The last pixel of a pair's top row, so that the next slot's pixel is there
+    hold_row = HEIGHT / 2;
+    hold_col = WIDTH - 1;
+    missing_col_row = hold_row;
+    missing_col = hold_col;
+    run_frame(1'b1);
+    check_counts("single missing pixel", 1, 1);
+    if (late_released != 1) begin
+      fail($sformatf("held-back pixel released %0d times", late_released));
+    end
+    hold_row = -1;
+    hold_col = -1;
+    hold_released = 1'b0;
+    missing_col_row = -1;
+    missing_col = -1;
+
+    // A whole row pair never produced
+    skip_pair = 5;
+    missing_row_from = 10;
+    missing_row_to = 11;
+    run_frame(1'b1);
+    check_counts("missing row pair", 2 * WIDTH, 2 * WIDTH);
+    skip_pair = -1;
+    missing_row_from = -1;
+    missing_row_to = -1;
+    run_frame(1'b1);
+    check_counts("frame after the missing rows", 0, 0);
+
+    // A memory stall of two lines in mid-line
+    stall_row = HEIGHT / 2;
+    stall_col = WIDTH / 2;
+    stall_cycles = 2 * LINE_CYCLES;
+    run_frame(1'b1);
+    check_counts("stall in mid-line", 1, 3 * WIDTH);
+    run_frame(1'b0);
+    check_counts("frame after the stall", 0, 0);
+
+    // Frame not in production, after a frame that started no other
+    frame_eye_running = 1'b0;
+    run_frame(1'b1);
+    check_counts("frame not in production", 0, 0);
+    frame_eye_running = 1'b1;
+    run_frame(1'b1);
+    check_counts("frame after a stopped one", 0, 0);
+
+    // Line 0 in mid-line restarts the stream, the frame in flight is late
+    run_frame(1'b0, HEIGHT / 2, WIDTH / 3);
+    check_counts("frame cut by line 0", 0, 0);
+    run_frame(1'b1);
+    check_counts("frame after the restart", WIDTH * HEIGHT, WIDTH * HEIGHT);
+    run_frame(1'b1);
+    check_counts("second frame after the restart", 0, 0);
+
+    // Reset in mid-frame, then the next frame from its take point
+    run_frame(1'b1, -1, -1, HEIGHT / 2);
+    run_frame(1'b1);
+    check_counts("frame after a reset", 0, 0);
+
+    if (overruns != 0) begin
+      fail($sformatf("%0d lines overran", overruns));
+    end
+    $display("tb_slv_stream_out: %0d frames checked, largest slot lateness %0d cycles",
+             frames_checked, largest_lateness);
+    if (errors == 0) begin
+      $display("PASS tb_slv_stream_out");
+    end else begin
+      $display("FAIL tb_slv_stream_out: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("FAIL tb_slv_stream_out: watchdog after %0d cycles", WATCHDOG);
+    $fatal(1);
+  end
+
+endmodule

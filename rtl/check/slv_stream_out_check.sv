@@ -1,0 +1,206 @@
+// =============================================================================
+// slv_stream_out_check.sv : slot order and stream protocol assertions
+// =============================================================================
+
+module slv_stream_out_check
+  import slv_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic [        1:0] state,
+    input logic               live,
+    input logic               flush,
+    input logic               line_event,
+    input logic               frame_done,
+    input logic               issue_slot,
+    input logic               issue_filler,
+    input logic               issue_background,
+    input logic [COORD_W-1:0] issue_row,
+    input logic [COORD_W-1:0] issue_col,
+    input logic [COORD_W-1:0] issue_row_ahead,
+    input logic [COORD_W-1:0] last_col,
+    input logic               write_accept,
+    input logic [COORD_W-1:0] write_row,
+    input logic [COORD_W-1:0] write_col,
+    input logic [        1:0] queue_count,
+    input logic               fetch_valid,
+    input logic [TDATA_W-1:0] axis_tdata,
+    input logic               axis_tvalid,
+    input logic               axis_tready,
+    input logic               axis_tuser,
+    input logic               axis_tlast,
+    input logic               out_event_underflow
+);
+
+  localparam logic [1:0] WAIT = 2'd0;
+  localparam logic [1:0] ACTIVE = 2'd1;
+  localparam int unsigned BEATS = 4;
+  localparam int unsigned BEAT_COUNT_W = 3;
+
+  logic beat_taken;
+  assign beat_taken = axis_tvalid && axis_tready;
+
+  // ---------------------------------------------------------------------------
+  // Shadow of the decided slots, oldest first
+  // ---------------------------------------------------------------------------
+  logic [       BEATS-1:0] shadow_user;
+  logic [       BEATS-1:0] shadow_last;
+  logic [BEAT_COUNT_W-1:0] shadow_count;
+  logic [BEAT_COUNT_W-1:0] shadow_fill;
+
+  assign shadow_fill = shadow_count - BEAT_COUNT_W'(beat_taken);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_count <= '0;
+    end else if (flush) begin
+      shadow_count <= '0;
+    end else begin
+      shadow_count <= shadow_fill + BEAT_COUNT_W'(issue_slot || issue_filler);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < BEATS; entry++) begin
+      if ((issue_slot || issue_filler) && (shadow_fill == BEAT_COUNT_W'(entry))) begin
+        shadow_user[entry] <= issue_slot && (issue_row == '0) && (issue_col == '0);
+        shadow_last[entry] <= issue_slot && (issue_col == last_col);
+      end else if (beat_taken && (entry < BEATS - 1)) begin
+        shadow_user[entry] <= shadow_user[entry+1];
+        shadow_last[entry] <= shadow_last[entry+1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // One beat per decided slot, in raster order
+  // ---------------------------------------------------------------------------
+  a_beats_match_decisions :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      BEAT_COUNT_W'(queue_count) + BEAT_COUNT_W'(fetch_valid) == shadow_count)
+  else $error("%m: %0d beats held for %0d decided slots", queue_count + fetch_valid, shadow_count);
+
+  a_beat_user :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_taken |-> (axis_tuser == shadow_user[0]) && (axis_tlast == shadow_last[0]))
+  else
+    $error(
+        "%m: TUSER %b TLAST %b, slot wants %b %b",
+        axis_tuser,
+        axis_tlast,
+        shadow_user[0],
+        shadow_last[0]
+    );
+
+  a_issue_in_raster_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (issue_slot && !frame_done)
+      |=> ((issue_row == $past(
+      issue_row
+  )) && (issue_col == $past(
+      issue_col
+  ) + COORD_W'(1))) || ((issue_row == $past(
+      issue_row
+  ) + COORD_W'(1)) && (issue_col == '0) && ($past(
+      issue_col
+  ) == $past(
+      last_col
+  ))))
+  else $error("%m: slot decided out of raster order");
+
+  a_position_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (!issue_slot && !line_event) |=> $stable(
+      issue_row
+  ) && $stable(
+      issue_col
+  ))
+  else $error("%m: slot position moved without a decision");
+
+  // ---------------------------------------------------------------------------
+  // Buffer writes stay behind the reads of row r - 3
+  // ---------------------------------------------------------------------------
+  a_write_behind_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (write_accept && (state != WAIT))
+      |-> (write_row < issue_row_ahead)
+          || ((write_row == issue_row_ahead) && (write_col < issue_col)))
+  else
+    $error(
+        "%m: pixel (%0d, %0d) written before slot (%0d, %0d) was read",
+        write_col,
+        write_row,
+        write_col,
+        write_row - COORD_W'(3)
+    );
+
+  a_early_rows_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (write_accept && (state == WAIT)) |-> (write_row < COORD_W'(3)))
+  else $error("%m: row %0d written before the stream has a position", write_row);
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Stream
+  // ---------------------------------------------------------------------------
+  // A line 0 that moves a stream back withdraws what it had prepared
+  a_tvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (axis_tvalid && !axis_tready && !flush)
+      |=> axis_tvalid && $stable(
+      axis_tdata
+  ) && $stable(
+      axis_tuser
+  ) && $stable(
+      axis_tlast
+  ))
+  else $error("%m: TVALID or the beat changed before the transfer");
+
+  a_tvalid_known :
+  assert property (@(posedge clk) rst_n |-> !$isunknown(axis_tvalid))
+  else $error("%m: TVALID unknown");
+
+  a_tdata_known :
+  assert property (@(posedge clk) disable iff (!rst_n) axis_tvalid |-> !$isunknown(
+      {axis_tdata, axis_tuser, axis_tlast}
+  ))
+  else $error("%m: beat unknown while TVALID is high");
+
+  a_tdata_padding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axis_tvalid |-> (axis_tdata[TDATA_W-1:PIXEL_W] == '0))
+  else $error("%m: TDATA padding bits set");
+
+  a_underflow_counted_live :
+  assert property (@(posedge clk) disable iff (!rst_n) out_event_underflow |-> $past(
+      issue_background && live && (state == ACTIVE)
+  ))
+  else $error("%m: underflow counted outside a frame in production");
+
+endmodule
+
+bind slv_stream_out slv_stream_out_check u_stream_out_check (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .state              (state),
+    .live               (live),
+    .flush              (flush),
+    .line_event         (line_event),
+    .frame_done         (frame_done),
+    .issue_slot         (issue_slot),
+    .issue_filler       (issue_filler),
+    .issue_background   (issue_background),
+    .issue_row          (issue_row),
+    .issue_col          (issue_col),
+    .issue_row_ahead    (issue_row_ahead),
+    .last_col           (last_col),
+    .write_accept       (write_accept),
+    .write_row          (blend_out_tag.row),
+    .write_col          (blend_out_tag.col),
+    .queue_count        (queue_count),
+    .fetch_valid        (fetch_valid),
+    .axis_tdata         (axis_tdata),
+    .axis_tvalid        (axis_tvalid),
+    .axis_tready        (axis_tready),
+    .axis_tuser         (axis_tuser),
+    .axis_tlast         (axis_tlast),
+    .out_event_underflow(out_event_underflow)
+);

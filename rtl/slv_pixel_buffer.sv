@@ -1,0 +1,136 @@
+// =============================================================================
+// slv_pixel_buffer.sv : three-row pixel buffer with per-row arrival tracking
+// =============================================================================
+
+module slv_pixel_buffer
+  import slv_pkg::*;
+#(
+    parameter int unsigned MAX_WIDTH = 1920
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Accepted pixels
+    input logic                    out_buffer_write,
+    input slv_slot_t               out_buffer_write_slot,
+    input logic      [PIXEL_W-1:0] out_buffer_write_pixel,
+
+    // Row tracking
+    input logic out_buffer_clear,
+    input logic out_buffer_restart,
+    input logic out_buffer_restart_frame,
+
+    // Presence of one slot, from registered state
+    input  slv_slot_t out_buffer_lookup_slot,
+    output logic      buffer_out_present,
+
+    // Read, data one cycle later
+    input  logic                  out_buffer_read,
+    input  logic [ROW_SLOT_W-1:0] out_buffer_read_row_slot,
+    input  logic [   COORD_W-1:0] out_buffer_read_col,
+    output logic [   PIXEL_W-1:0] buffer_out_pixel
+);
+
+  localparam int unsigned DEPTH = PIXEL_BUFFER_ROWS * MAX_WIDTH;
+  localparam int unsigned BUFFER_ADDR_W = $clog2(DEPTH);
+  localparam int unsigned SUM_W = (BUFFER_ADDR_W > COORD_W) ? BUFFER_ADDR_W : COORD_W;
+  localparam int unsigned TRACKED_ROWS = 4;
+  localparam int unsigned TRACK_W = 2;
+  localparam int unsigned EARLY_ROWS = PIXEL_BUFFER_ROWS;
+
+  // Rows in flight span the stream's row and the three below it, so four
+  // trackers indexed by the low row bits never collide.
+  typedef struct packed {
+    logic               valid;
+    logic               frame;
+    logic [COORD_W-1:0] row;
+    logic [COORD_W-1:0] frontier;
+  } row_track_t;
+
+  // Row modulo 3, from the sum of base-4 digits
+  function automatic logic [ROW_SLOT_W-1:0] row_slot(input logic [COORD_W-1:0] row);
+    logic [4:0] digit_sum;
+    logic [2:0] folded;
+    digit_sum = '0;
+    for (int digit = 0; digit < COORD_W / 2; digit++) begin
+      digit_sum = digit_sum + 5'(row[2*digit+:2]);
+    end
+    folded = 3'(digit_sum[1:0]) + 3'(digit_sum[3:2]) + 3'(digit_sum[4]);
+    unique case (folded)
+      3'd0, 3'd3, 3'd6: return 2'd0;
+      3'd1, 3'd4, 3'd7: return 2'd1;
+      default: return 2'd2;
+    endcase
+  endfunction
+
+  function automatic logic [BUFFER_ADDR_W-1:0] address(input logic [ROW_SLOT_W-1:0] slot,
+                                                       input logic [COORD_W-1:0] col);
+    logic [BUFFER_ADDR_W-1:0] base;
+    unique case (slot)
+      2'd0: base = '0;
+      2'd1: base = BUFFER_ADDR_W'(MAX_WIDTH);
+      default: base = BUFFER_ADDR_W'(2 * MAX_WIDTH);
+    endcase
+    return BUFFER_ADDR_W'(SUM_W'(base) + SUM_W'(col));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Row trackers
+  // ---------------------------------------------------------------------------
+  row_track_t [TRACKED_ROWS-1:0] track;
+  logic       [     TRACK_W-1:0] write_track;
+  logic       [     TRACK_W-1:0] lookup_track;
+
+  assign write_track  = out_buffer_write_slot.row[TRACK_W-1:0];
+  assign lookup_track = out_buffer_lookup_slot.row[TRACK_W-1:0];
+
+  // A restart keeps only the early rows of the new frame. Writes arrive in
+  // column order within a row, so the newest column bounds what has arrived.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track <= '0;
+    end else if (out_buffer_clear) begin
+      track <= '0;
+    end else begin
+      for (int index = 0; index < TRACKED_ROWS; index++) begin
+        if (out_buffer_write && (write_track == TRACK_W'(index))) begin
+          track[index] <= '{
+              valid: 1'b1,
+              frame: out_buffer_write_slot.frame,
+              row: out_buffer_write_slot.row,
+              frontier: out_buffer_write_slot.col + COORD_W'(1)
+          };
+        end else if (out_buffer_restart
+                     && ((track[index].frame != out_buffer_restart_frame)
+                         || (track[index].row >= COORD_W'(EARLY_ROWS)))) begin
+          track[index].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    row_track_t entry;
+    entry = track[lookup_track];
+    buffer_out_present = entry.valid && (entry.frame == out_buffer_lookup_slot.frame)
+        && (entry.row == out_buffer_lookup_slot.row)
+        && (entry.frontier > out_buffer_lookup_slot.col);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pixel RAM
+  // ---------------------------------------------------------------------------
+  slv_ram_1r1w #(
+      .WIDTH(PIXEL_W),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (out_buffer_write),
+      .wr_addr(address(row_slot(out_buffer_write_slot.row), out_buffer_write_slot.col)),
+      .wr_data(out_buffer_write_pixel),
+      .rd_en  (out_buffer_read),
+      .rd_addr(address(out_buffer_read_row_slot, out_buffer_read_col)),
+      .rd_data(buffer_out_pixel)
+  );
+
+endmodule
