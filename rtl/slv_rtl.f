@@ -30,8 +30,6 @@ slv_axi_read.sv
 slv_xform_table.sv
 slv_binner.sv
 slv_raygen.sv
-slv_lane_pipe.sv
-slv_lane_level.sv
 slv_lane.sv
 slv_fetch_gather.sv
 slv_fetch_tag.sv
