@@ -1,0 +1,295 @@
+=====================================
+Silvester-LCE Top-Level Test Plan
+=====================================
+
+1. Testbench
+============
+
+The top-level testbench places ``slv_top`` among models of everything that the block meets in a headset: an APB requester, a head pose source, a display timing generator, two display pipe sinks and a DRAM behind an AXI4 slave. Every expected value comes from one transaction-level reference model written in double-precision reals from the interface specification. The testbench never reads an RTL signal to decide what is correct. It probes the lane outputs for their level and texel position, and it compares them with the model.
+
+The parts of the testbench are listed in the following table. All of them sit in ``dv/tb``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Part
+     - Function
+   * - slv_tb_pkg.sv
+     - Reference model
+     - FP32 conversion, transforms, grid rays, binning, intersection, level selection, texel positions, sampling, blend and dither, sparse memory with the texture and grid layouts
+   * - slv_tb_sb_pkg.sv
+     - Scoreboard
+     - Register images, take points, frame modes, slice boundaries, pose window and latch, expected counters, pixel and sample comparison, figures and cover counts
+   * - slv_tb_apb.sv
+     - APB requester
+     - Read, write, expected-error and timed-read tasks on ``pclk``
+   * - slv_tb_pose.sv
+     - Pose source
+     - Random per-slice head poses offered inside each window, late on request
+   * - slv_tb_display.sv
+     - Display timing
+     - Programmable slots per line, active width, lines per frame and active height, slots at 351/425 of the core clock, line-start strobe with index
+   * - slv_tb_stream.sv
+     - Display pipe sink
+     - TREADY in active slots only, slot timing, markers, raster order, underflow runs
+   * - slv_tb_axi_mem.sv
+     - Memory
+     - Random latency per read, AR and R backpressure, per-ID order, interleaving across IDs, error responses, stray beats, burst checks
+   * - slv_tb_lane_probe.sv
+     - Lane probe
+     - Level and texel position of every lane sample
+   * - slv_tb_env.sv
+     - Harness
+     - Clocks, resets, the block, the models, scene helpers, counter checks, verdict
+
+The core clock runs 3.4 times faster than the APB clock. Only cycle counts matter, so the time unit is left at the default. The display of most tests is 256 x 256 with 288 slots per line, which gives about 349 core cycles per line, and 276 lines per frame. LEAD_LINES is 11, LEAD_CYCLES is 600 and POSE_WINDOW is 500, so the pose-to-pixel bound is about 3,740 cycles and the blanking meets the specification's minimum with 274 lines. The display starts near the end of a frame, so the first produced frame follows about 22,000 cycles after the engine is enabled.
+
+Tests drive and sample every task-driven signal on the falling clock edge, one time unit after the edge. This gives the same order of events in the simulator and in Verilator, which resumes waiting tasks after the block's own clock edge.
+
+2. Reference Model
+==================
+
+The model computes every output pixel of a produced frame and, for each kept layer, the lane sample of every pixel. It works a row pair at a time, when the stream monitor reaches the row pair or a probe sample asks for it, from the active configuration of the frame and the slice pose that the scoreboard latched at the slice boundary. Its steps follow the specification's sections in the following order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Section
+     - Model
+   * - Frame and slice timing
+     - 8.1 to 8.4
+     - Take points from the display lines, slice boundaries, frames produced after an immediate take
+   * - Pose window and late rule
+     - 8.3
+     - Newest handshake before the boundary, previous pose held otherwise, identity after a core reset
+   * - Layer transforms
+     - 9.1
+     - M = S A\ :sup:`-1` H E in doubles from the FP32 register values
+   * - Rays
+     - 6.2
+     - Bilinear interpolation of the grid words read back from the memory model
+   * - Binning
+     - 10
+     - Listing, opaque culling, four kept layers per cell, range of drops
+   * - Intersection
+     - 9.2, 9.3
+     - Plane solve for quads, nearest inside root for cylinders
+   * - Level selection
+     - 9.4
+     - Derivatives per surface across the 2 x 2 quad, ceiling of the LOD, clamp
+   * - Texel position
+     - 9.5
+     - Fixed point with 8 fraction bits, clamp to the level's edge
+   * - Sampling and filter
+     - 6.1, 11.1, 11.2
+     - Texels read through the tiled layout, decoded, premultiplied, weighted, rounded to 16 bits
+   * - Blend and dither
+     - 11.3
+     - Over operator from the back, ordered dither, clamp at 1023
+
+Where the specification lets a result vary, the model gives every allowed result and the check takes the closest one. The cases are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rule
+   * - LOD within 1/8 of an integer
+     - Either neighbouring level is accepted for that layer and pixel
+   * - Hit within 1/128 texel of a layer edge
+     - The layer may count as hit or missed for that pixel
+   * - Layer separation from a cell between zero and 2 m
+     - The listing may go either way, so the expected drops are a range
+   * - Opaque cover within 2% of the rectangle's edge at a cell corner
+     - Culling may go either way, so the lowest expected drop count is zero
+   * - Slot after an underflow
+     - The background or the produced pixel is accepted until the first produced pixel arrives
+
+3. Checks in Every Test
+=======================
+
+The checks in the following table run in every top-level test. A check that fails prints an ERROR line with the pixel, sample or transfer, and the test ends with FAIL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Pixel value
+     - Every channel within 3 LSB of the model, and at least 99.9% of pixels within 1 LSB
+   * - Texel position
+     - Within 1/64 texel of the model at the level that the lane chose
+   * - Level
+     - Equal to the model's, or its neighbour where the LOD is within 1/8 of an integer
+   * - Stream markers
+     - TUSER on pixel (0, 0) only, TLAST on the last column only, TDATA[31:30] zero
+   * - Slot lock
+     - One transfer per slot in raster order, every slot of a row served before the next line starts, at most four slots waiting
+   * - Underflow
+     - TVALID high with the background in the cycle after an underflow cycle, UNDERFLOW counters within the observed range
+   * - Frames not produced
+     - Every slot carries the background
+   * - Pose window
+     - While the engine runs, ``pose_ready`` is high exactly for the cycles b - POSE_WINDOW to b - 1 before each boundary b
+   * - AXI read address
+     - ARLEN 3, ARSIZE 5, ARBURST 1, ARCACHE 0b0011, other attributes zero, line-aligned address, used IDs only, request held until accepted, at most 128 outstanding
+   * - Core reset
+     - ``pose_ready``, ARVALID and RREADY low from the second cycle of a core reset, RREADY high in every cycle out of reset
+   * - Counters
+     - FRAMES, LATE_POSES, LATE_SLICES, DROPS, UNDERFLOW, AXI_ERRORS, TIMING_ERRORS and PROTOCOL_ERRORS against the scoreboard after the engine has stopped
+   * - Watchdog
+     - Each test ends within its own cycle budget
+
+4. Tests
+========
+
+The tests are registered in ``dv/tests.list`` and run with ``make test``. They are listed in the following table with the requirement or review row that each covers. Review rows refer to the design review table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Configuration
+     - What it checks
+     - Covers
+   * - top_quad_world
+     - One tilted world-locked RGBA8 quad, random per-slice poses, one frame
+     - The whole pixel path through the real top level
+     - First quad end to end
+   * - top_quad_world_min_blank
+     - As above with 274 lines per frame
+     - Slice 0 setup at the minimum blanking, no timing error
+     - R9
+   * - top_quad_head
+     - One head-locked quad under head turns of 10 degrees
+     - Head-locked transforms ignore the slice pose
+     - Head locking
+   * - top_formats
+     - Six panels: RGBA8, sRGB and RGB10A2, each opaque or with texture alpha, premultiplied or straight
+     - Texel decode, sRGB, alpha modes
+     - Formats and alpha modes
+   * - top_blend4
+     - Four overlapping quads with priority against depth order
+     - Back-to-front order by index, over operator, dither
+     - Blending
+   * - top_uc1_world_panels
+     - Four random tilted quads with random formats, alpha modes and LOD bias, random poses up to 4 degrees and 3 cm, two frames, seeds 1 and 2
+     - The accuracy targets, with the measured figures printed
+     - Use case 1
+   * - top_uc1_lanes2, top_uc1_lanes3, top_uc1_cache64, top_uc1_smallest
+     - Use case 1 at two and three lanes, at 64 KiB, and at 4 layers, 2 lanes, 8 KiB and 256 pixels
+     - Parameters across their range
+     - Parameter ranges, R4
+   * - top_uc2_pose_latency
+     - One layer for a frame, then MAX_LAYERS layers
+     - Pose handshake to first pixel of its slice at most 5,000 cycles, boundary to pixel the same with 1 and 16 layers, no underflow
+     - Use case 2, R2
+   * - top_uc4_full_load
+     - Sixteen layers in four stacks of four, no cell with five, latency 100 to 425, ARREADY withheld 20% and R idle 10% of cycles
+     - Zero underflow cycles, bytes per pixel and bus occupancy reported
+     - Use case 4, R1, R3, R17
+   * - top_uc4_fifth_layer
+     - Five overlapping translucent panels
+     - Lowest layer dropped where five are listed, drops counted, no hang
+     - Use case 4, R6
+   * - top_lod_clamp
+     - A panel at about seven pixels per texel, and a far panel with three levels
+     - Level clamped at both ends, a line pinned by many quads
+     - LOD clamp corner, R7
+   * - top_grid_change
+     - New grid bases and a narrower lens committed mid-frame
+     - The next frame uses the new grids from row 0
+     - R8
+   * - top_underflow
+     - Read data withheld for 3,000 cycles mid-frame
+     - Every later pixel in its own slot, underflow counted, the next frame exact
+     - R10
+   * - top_late_pose
+     - Three windows answered just after they close, window opening before its line start
+     - Previous pose held, LATE_POSES and LATE_POSE, a late pose waits for the next window
+     - Late pose corner, R2
+   * - top_reset_core
+     - Core reset mid-frame with a half-written pending layer, counter read in the first cycle after it
+     - Resumption at a later frame with the committed table
+     - Reset corner, R11, R15
+   * - top_reset_apb
+     - APB reset mid-frame, ID read in the first cycle after it, then programmed again
+     - The frame completes, later frames show the background, production resumes
+     - R14, R15
+   * - top_axi_errors
+     - SLVERR and DECERR on 5% of reads for a frame, three stray beats
+     - AXI_ERRORS and PROTOCOL_ERRORS counted, AXI_ERROR and PROTOCOL_ERROR raised, the next frame exact
+     - R16
+   * - top_regs, top_regs_layers4
+     - Register map at 16 and at 4 layers
+     - Reset values, implemented bits, byte strobes, PSLVERR on read-only and unmapped offsets, W1C interrupt status, ``irq``, counter reads during a core reset, accesses in the first cycle after each reset
+     - Registers, R15
+
+5. Cover Points
+===============
+
+Each test prints a COVER line for every cover point that it reached. The cover points are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reached by
+   * - late pose
+     - top_late_pose
+   * - second pose in one window
+     - Every test with a pose source
+   * - underflow slot
+     - top_underflow
+   * - layer dropped in a slice
+     - top_uc4_fifth_layer
+   * - level clamped at 0
+     - top_lod_clamp
+   * - level clamped at the last level
+     - top_lod_clamp
+   * - texel clamped at the far edge
+     - top_lod_clamp, top_uc1_world_panels
+   * - sample of each format, alpha mode and texture-alpha use
+     - top_formats
+   * - read answered with an error
+     - top_axi_errors
+   * - AR held by ARREADY low
+     - top_uc4_full_load
+   * - R beats of two IDs interleaved
+     - Every test with texture traffic
+
+6. Figures
+==========
+
+Every test prints FIGURE lines with the values in the following table, whether it passes or not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Meaning
+   * - pixels checked, within 1 LSB, largest error
+     - Pixel comparison against the model
+   * - largest texel error, level mismatches
+     - Lane sample comparison
+   * - underflow cycles, background slots
+     - Stream behaviour per eye
+   * - bytes per pixel, occupancy, most outstanding
+     - Read beats times 32 over produced pixel slots, beats over cycles of produced frames
+   * - pose to first pixel, boundary to first pixel
+     - Smallest and largest over the slices whose first pixel arrived in its slot
+   * - counter values
+     - Each counter with its expected range
+
+7. Interpretations
+==================
+
+The specification leaves the following points open, and the testbench takes the reading given here.
+
+- A slice boundary is checked against the core cycle in which the line-start strobe is sampled, plus LEAD_CYCLES.
+- Boundaries that pass while no frame is produced may or may not count as late poses, so LATE_POSES is checked as a range.
+- The lane sample's line address identifies its layer through the texture address ranges.
+- A core reset leaves the stream's position unknown until the next line 0, and no slot is checked before it.
+- The first frame after an immediate take is produced when its slice 0 boundary comes at least 3,600 cycles after the take, and tests enable the engine early enough for that.
