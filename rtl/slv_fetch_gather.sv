@@ -31,6 +31,41 @@ module slv_fetch_gather
   typedef logic [ENTRY_COUNT_W-1:0] entry_count_t;
 
   // ---------------------------------------------------------------------------
+  // Stage 0: pixel from the skid buffer
+  // ---------------------------------------------------------------------------
+  // The skid head is registered before the line adders, because its read
+  // mux and a 33-bit add do not fit one clock together.
+  logic                               pixel_valid_s0;
+  slv_pixel_tag_t                     pixel_tag_s0;
+  slv_sample_t    [LANES_PER_EYE-1:0] sample_s0;
+  logic                               load_s0;
+  logic                               advance_s0;
+  logic                               load_s1;
+  logic                               take_s1;
+
+  assign load_s0         = !pixel_valid_s0 || load_s1;
+  assign gather_skid_pop = skid_gather_valid && load_s0;
+  assign advance_s0      = pixel_valid_s0 && load_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pixel_valid_s0 <= 1'b0;
+    end else if (load_s0) begin
+      pixel_valid_s0 <= skid_gather_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pixel_tag_s0 <= '0;
+      sample_s0    <= '0;
+    end else if (gather_skid_pop) begin
+      pixel_tag_s0 <= skid_gather_tag;
+      sample_s0    <= skid_gather_sample;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage 1: lines touched by each pixel
   // ---------------------------------------------------------------------------
   // Refs are the lines of (x, y), (x + 1, y), (x, y + 1) and (x + 1, y + 1).
@@ -41,17 +76,14 @@ module slv_fetch_gather
   logic               [LANES_PER_EYE-1:0][REFS-1:0][LINE_ADDR_W-1:0] ref_line_s1;
   logic               [LANES_PER_EYE-1:0][REFS-1:0]                  ref_valid_s1;
   slv_fetch_payload_t [LANES_PER_EYE-1:0]                            payload_s1;
-  logic                                                              load_s1;
-  logic                                                              take_s1;
 
-  assign load_s1         = !pixel_valid_s1 || take_s1;
-  assign gather_skid_pop = skid_gather_valid && load_s1;
+  assign load_s1 = !pixel_valid_s1 || take_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pixel_valid_s1 <= 1'b0;
     end else if (load_s1) begin
-      pixel_valid_s1 <= skid_gather_valid;
+      pixel_valid_s1 <= pixel_valid_s0;
     end
   end
 
@@ -63,12 +95,12 @@ module slv_fetch_gather
     logic        cross_x;
     logic        cross_y;
 
-    assign sample  = skid_gather_sample[lane];
+    assign sample  = sample_s0[lane];
     assign cross_x = sample.hit && (sample.frac_x != '0) && (sample.x[2:0] == 3'd7);
     assign cross_y = sample.hit && (sample.frac_y != '0) && (sample.y[1:0] == 2'd3);
 
     always_ff @(posedge clk) begin
-      if (gather_skid_pop) begin
+      if (advance_s0) begin
         ref_line_s1[lane][0] <= sample.line;
         ref_line_s1[lane][1] <= sample.line + LINE_ADDR_W'(1);
         ref_line_s1[lane][2] <= sample.line + LINE_ADDR_W'(sample.tiles_per_row);
@@ -80,7 +112,7 @@ module slv_fetch_gather
       if (!rst_n) begin
         ref_valid_s1[lane] <= '0;
         payload_s1[lane]   <= '0;
-      end else if (gather_skid_pop) begin
+      end else if (advance_s0) begin
         ref_valid_s1[lane]      <= {cross_x && cross_y, cross_y, cross_x, sample.hit};
         payload_s1[lane].hit    <= sample.hit;
         payload_s1[lane].attr   <= sample.attr;
@@ -96,8 +128,8 @@ module slv_fetch_gather
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pixel_tag_s1 <= '0;
-    end else if (gather_skid_pop) begin
-      pixel_tag_s1 <= skid_gather_tag;
+    end else if (advance_s0) begin
+      pixel_tag_s1 <= pixel_tag_s0;
     end
   end
 

@@ -702,7 +702,7 @@ module tb_texel_fetch
     stat_skid_empty = 0;
     wait (expected_queue.size() < 1000);
     pixel_rate = real'(pixels_out - window_start_pixels) / real'(cycle - window_start_cycle);
-    $display("window %0d cycles: fifo empty %0d, head waits %0d, tag stalls %0d, skid empty %0d",
+    $display("rate window of %0d cycles: FIFO empty %0d, head waiting %0d, tag stalled %0d, skid empty %0d",
              stat_cycles, stat_fifo_empty, stat_head_wait, stat_tag_stall, stat_skid_empty);
     wait_drained(name);
     window_start_pixels = pixels_out;
@@ -735,8 +735,8 @@ module tb_texel_fetch
     square_layers(1024);
     for (int round = 0; round < 6; round++) begin
       reuse_after_miss(1 + round % 3, round);
+      wait_drained($sformatf("reuse after miss, round %0d", round));
     end
-    wait_drained("reuse after miss");
     $display("lookups repeating a miss after 1, 2 and 3 clocks: %0d, %0d, %0d", reuse_seen[1],
              reuse_seen[2], reuse_seen[3]);
     if (reuse_seen[1] == 0 || reuse_seen[2] == 0 || reuse_seen[3] == 0) begin
