@@ -484,4 +484,19 @@ package slv_pkg;
   } slv_setup_instr_t;
   localparam int unsigned SETUP_INSTR_W = $bits(slv_setup_instr_t);
 
+  // ---------------------------------------------------------------------------
+  // Intersection lane
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LANE_LEVEL_LATENCY = 30;
+  localparam int unsigned LANE_LATENCY = 120 + LANE_LEVEL_LATENCY;
+
+  // Point of a pixel on its layer, in level 0 texels
+  typedef struct packed {
+    logic  exists;
+    logic  covered;
+    logic  surface;
+    fp32_t u;
+    fp32_t v;
+  } slv_lane_point_t;
+
 endpackage

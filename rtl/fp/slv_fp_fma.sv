@@ -19,7 +19,6 @@ module slv_fp_fma
   localparam int unsigned ALIGN_W = PRODUCT_W + 3;
   localparam int unsigned SUM_W = ALIGN_W + 1;
   localparam int unsigned SHIFT_W = 6;
-  localparam int unsigned ORDER_W = WIDE_EXP_W + PRODUCT_W;
 
   // ---------------------------------------------------------------------------
   // Stage 1: unpack, special cases, partial products

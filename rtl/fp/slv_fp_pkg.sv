@@ -134,4 +134,44 @@ package slv_fp_pkg;
     endcase
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Compare and convert
+  // ---------------------------------------------------------------------------
+  // Ordered compare of two non-NaN values, +0 and -0 equal
+  function automatic logic fp_less(fp32_t a, fp32_t b);
+    logic [30:0] magnitude_a;
+    logic [30:0] magnitude_b;
+    magnitude_a = fp_is_zero(a) ? '0 : a[30:0];
+    magnitude_b = fp_is_zero(b) ? '0 : b[30:0];
+    if (a[31] != b[31]) begin
+      return a[31] && (magnitude_a != '0 || magnitude_b != '0);
+    end else if (!a[31]) begin
+      return magnitude_a < magnitude_b;
+    end else begin
+      return magnitude_a > magnitude_b;
+    end
+  endfunction
+
+  // Positive and finite, zero excluded
+  function automatic logic fp_is_positive_finite(fp32_t value);
+    return !value[31] && !fp_is_zero(value) && value[30:23] != '1;
+  endfunction
+
+  // 0 <= value < limit for a positive finite limit, whose sign is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic fp_in_range(fp32_t value, fp32_t limit);
+    return fp_is_zero(value) || (!value[31] && value[30:0] < limit[30:0]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Exact conversion of an unsigned integer of up to 16 bits
+  function automatic fp32_t fp_from_unsigned(logic [15:0] value);
+    fp_norm_t normalized;
+    normalized = fp_normalize64({value, 48'd0});
+    if (value == '0) begin
+      return '0;
+    end
+    return {1'b0, 8'(EXP_BIAS + 15 - normalized.count), normalized.value[62:40]};
+  endfunction
+
 endpackage
