@@ -66,7 +66,9 @@ package slv_pkg;
   // ---------------------------------------------------------------------------
   // Flow control depths shared by producer and consumer
   // ---------------------------------------------------------------------------
-  localparam int unsigned SKID_PIXELS = 64;
+  // The ray generator's credits cover the lanes' latency, so the skid buffer
+  // must exceed LANE_LATENCY plus the issue pipeline to keep one pixel per clock.
+  localparam int unsigned SKID_PIXELS = 256;
   localparam int unsigned LATENCY_PIXELS = 512;
 
   // ---------------------------------------------------------------------------
