@@ -543,6 +543,37 @@ module slv_tb_env
     wait_line(height / 2);
   endtask
 
+  // Expected image of the committed configuration under one head pose, as
+  // a plain-text PPM of both eyes side by side, with the drop ranges.
+  task automatic render_expected(input string file_name, input tb_pose_t head);
+    slv_tb_cfg     cfg;
+    slv_tb_rowpair rp  [2];
+    int            fd;
+    int low, high;
+    cfg = new();
+    cfg.decode(sb.committed, MAX_LAYERS);
+    fd = $fopen(file_name, "w");
+    $fwrite(fd, "P3\n%0d %0d\n1023\n", 2 * cfg.width, cfg.height);
+    for (int row = 0; row < cfg.height; row += 2) begin
+      for (int e = 0; e < EYES; e++) begin
+        if (row % 32 == 0) begin
+          sb.model.bin_slice(cfg, head, e, -1, row / 32, low, high);
+          $display("render eye %0d slice %0d drops %0d to %0d", e, row / 32, low, high);
+        end
+        rp[e] = sb.model.row_pair(cfg, head, e, -1, row);
+      end
+      for (int r = 0; r < 2; r++) begin
+        for (int e = 0; e < EYES; e++) begin
+          for (int c = 0; c < cfg.width; c++) begin
+            $fwrite(fd, "%0d %0d %0d\n", rp[e].pixel[r*cfg.width+c][9:0],
+                    rp[e].pixel[r*cfg.width+c][19:10], rp[e].pixel[r*cfg.width+c][29:20]);
+          end
+        end
+      end
+    end
+    $fclose(fd);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
