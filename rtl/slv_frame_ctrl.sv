@@ -73,10 +73,9 @@ module slv_frame_ctrl
     TAKE_WORK    = 2'd3
   } take_state_e;
 
-  typedef enum logic [1:0] {
-    WINDOW_IDLE = 2'd0,
-    WINDOW_BACK = 2'd1,
-    WINDOW_WRAP = 2'd2
+  typedef enum logic {
+    WINDOW_IDLE = 1'b0,
+    WINDOW_BACK = 1'b1
   } window_state_e;
 
   // ---------------------------------------------------------------------------
@@ -131,11 +130,11 @@ module slv_frame_ctrl
   // ---------------------------------------------------------------------------
   // The window opens POSE_WINDOW cycles before a boundary, which can lie lines
   // before the boundary's own line start. It is placed at an offset after the
-  // start of an earlier line, found by adding whole measured lines.
+  // start of an earlier line, found by adding whole measured lines. Fewer than
+  // 32 lines back keeps the sum with LEAD_LINES below V_TOTAL.
   window_state_e                    window_state_q;
   offset_t                          window_search_q;
   logic          [BACK_LINES_W-1:0] window_back_q;
-  logic          [       SUM_W-1:0] window_wrap_q;
   logic          [     CYCLE_W-1:0] window_offset_q;
   logic          [     COORD_W-1:0] window_lines_q;
 
@@ -144,7 +143,6 @@ module slv_frame_ctrl
       window_state_q  <= WINDOW_IDLE;
       window_search_q <= '0;
       window_back_q   <= '0;
-      window_wrap_q   <= '0;
       window_offset_q <= CYCLE_W'(1);
       window_lines_q  <= '0;
     end else begin
@@ -157,26 +155,17 @@ module slv_frame_ctrl
             window_back_q <= '0;
           end
         end
-        WINDOW_BACK: begin
+        default: begin
           if ((window_search_q < offset_t'(1)) && (32'(window_back_q) < BACK_LINES_LIMIT)) begin
             window_search_q <= window_search_q + offset_t'(line_length_q);
             window_back_q   <= window_back_q + 1'b1;
           end else begin
-            window_state_q <= WINDOW_WRAP;
-            window_wrap_q  <= SUM_W'(window_back_q) + SUM_W'(cdc_frame_global.lead_lines);
-          end
-        end
-        WINDOW_WRAP: begin
-          if ((window_wrap_q >= SUM_W'(v_total_q)) && (v_total_q != '0)) begin
-            window_wrap_q <= window_wrap_q - SUM_W'(v_total_q);
-          end else begin
             window_state_q <= WINDOW_IDLE;
-            window_lines_q <= COORD_W'(window_wrap_q);
+            window_lines_q <= COORD_W'(window_back_q) + COORD_W'(cdc_frame_global.lead_lines);
             window_offset_q <= (window_search_q < offset_t'(1)) ? CYCLE_W'(1) :
                 CYCLE_W'(window_search_q);
           end
         end
-        default: window_state_q <= WINDOW_IDLE;
       endcase
     end
   end

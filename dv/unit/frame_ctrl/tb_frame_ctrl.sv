@@ -768,6 +768,37 @@ module tb_frame_ctrl;
     $display("tb_frame_ctrl: discarded take started no frame");
   endtask
 
+  // Register defaults: LEAD_CYCLES 0 puts the boundary on the line start, and
+  // the 500-cycle window reaches six lines back
+  task automatic scenario_default_timing();
+    int unsigned first;
+    int unsigned boundary;
+    scenario             = "default_timing";
+    line_length          = 100;
+    setup_frame_cycles   = 800;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 0, 500);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    wait_slice(0, 200000);
+    first = start_cycle.size() - 1;
+    boundary = line_start_cycle[300-2] + 32 * line_length;
+    offer_pose(boundary - 500, 21);
+    if (handshake_cycle[$] != boundary - 500) fail("pose not taken in the first window cycle");
+    wait_slice(1, 10000);
+    if (window_rise != boundary - 500)
+      fail($sformatf("window opened at %0d, expected %0d", window_rise, boundary - 500));
+    if (window_fall != boundary)
+      fail($sformatf("window closed at %0d, boundary %0d", window_fall, boundary));
+    if (start_pose[$] !== make_pose(21)) fail("slice 1 did not take its pose");
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    $display("tb_frame_ctrl: default timing registers checked");
+  endtask
+
   initial begin
     committed = '0;
     repeat (3) @(negedge clk);
@@ -781,6 +812,7 @@ module tb_frame_ctrl;
     scenario_reset_mid_frame();
     scenario_enable_skip();
     scenario_discard();
+    scenario_default_timing();
     if (errors == 0) $display("PASS tb_frame_ctrl");
     else $display("FAIL tb_frame_ctrl: %0d errors", errors);
     $finish;
