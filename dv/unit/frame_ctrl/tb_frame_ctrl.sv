@@ -554,6 +554,7 @@ module tb_frame_ctrl;
   // Busy bank: slice 1 held in the eyes past boundaries 3 and 4 (design review R13)
   task automatic scenario_busy_bank();
     int unsigned first;
+    int unsigned boundary;
     scenario             = "busy_bank";
     line_length          = 100;
     setup_frame_cycles   = 800;
@@ -564,8 +565,13 @@ module tb_frame_ctrl;
     wait_slice(0, 200000);
     wait_slice(0, 200000);
     first = start_cycle.size() - 1;
+    boundary = start_boundary[first];
     eye_stall_slice = 1;
     eye_stall_cycles = 3 * 32 * line_length + 500;
+
+    // Poses for slices 3 and 4, whose setups both wait for their banks
+    offer_pose(boundary + 3 * 32 * line_length - 50, 31);
+    offer_pose(boundary + 4 * 32 * line_length - 50, 32);
     wait_slice(7, 100000);
     eye_stall_slice = -1;
     check_order(first, 8);
@@ -573,6 +579,9 @@ module tb_frame_ctrl;
     for (int unsigned n = first + 3; n < first + 6; n++) begin
       if (start_cycle[n] <= start_cycle[n-1]) fail("waiting setups out of order");
     end
+    if (start_cycle[first+3] < boundary + 4 * 32 * line_length) fail("slice 3 did not wait");
+    if (start_pose[first+3] !== make_pose(32)) fail("waiting slice 3 did not take the newest pose");
+    if (start_pose[first+4] !== make_pose(32)) fail("waiting slice 4 did not take the newest pose");
     wait_slice(0, 100000);
     first = start_cycle.size() - 1;
     wait_slice(7, 100000);
