@@ -25,6 +25,8 @@ module slv_fetch_gather
 );
 
   localparam int unsigned REFS = 4;
+  localparam int unsigned LOW_W = TILE_ROW_W + 1;
+  localparam int unsigned HIGH_W = LINE_ADDR_W - LOW_W;
   localparam int unsigned ENTRY_COUNT_W = FETCH_ENTRY_W + 1;
   localparam logic [ENTRY_COUNT_W-1:0] NO_ENTRIES = '0;
 
@@ -35,13 +37,14 @@ module slv_fetch_gather
   // ---------------------------------------------------------------------------
   // The skid head is registered before the line adders, because its read
   // mux and a 33-bit add do not fit one clock together.
-  logic                               pixel_valid_s0;
-  slv_pixel_tag_t                     pixel_tag_s0;
-  slv_sample_t    [LANES_PER_EYE-1:0] sample_s0;
-  logic                               load_s0;
-  logic                               advance_s0;
-  logic                               load_s1;
-  logic                               take_s1;
+  logic                                                  pixel_valid_s0;
+  slv_pixel_tag_t                                        pixel_tag_s0;
+  slv_sample_t    [LANES_PER_EYE-1:0]                    sample_s0;
+  logic                                                  load_s0;
+  logic                                                  advance_s0;
+  logic           [LANES_PER_EYE-1:0][REFS-1:1][LOW_W:0] low_sum_s0;
+  logic                                                  load_s1;
+  logic                                                  take_s1;
 
   assign load_s0         = !pixel_valid_s0 || load_s1;
   assign gather_skid_pop = skid_gather_valid && load_s0;
@@ -52,6 +55,24 @@ module slv_fetch_gather
       pixel_valid_s0 <= 1'b0;
     end else if (load_s0) begin
       pixel_valid_s0 <= skid_gather_valid;
+    end
+  end
+
+  // Low sums of the line and its three neighbours, whose carries stage 1 adds
+  // into the high part. The skid head's read mux leaves room for 11 bits only.
+  for (genvar lane = 0; lane < LANES_PER_EYE; lane++) begin : g_low_sum
+    logic [LOW_W-1:0] line_low;
+    logic [LOW_W-1:0] row_step;
+
+    assign line_low = skid_gather_sample[lane].line[LOW_W-1:0];
+    assign row_step = LOW_W'(skid_gather_sample[lane].tiles_per_row);
+
+    always_ff @(posedge clk) begin
+      if (gather_skid_pop) begin
+        low_sum_s0[lane][1] <= {1'b0, line_low} + (LOW_W + 1)'(1);
+        low_sum_s0[lane][2] <= {1'b0, line_low} + {1'b0, row_step};
+        low_sum_s0[lane][3] <= {1'b0, line_low} + {1'b0, row_step} + (LOW_W + 1)'(1);
+      end
     end
   end
 
@@ -102,9 +123,12 @@ module slv_fetch_gather
     always_ff @(posedge clk) begin
       if (advance_s0) begin
         ref_line_s1[lane][0] <= sample.line;
-        ref_line_s1[lane][1] <= sample.line + LINE_ADDR_W'(1);
-        ref_line_s1[lane][2] <= sample.line + LINE_ADDR_W'(sample.tiles_per_row);
-        ref_line_s1[lane][3] <= sample.line + LINE_ADDR_W'(sample.tiles_per_row) + LINE_ADDR_W'(1);
+        for (int ref_index = 1; ref_index < REFS; ref_index++) begin
+          ref_line_s1[lane][ref_index] <= {
+            sample.line[LINE_ADDR_W-1:LOW_W] + HIGH_W'(low_sum_s0[lane][ref_index][LOW_W]),
+            low_sum_s0[lane][ref_index][LOW_W-1:0]
+          };
+        end
       end
     end
 
