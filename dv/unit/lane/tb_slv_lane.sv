@@ -324,6 +324,27 @@ module tb_slv_lane;
     write_layer(index);
   endtask
 
+  // A nearly closed cylinder around the eye with its seam straight ahead
+  task automatic seam_layer(int index);
+    layer_t l;
+    l = layer[index];
+    l.cylinder = 1'b1;
+    l.enable = 1'b1;
+    l.tex_width = 2048;
+    l.tex_height = 512;
+    l.level_count = 12;
+    l.bias = 0;
+    l.radius = 2.0;
+    l.angle = 2.0 * PI - 0.02;
+    l.aspect = 2.0;
+    // Bank 1 is upside down, so its u rises to the right across the seam
+    l.rotation[0] = make_rotation(PI, 0.0, 0.0);
+    l.rotation[1] = make_rotation(0.0, PI, 0.0);
+    for (int bank = 0; bank < 2; bank++) l.position[bank] = '{0.0, 0.0, 0.0};
+    layer[index] = l;
+    write_layer(index);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
@@ -485,6 +506,8 @@ module tb_slv_lane;
     return worst;
   endfunction
 
+  int unsigned seam_wraps;
+
   // Squared derivative length of one pixel pair, wrapped on a cylinder
   function automatic real pair_length(layer_t l, model_point_t a, model_point_t b);
     real du;
@@ -494,6 +517,7 @@ module tb_slv_lane;
     dv = a.v - b.v;
     if (l.cylinder) begin
       half_period = l.tex_width * PI / l.angle;
+      if (du > half_period || du <= -half_period) seam_wraps++;
       if (du > half_period) du -= 2.0 * half_period;
       else if (du <= -half_period) du += 2.0 * half_period;
     end
@@ -944,6 +968,7 @@ module tb_slv_lane;
     edge_clamps = 0;
     misses_parallel = 0;
     misses_behind = 0;
+    seam_wraps = 0;
     cylinder_hits = '{0, 0};
     worst_position = 0.0;
     worst_widened = 0.0;
@@ -962,6 +987,7 @@ module tb_slv_lane;
       random_layer(index, index >= 8);
     end
     floor_layer(7);
+    seam_layer(8);
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -972,6 +998,13 @@ module tb_slv_lane;
     for (int i = 0; i < 8; i++) drive_quad(7, i % 2, random_real(-1.0, 1.0), 0.3, 0.01, 0.01, 0.0);
     for (int i = 0; i < 16; i++) begin
       drive_quad(7, i % 2, random_real(-1.0, 1.0), -random_log(0.05, 1.0), 0.001, 0.001, 0.0);
+    end
+
+    // Quads across the seam of the nearly closed cylinder
+    for (int i = 0; i < 128; i++) begin
+      real step;
+      step = random_log(0.005, 0.04);
+      drive_quad(8, i % 2, random_real(-0.04, 0.04), random_real(-0.3, 0.3), step, step, 0.0);
     end
 
     // Random quads, with a new scene every 500
@@ -994,15 +1027,17 @@ module tb_slv_lane;
     $display("  largest texel coordinate error %f texel", worst_position);
     $display("  ill-conditioned hits %0d with a wider tolerance, largest error there %f texel",
              widened, worst_widened);
-    $display("  levels accepted within 1/8 of a boundary %0d, hits accepted at an edge_gap %0d",
+    $display("  levels accepted within 1/8 of a boundary %0d, hits accepted at an edge %0d",
              level_accepts, edge_accepts);
-    $display("  level clamps low %0d high %0d, edge_gap clamps %0d, parallel %0d, behind %0d",
+    $display("  level clamps low %0d high %0d, edge clamps %0d, parallel %0d, behind %0d",
              level_clamps_low, level_clamps_high, edge_clamps, misses_parallel, misses_behind);
+    $display("  derivatives wrapped at a cylinder seam %0d", seam_wraps);
     for (int level = 0; level < LEVEL_LIMIT; level++) begin
       if (level_seen[level] != 0) $display("  level %0d: %0d hits", level, level_seen[level]);
     end
-    if (errors == 0 && hits > 1000 && misses_parallel > 0 && level_clamps_high > 0 &&
-        cylinder_hits[1] > 0) begin
+    if (errors == 0 && hits > 1000 && misses_parallel > 0 && misses_behind > 0 &&
+        level_clamps_low > 0 && level_clamps_high > 0 && edge_clamps > 0 && seam_wraps > 0 &&
+        cylinder_hits[0] > 0 && cylinder_hits[1] > 0) begin
       $display("PASS: tb_slv_lane");
     end else begin
       $display("FAIL: tb_slv_lane, %0d errors", errors);
