@@ -269,6 +269,17 @@ module tb_slv_blend;
     expected.delete();
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
+
+    // A pixel in the first cycle out of reset
+    begin
+      slv_color_t     color[LANES_PER_EYE];
+      slv_pixel_tag_t tag;
+      tag            = '0;
+      tag.first_pass = 1'b1;
+      tag.last_pass  = 1'b1;
+      random_samples(color);
+      drive_pixel(tag, color);
+    end
     run_quads(200, 10, 50);
 
     if (expected.size() != 0) begin

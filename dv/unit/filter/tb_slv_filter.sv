@@ -259,8 +259,9 @@ module tb_slv_filter;
     expected.delete();
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
-    repeat (FILTER_LATENCY + 2) @(negedge clk);
 
+    // A sample in the first cycle out of reset
+    drive_sample();
     run_samples(SAMPLES / 4, 85);
     repeat (FILTER_LATENCY + 2) @(negedge clk);
 

@@ -480,6 +480,15 @@ module tb_slv_stream_out;
     run_frame(1'b1);
     check_counts("frame after a reset", 0, 0);
 
+    // Reset in blanking: a blanking line tells the stream that line 0 is next
+    run_frame(1'b0, -1, -1, HEIGHT + 2);
+    frame_eye_running = 1'b0;
+    run_frame(1'b1);
+    check_counts("frame after a reset in blanking", 0, 0);
+    frame_eye_running = 1'b1;
+    run_frame(1'b1);
+    check_counts("frame after that", 0, 0);
+
     if (overruns != 0) begin
       fail($sformatf("%0d lines overran", overruns));
     end
