@@ -16,7 +16,7 @@ module tb_slv_stream_out;
   localparam int unsigned LINE_CYCLES = (WIDTH * 121) / 100 + H_BLANK;
   localparam int unsigned TAKE_DELAY = 40;
   localparam int unsigned PIPE_LATENCY = 24;
-  localparam int unsigned WATCHDOG = 2000000;
+  localparam int unsigned WATCHDOG = 20 * V_TOTAL * LINE_CYCLES;
   localparam logic [PIXEL_W-1:0] BACKGROUND = '1;
 
   // ---------------------------------------------------------------------------
