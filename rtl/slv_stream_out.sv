@@ -52,22 +52,6 @@ module slv_stream_out
     logic               last;
   } beat_t;
 
-  // Row modulo 3, from the sum of base-4 digits
-  function automatic logic [ROW_SLOT_W-1:0] row_slot(input logic [COORD_W-1:0] row);
-    logic [4:0] digit_sum;
-    logic [2:0] folded;
-    digit_sum = '0;
-    for (int digit = 0; digit < COORD_W / 2; digit++) begin
-      digit_sum = digit_sum + 5'(row[2*digit+:2]);
-    end
-    folded = 3'(digit_sum[1:0]) + 3'(digit_sum[3:2]) + 3'(digit_sum[4]);
-    unique case (folded)
-      3'd0, 3'd3, 3'd6: return 2'd0;
-      3'd1, 3'd4, 3'd7: return 2'd1;
-      default: return 2'd2;
-    endcase
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Frame and slot state
   // ---------------------------------------------------------------------------
@@ -160,10 +144,11 @@ module slv_stream_out
       end else begin
         state <= STREAM_ARMED;
       end
+      // A frame joined in mid-frame is never read, so its row slot can stay 0
       if (flush) begin
         issue_row       <= line_resync ? disp_line_index : '0;
         issue_col       <= '0;
-        issue_row_slot  <= line_resync ? row_slot(disp_line_index) : '0;
+        issue_row_slot  <= '0;
         issue_row_ahead <= (line_resync ? disp_line_index : '0) + COORD_W'(PIXEL_BUFFER_ROWS);
       end
     end else begin
