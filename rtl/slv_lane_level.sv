@@ -398,7 +398,6 @@ module slv_lane_level
   // Pixel data to the level read
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic               valid;
     logic               covered;
     logic               surface;
     logic [LAYER_W-1:0] layer;
@@ -418,7 +417,6 @@ module slv_lane_level
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign pixel_issue = '{
-          valid: point_valid,
           covered: point.covered,
           surface: point.surface,
           layer: point_layer,
@@ -602,8 +600,21 @@ module slv_lane_level
   assign attr_line.ignore_alpha = !layer_cfg[pixel_line.layer].use_alpha;
   assign enabled_line = layer_cfg[pixel_line.layer].enable && (32'(pixel_line.layer) < MAX_LAYERS);
 
-  always_ff @(posedge clk) begin
-    if (pixel_line.valid) begin
+  // Pixel valid, reset so that no stale sample leaves after a reset
+  logic [S_OUT-1:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[S_OUT-2:0], point_valid};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_sample <= '0;
+    end else if (valid_q[S_LINE-1]) begin
       level_sample.hit <= pixel_line.covered && pixel_line.job.valid && enabled_line;
       level_sample.attr <= attr_line;
       level_sample.rank <= pixel_line.job.rank;

@@ -2,11 +2,12 @@
 // tb_slv_lane.sv : lane against a double-precision geometry model
 // =============================================================================
 
-module tb_slv_lane;
+module tb_slv_lane #(
+    parameter int unsigned MAX_LAYERS = 16
+);
 
   import slv_pkg::*;
 
-  localparam int unsigned MAX_LAYERS = 16;
   localparam int unsigned RANDOM_QUADS = 4000;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam real PI = 3.14159265358979323846;
@@ -92,8 +93,8 @@ module tb_slv_lane;
     matrix_t   xform[2];
   } layer_t;
 
-  layer_t           layer      [MAX_LAYERS];
-  slv_table_entry_t table_entry[         2] [MAX_LAYERS];
+  layer_t           layer      [LAYER_LIMIT];
+  slv_table_entry_t table_entry[          2] [LAYER_LIMIT];
 
   function automatic real magnitude(real value);
     return (value < 0.0) ? -value : value;
@@ -507,6 +508,7 @@ module tb_slv_lane;
   endfunction
 
   int unsigned seam_wraps;
+  int unsigned resets;
 
   // Squared derivative length of one pixel pair, wrapped on a cylinder
   function automatic real pair_length(layer_t l, model_point_t a, model_point_t b);
@@ -915,7 +917,7 @@ module tb_slv_lane;
     real target_u;
     real target_v;
     layer_t l;
-    index = $urandom_range(0, MAX_LAYERS - 1);
+    index = $urandom_range(0, LAYER_LIMIT - 1);
     bank = $urandom_range(0, 1);
     l = layer[index];
     step = random_log(2.0e-5, 5.0e-2);
@@ -969,6 +971,7 @@ module tb_slv_lane;
     misses_parallel = 0;
     misses_behind = 0;
     seam_wraps = 0;
+    resets = 0;
     cylinder_hits = '{0, 0};
     worst_position = 0.0;
     worst_widened = 0.0;
@@ -983,7 +986,7 @@ module tb_slv_lane;
     raygen_lane_ray = '0;
     raygen_lane_job = '0;
 
-    for (int index = 0; index < MAX_LAYERS; index++) begin
+    for (int index = 0; index < LAYER_LIMIT; index++) begin
       random_layer(index, index >= 8);
     end
     floor_layer(7);
@@ -1009,10 +1012,19 @@ module tb_slv_lane;
 
     // Random quads, with a new scene every 500
     for (int quad = 0; quad < RANDOM_QUADS; quad++) begin
+      // Core reset with pixels in flight, which are lost
+      if (quad == RANDOM_QUADS / 2) begin
+        repeat ($urandom_range(0, LANE_LATENCY)) @(negedge clk);
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        expected_q.delete();
+        resets++;
+        rst_n = 1'b1;
+      end
       if (quad % 500 == 499) begin
         // Let the pipeline drain before the table changes under it
         repeat (LANE_LATENCY + 8) @(negedge clk);
-        for (int index = 0; index < MAX_LAYERS; index++) begin
+        for (int index = 0; index < LAYER_LIMIT; index++) begin
           if (index != 7) random_layer(index, $urandom_range(0, 1) != 0);
         end
       end
@@ -1031,7 +1043,8 @@ module tb_slv_lane;
              level_accepts, edge_accepts);
     $display("  level clamps low %0d high %0d, edge clamps %0d, parallel %0d, behind %0d",
              level_clamps_low, level_clamps_high, edge_clamps, misses_parallel, misses_behind);
-    $display("  derivatives wrapped at a cylinder seam %0d", seam_wraps);
+    $display("  derivatives wrapped at a cylinder seam %0d, resets in traffic %0d", seam_wraps,
+             resets);
     for (int level = 0; level < LEVEL_LIMIT; level++) begin
       if (level_seen[level] != 0) $display("  level %0d: %0d hits", level, level_seen[level]);
     end
