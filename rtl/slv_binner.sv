@@ -4,60 +4,644 @@
 
 module slv_binner
   import slv_pkg::*;
+  import slv_binner_pkg::*;
 #(
     parameter int unsigned EYE = 0,
     parameter int unsigned MAX_LAYERS = 16,
     parameter int unsigned LANES_PER_EYE = 4,
     parameter int unsigned MAX_WIDTH = 1920
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  slv_cfg_t                      cdc_eye_active,
-    input  logic                          frame_eye_frame_start,
+    input logic     clk,
+    input logic     rst_n,
+    input slv_cfg_t cdc_eye_active,
+    input logic     frame_eye_frame_start,
 
     // Transforms of a slice are complete
-    input  logic                          setup_binner_ready,
-    input  logic [SLICE_W-1:0]            setup_binner_slice,
-    input  logic                          setup_binner_bank,
+    input logic               setup_binner_ready,
+    input logic [SLICE_W-1:0] setup_binner_slice,
+    input logic               setup_binner_bank,
 
     // Grid
-    input  logic [SLICE_W:0]              grid_binner_rows_loaded,
-    output logic                          binner_grid_read,
-    output logic [SLICE_W-1:0]            binner_grid_slice,
-    output logic [GRID_POINT_W-1:0]       binner_grid_point,
-    input  slv_ray_t [1:0]                grid_binner_corner,
+    input  logic     [       SLICE_W:0] grid_binner_rows_loaded,
+    output logic                        binner_grid_read,
+    output logic     [     SLICE_W-1:0] binner_grid_slice,
+    output logic     [GRID_POINT_W-1:0] binner_grid_point,
+    input  slv_ray_t [             1:0] grid_binner_corner,
 
     // Transform table
-    output logic                          binner_table_read,
-    output logic                          binner_table_bank,
-    output logic [LAYER_W-1:0]            binner_table_layer,
-    input  slv_table_entry_t              table_binner_entry,
+    output logic                           binner_table_read,
+    output logic                           binner_table_bank,
+    output logic             [LAYER_W-1:0] binner_table_layer,
+    input  slv_table_entry_t               table_binner_entry,
 
     // Cell lists to the ray generator: per bank the slice and the cells listed so far
-    output logic [1:0]                    binner_raygen_bank_valid,
-    output logic [1:0][SLICE_W-1:0]       binner_raygen_bank_slice,
-    output logic [1:0][CELL_W:0]          binner_raygen_bank_listed,
-    input  logic                          raygen_binner_release,
-    input  logic                          raygen_binner_release_bank,
-    input  logic                          raygen_binner_read,
-    input  logic                          raygen_binner_bank,
-    input  logic [CELL_W-1:0]             raygen_binner_cell,
-    output slv_cell_list_t                binner_raygen_cell_list,
+    output logic           [       1:0]              binner_raygen_bank_valid,
+    output logic           [       1:0][SLICE_W-1:0] binner_raygen_bank_slice,
+    output logic           [       1:0][   CELL_W:0] binner_raygen_bank_listed,
+    input  logic                                     raygen_binner_release,
+    input  logic                                     raygen_binner_release_bank,
+    input  logic                                     raygen_binner_read,
+    input  logic                                     raygen_binner_bank,
+    input  logic           [CELL_W-1:0]              raygen_binner_cell,
+    output slv_cell_list_t                           binner_raygen_cell_list,
 
     // Layers dropped in one cell, beyond the fourth
-    output logic [3:0]                    binner_event_drops
+    output logic [3:0] binner_event_drops
 );
 
-  assign binner_grid_read = 1'b0;
-  assign binner_grid_slice = '0;
-  assign binner_grid_point = '0;
-  assign binner_table_read = 1'b0;
-  assign binner_table_bank = 1'b0;
-  assign binner_table_layer = '0;
-  assign binner_raygen_bank_valid = '0;
-  assign binner_raygen_bank_slice = '0;
-  assign binner_raygen_bank_listed = '0;
-  assign binner_raygen_cell_list = '0;
-  assign binner_event_drops = '0;
+  localparam int unsigned SLOT_W = $clog2(MAX_LAYERS);
+  localparam int unsigned SLOT_COUNT_W = $clog2(MAX_LAYERS + 1);
+  localparam int unsigned CELLS_MAX = MAX_WIDTH / CELL_SIZE;
+  localparam int unsigned LIST_DEPTH = 2 * (1 << CELL_W);
+  localparam int unsigned TEST_LATENCY = 3;
+  localparam int unsigned PACK_LATENCY = 3;
+
+  typedef enum logic [3:0] {
+    CELL_IDLE,
+    CELL_PREP,
+    CELL_FIRST_POINT,
+    CELL_POINT,
+    CELL_BOX,
+    CELL_TEST,
+    CELL_DRAIN,
+    CELL_PACK
+  } cell_state_e;
+
+  typedef struct packed {
+    logic               bank;
+    logic [SLICE_W-1:0] slice;
+  } slice_job_t;
+
+  cell_state_e               state_q;
+  logic                      bank_q;
+  logic        [SLICE_W-1:0] slice_q;
+  logic        [ CELL_W-1:0] cell_q;
+  logic        [ CELL_W-1:0] last_cell_q;
+
+  // ---------------------------------------------------------------------------
+  // Slices waiting for their bank and grid rows
+  // ---------------------------------------------------------------------------
+  // At most one slice waits while another is binned
+  slice_job_t  [        1:0] job_q;
+  logic        [        1:0] job_valid_q;
+  slice_job_t                job_head;
+  logic                      job_empty;
+  logic                      slice_start;
+
+  assign job_head  = job_q[0];
+  assign job_empty = !job_valid_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_valid_q <= '0;
+    end else if (frame_eye_frame_start) begin
+      job_valid_q <= '0;
+    end else begin
+      unique case ({
+        setup_binner_ready, slice_start
+      })
+        2'b10: begin
+          if (!job_valid_q[0]) begin
+            job_valid_q[0] <= 1'b1;
+          end else begin
+            job_valid_q[1] <= 1'b1;
+          end
+        end
+        2'b01:   job_valid_q <= {1'b0, job_valid_q[1]};
+        2'b11:   job_valid_q <= {job_valid_q[1], 1'b1};
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unique case ({
+      setup_binner_ready, slice_start
+    })
+      2'b10: begin
+        if (!job_valid_q[0]) begin
+          job_q[0] <= {setup_binner_bank, setup_binner_slice};
+        end else begin
+          job_q[1] <= {setup_binner_bank, setup_binner_slice};
+        end
+      end
+      2'b01:   job_q[0] <= job_q[1];
+      2'b11:   job_q[0] <= job_valid_q[1] ? job_q[1] : {setup_binner_bank, setup_binner_slice};
+      default: ;
+    endcase
+    if (setup_binner_ready && slice_start && job_valid_q[1]) begin
+      job_q[1] <= {setup_binner_bank, setup_binner_slice};
+    end
+  end
+
+  assign slice_start = (state_q == CELL_IDLE) && !job_empty && !frame_eye_frame_start &&
+                       !binner_raygen_bank_valid[job_head.bank] &&
+                       (grid_binner_rows_loaded > {1'b0, job_head.slice} + (SLICE_W + 1)'(1));
+
+  // ---------------------------------------------------------------------------
+  // Cell list banks
+  // ---------------------------------------------------------------------------
+  logic           list_write;
+  slv_cell_list_t list_data;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        binner_raygen_bank_valid[bank]  <= 1'b0;
+        binner_raygen_bank_slice[bank]  <= '0;
+        binner_raygen_bank_listed[bank] <= '0;
+      end else if (frame_eye_frame_start) begin
+        binner_raygen_bank_valid[bank]  <= 1'b0;
+        binner_raygen_bank_listed[bank] <= '0;
+      end else if (slice_start && (job_head.bank == 1'(bank))) begin
+        binner_raygen_bank_valid[bank]  <= 1'b1;
+        binner_raygen_bank_slice[bank]  <= job_head.slice;
+        binner_raygen_bank_listed[bank] <= '0;
+      end else begin
+        if (raygen_binner_release && (raygen_binner_release_bank == 1'(bank))) begin
+          binner_raygen_bank_valid[bank] <= 1'b0;
+        end
+        if (list_write && (bank_q == 1'(bank))) begin
+          binner_raygen_bank_listed[bank] <= binner_raygen_bank_listed[bank] + (CELL_W + 1)'(1);
+        end
+      end
+    end
+  end
+
+  slv_ram_1r1w #(
+      .WIDTH($bits(slv_cell_list_t)),
+      .DEPTH(LIST_DEPTH)
+  ) u_lists (
+      .clk    (clk),
+      .wr_en  (list_write),
+      .wr_addr({bank_q, cell_q}),
+      .wr_data(list_data),
+      .rd_en  (raygen_binner_read),
+      .rd_addr({raygen_binner_bank, raygen_binner_cell}),
+      .rd_data(binner_raygen_cell_list)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Layers this eye sees
+  // ---------------------------------------------------------------------------
+  logic [MAX_LAYERS-1:0] visible;
+
+  for (genvar layer = 0; layer < MAX_LAYERS; layer++) begin : g_visible
+    assign visible[layer] = cdc_eye_active.layer[layer].enable &&
+                            cdc_eye_active.layer[layer].eye_mask[EYE];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Layer preparation: table read, then four corner phases per layer
+  // ---------------------------------------------------------------------------
+  logic       [  MAX_LAYERS-1:0] remaining_q;
+  logic       [SLOT_COUNT_W-1:0] layer_count_q;
+  logic       [SLOT_COUNT_W-1:0] records_q;
+  logic       [      SLOT_W-1:0] load_slot_q;
+  logic                          read_pending_q;
+  logic       [     LAYER_W-1:0] read_layer_q;
+  logic                          phase_active_q;
+  logic       [             1:0] phase_q;
+  slv_mat34_t                    entry_q;
+  logic       [     LAYER_W-1:0] entry_layer_q;
+  logic       [      SLOT_W-1:0] entry_slot_q;
+  logic       [     LAYER_W-1:0] next_layer;
+  logic                          table_read;
+  logic                          latch;
+
+  always_comb begin
+    next_layer = '0;
+    for (int layer = MAX_LAYERS - 1; layer >= 0; layer--) begin
+      if (remaining_q[layer]) next_layer = LAYER_W'(layer);
+    end
+  end
+
+  // The next layer's entry lands as the current layer enters its last phase
+  assign table_read = (|remaining_q) && !read_pending_q && (!phase_active_q || (phase_q == 2'd2));
+  assign latch = read_pending_q;
+
+  assign binner_table_read = table_read;
+  assign binner_table_bank = bank_q;
+  assign binner_table_layer = next_layer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remaining_q    <= '0;
+      layer_count_q  <= '0;
+      load_slot_q    <= '0;
+      read_pending_q <= 1'b0;
+      read_layer_q   <= '0;
+      phase_active_q <= 1'b0;
+      phase_q        <= '0;
+    end else if (frame_eye_frame_start) begin
+      remaining_q    <= '0;
+      read_pending_q <= 1'b0;
+      phase_active_q <= 1'b0;
+      phase_q        <= '0;
+    end else if (slice_start) begin
+      remaining_q   <= visible;
+      layer_count_q <= SLOT_COUNT_W'($countones(visible));
+      load_slot_q   <= '0;
+    end else begin
+      read_pending_q <= table_read;
+      if (table_read) begin
+        remaining_q[next_layer] <= 1'b0;
+        read_layer_q            <= next_layer;
+      end
+      if (latch) begin
+        phase_active_q <= 1'b1;
+        phase_q        <= '0;
+        load_slot_q    <= load_slot_q + SLOT_W'(1);
+      end else if (phase_active_q) begin
+        phase_q <= phase_q + 2'd1;
+        if (phase_q == 2'd3) begin
+          phase_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (latch) begin
+      entry_q       <= table_binner_entry.bound;
+      entry_layer_q <= read_layer_q;
+      entry_slot_q  <= load_slot_q;
+    end
+  end
+
+  // Matrix columns: layer x, y and z axes, then the layer origin
+  slv_vec3_t      column_origin;
+  slv_vec3_t      column_x;
+  slv_vec3_t      column_y;
+  slv_vec3_t      column_z;
+  slv_layer_cfg_t entry_cfg;
+
+  assign column_x      = '{x: entry_q[0][0], y: entry_q[1][0], z: entry_q[2][0]};
+  assign column_y      = '{x: entry_q[0][1], y: entry_q[1][1], z: entry_q[2][1]};
+  assign column_z      = '{x: entry_q[0][2], y: entry_q[1][2], z: entry_q[2][2]};
+  assign column_origin = '{x: entry_q[0][3], y: entry_q[1][3], z: entry_q[2][3]};
+  assign entry_cfg     = cdc_eye_active.layer[entry_layer_q];
+
+  logic                       record_valid;
+  logic          [SLOT_W-1:0] record_slot;
+  layer_record_t              record;
+
+  slv_binner_prep #(
+      .SLOT_W(SLOT_W)
+  ) u_prep (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (phase_active_q),
+      .in_phase      (phase_q),
+      .in_origin     (column_origin),
+      .in_axis_x     (column_x),
+      .in_axis_y     (column_y),
+      .in_axis_z     (column_z),
+      .in_half_width (halve(entry_cfg.size_a)),
+      .in_half_height(halve(entry_cfg.size_b)),
+      .in_slot       (entry_slot_q),
+      .in_layer      (entry_layer_q),
+      .in_opaque     (!entry_cfg.use_alpha),
+      .in_cylinder   (entry_cfg.cylinder),
+      .record_valid  (record_valid),
+      .record_slot   (record_slot),
+      .record        (record)
+  );
+
+  function automatic fp32_t halve(fp32_t value);
+    if (value[30:23] <= 8'd1) return FP32_ZERO;
+    return {value[31], value[30:23] - 8'd1, value[22:0]};
+  endfunction
+
+  // Opaque layers also get the cover test
+  logic [MAX_LAYERS-1:0] slot_opaque_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_q     <= '0;
+      slot_opaque_q <= '0;
+    end else if (slice_start || frame_eye_frame_start) begin
+      records_q     <= '0;
+      slot_opaque_q <= '0;
+    end else if (record_valid) begin
+      records_q                  <= records_q + SLOT_COUNT_W'(1);
+      slot_opaque_q[record_slot] <= record.opaque;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Layer records
+  // ---------------------------------------------------------------------------
+  logic                       record_read;
+  logic          [SLOT_W-1:0] record_read_slot;
+  layer_record_t              record_read_data;
+
+  slv_ram_1r1w #(
+      .WIDTH($bits(layer_record_t)),
+      .DEPTH(MAX_LAYERS)
+  ) u_records (
+      .clk    (clk),
+      .wr_en  (record_valid),
+      .wr_addr(record_slot),
+      .wr_data(record),
+      .rd_en  (record_read),
+      .rd_addr(record_read_slot),
+      .rd_data(record_read_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cell corners in fixed point
+  // ---------------------------------------------------------------------------
+  logic                point_read_q;
+  tangent_t [1:0][1:0] point_fixed;
+  tangent_t [1:0][1:0] point_new_q;
+  tangent_t [1:0][1:0] point_old_q;
+  logic                point_ready;
+
+  assign binner_grid_slice = slice_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      point_read_q <= 1'b0;
+    end else begin
+      point_read_q <= binner_grid_read;
+    end
+  end
+
+  for (genvar row = 0; row < 2; row++) begin : g_point_row
+    for (genvar axis = 0; axis < 2; axis++) begin : g_point_axis
+      /* verilator lint_off PINCONNECTEMPTY */
+      slv_fp_to_fixed #(
+          .INT_W (TANGENT_INT_W),
+          .FRAC_W(POINT_FRAC_W)
+      ) u_convert (
+          .clk     (clk),
+          .en      (1'b1),
+          .a       ((axis == 0) ? grid_binner_corner[row].x : grid_binner_corner[row].y),
+          .y       (point_fixed[row][axis]),
+          .overflow()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  end
+
+  logic [FP_TO_FIXED_LATENCY-1:0] point_pipe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      point_pipe_q <= '0;
+    end else begin
+      point_pipe_q <= {point_pipe_q[FP_TO_FIXED_LATENCY-2:0], point_read_q};
+    end
+  end
+
+  assign point_ready = point_pipe_q[FP_TO_FIXED_LATENCY-1];
+
+  always_ff @(posedge clk) begin
+    if (point_ready) begin
+      point_new_q <= point_fixed;
+      point_old_q <= point_new_q;
+    end
+  end
+
+  // Box of the four corners grown by the margin
+  box_t cell_box;
+
+  localparam tangent_t TANGENT_HIGH = {1'b0, {(TANGENT_W - 1) {1'b1}}};
+  localparam tangent_t TANGENT_LOW = {1'b1, {(TANGENT_W - 1) {1'b0}}};
+
+  function automatic tangent_t grow(tangent_t value, logic up);
+    logic signed [TANGENT_W:0] wide;
+    wide = up ? (TANGENT_W + 1)'(value) + (TANGENT_W + 1)'(MARGIN) :
+                (TANGENT_W + 1)'(value) - (TANGENT_W + 1)'(MARGIN);
+    if (wide > (TANGENT_W + 1)'(TANGENT_HIGH)) return TANGENT_HIGH;
+    if (wide < (TANGENT_W + 1)'(TANGENT_LOW)) return TANGENT_LOW;
+    return tangent_t'(wide);
+  endfunction
+
+  function automatic tangent_t least(tangent_t first, tangent_t second);
+    return (first < second) ? first : second;
+  endfunction
+
+  function automatic tangent_t most(tangent_t first, tangent_t second);
+    return (first > second) ? first : second;
+  endfunction
+
+  box_t cell_box_q;
+
+  always_comb begin
+    cell_box.x_min = grow(
+      least(
+        least(point_old_q[0][0], point_old_q[1][0]), least(point_new_q[0][0], point_new_q[1][0])
+      ),
+      1'b0
+    );
+    cell_box.x_max = grow(
+      most(
+        most(point_old_q[0][0], point_old_q[1][0]), most(point_new_q[0][0], point_new_q[1][0])
+      ),
+      1'b1
+    );
+    cell_box.y_min = grow(
+      least(
+        least(point_old_q[0][1], point_old_q[1][1]), least(point_new_q[0][1], point_new_q[1][1])
+      ),
+      1'b0
+    );
+    cell_box.y_max = grow(
+      most(
+        most(point_old_q[0][1], point_old_q[1][1]), most(point_new_q[0][1], point_new_q[1][1])
+      ),
+      1'b1
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cell sequence
+  // ---------------------------------------------------------------------------
+  logic           [SLOT_COUNT_W-1:0] step_slot_q;
+  logic                              step_cover_q;
+  logic           [             3:0] wait_q;
+  logic                              test_valid;
+  logic                              test_cover;
+  logic           [     LAYER_W-1:0] test_layer;
+  logic                              test_pass;
+  logic                              step_issue;
+  logic                              step_last;
+  logic                              pack_valid;
+  slv_cell_list_t                    pack_list;
+  logic           [             3:0] pack_drops;
+  logic           [ LAYER_LIMIT-1:0] listed_q;
+  logic           [ LAYER_LIMIT-1:0] cover_q;
+  logic                              prep_done;
+
+  assign prep_done  = !(|remaining_q) && !read_pending_q && !phase_active_q &&
+                      (records_q == layer_count_q);
+  assign step_issue = (state_q == CELL_TEST) && (step_slot_q < layer_count_q);
+  assign step_last  = step_issue && (step_cover_q || !slot_opaque_q[SLOT_W'(step_slot_q)]) &&
+                      (step_slot_q + SLOT_COUNT_W'(1) == layer_count_q);
+
+  assign record_read = step_issue;
+  assign record_read_slot = SLOT_W'(step_slot_q);
+
+  assign binner_grid_read = (state_q == CELL_FIRST_POINT) || (state_q == CELL_POINT);
+  assign binner_grid_point = (state_q == CELL_FIRST_POINT) ? '0 :
+                             GRID_POINT_W'(cell_q) + GRID_POINT_W'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= CELL_IDLE;
+      bank_q       <= 1'b0;
+      slice_q      <= '0;
+      cell_q       <= '0;
+      last_cell_q  <= '0;
+      step_slot_q  <= '0;
+      step_cover_q <= 1'b0;
+      wait_q       <= '0;
+    end else if (frame_eye_frame_start) begin
+      state_q <= CELL_IDLE;
+    end else begin
+      unique case (state_q)
+        CELL_IDLE: begin
+          if (slice_start) begin
+            state_q <= CELL_PREP;
+            bank_q <= job_head.bank;
+            slice_q <= job_head.slice;
+            cell_q <= '0;
+            last_cell_q <= CELL_W'((cdc_eye_active.general.width >> $clog2(
+                CELL_SIZE
+            )) - COORD_W'(1));
+          end
+        end
+        CELL_PREP: begin
+          if (prep_done) state_q <= CELL_FIRST_POINT;
+        end
+        CELL_FIRST_POINT: state_q <= CELL_POINT;
+        CELL_POINT: begin
+          state_q <= CELL_BOX;
+          wait_q  <= 4'(FP_TO_FIXED_LATENCY + 1);
+        end
+        CELL_BOX: begin
+          wait_q <= wait_q - 4'd1;
+          if (wait_q == 4'd0) begin
+            state_q      <= CELL_TEST;
+            step_slot_q  <= '0;
+            step_cover_q <= 1'b0;
+          end
+        end
+        CELL_TEST: begin
+          if (step_slot_q >= layer_count_q || step_last) begin
+            state_q <= CELL_DRAIN;
+            wait_q  <= 4'(TEST_LATENCY);
+          end else if (!step_cover_q && slot_opaque_q[SLOT_W'(step_slot_q)]) begin
+            step_cover_q <= 1'b1;
+          end else begin
+            step_cover_q <= 1'b0;
+            step_slot_q  <= step_slot_q + SLOT_COUNT_W'(1);
+          end
+        end
+        CELL_DRAIN: begin
+          wait_q <= wait_q - 4'd1;
+          if (wait_q == 4'd0) begin
+            state_q <= CELL_PACK;
+          end
+        end
+        CELL_PACK: begin
+          if (pack_valid) begin
+            if (cell_q == last_cell_q) begin
+              state_q <= CELL_IDLE;
+            end else begin
+              state_q <= CELL_POINT;
+              cell_q  <= cell_q + CELL_W'(1);
+            end
+          end
+        end
+        default:          state_q <= CELL_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == CELL_TEST && step_slot_q == '0 && !step_cover_q) begin
+      cell_box_q <= cell_box;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-cell tests
+  // ---------------------------------------------------------------------------
+  logic step_valid_q;
+  logic step_cover_late_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid_q      <= 1'b0;
+      step_cover_late_q <= 1'b0;
+    end else begin
+      step_valid_q      <= step_issue;
+      step_cover_late_q <= step_cover_q;
+    end
+  end
+
+  slv_binner_test u_test (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (step_valid_q),
+      .in_cover (step_cover_late_q),
+      .in_record(record_read_data),
+      .in_box   (cell_box_q),
+      .out_valid(test_valid),
+      .out_cover(test_cover),
+      .out_layer(test_layer),
+      .out_pass (test_pass)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      listed_q <= '0;
+      cover_q  <= '0;
+    end else if (state_q == CELL_BOX) begin
+      listed_q <= '0;
+      cover_q  <= '0;
+    end else if (test_valid) begin
+      if (test_cover) begin
+        cover_q[test_layer] <= test_pass;
+      end else begin
+        listed_q[test_layer] <= test_pass;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Keep, drop and pack, then write the list
+  // ---------------------------------------------------------------------------
+  logic pack_start;
+
+  assign pack_start = (state_q == CELL_DRAIN) && (wait_q == 4'd0);
+
+  slv_binner_pack #(
+      .LANES_PER_EYE(LANES_PER_EYE)
+  ) u_pack (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (pack_start),
+      .in_first_cell(cell_q == '0),
+      .in_listed    (listed_q),
+      .in_cover     (cover_q),
+      .out_valid    (pack_valid),
+      .out_list     (pack_list),
+      .out_drops    (pack_drops)
+  );
+
+  assign list_write = pack_valid && (state_q == CELL_PACK);
+  assign list_data  = pack_list;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      binner_event_drops <= '0;
+    end else begin
+      binner_event_drops <= list_write ? pack_drops : '0;
+    end
+  end
 
 endmodule

@@ -5,19 +5,19 @@
 module slv_grid_fetch_check
   import slv_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  frame_grid_frame_start,
-    input logic                                  grid_axi_req_valid,
-    input logic                                  axi_grid_req_ready,
-    input slv_read_req_t                         grid_axi_req,
-    input logic                                  axi_grid_beat_valid,
-    input slv_read_beat_t                        axi_grid_beat,
-    input logic                                  track_empty,
-    input logic                                  beat_last,
-    input logic           [ EYES-1:0][SLICE_W:0] rows_loaded_q,
-    input logic           [ EYES-1:0][SLICE_W:0] slices_done_q,
-    input logic           [SLICE_W:0]            rows_total_q
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 frame_grid_frame_start,
+    input logic                                 grid_axi_req_valid,
+    input logic                                 axi_grid_req_ready,
+    input slv_read_req_t                        grid_axi_req,
+    input logic                                 axi_grid_beat_valid,
+    input logic                                 axi_grid_beat_last,
+    input logic                                 track_empty,
+    input logic                                 beat_last,
+    input logic          [ EYES-1:0][SLICE_W:0] rows_loaded_q,
+    input logic          [ EYES-1:0][SLICE_W:0] slices_done_q,
+    input logic          [SLICE_W:0]            rows_total_q
 );
 
   // ---------------------------------------------------------------------------
@@ -47,7 +47,7 @@ module slv_grid_fetch_check
 
   a_beat_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_grid_beat_valid |-> (axi_grid_beat.last == beat_last))
+    axi_grid_beat_valid |-> (axi_grid_beat_last == beat_last))
   else $error("%m: grid beat LAST out of step with the beat count");
 
   // ---------------------------------------------------------------------------
@@ -75,7 +75,7 @@ bind slv_grid_fetch slv_grid_fetch_check u_grid_fetch_check (
     .axi_grid_req_ready    (axi_grid_req_ready),
     .grid_axi_req          (grid_axi_req),
     .axi_grid_beat_valid   (axi_grid_beat_valid),
-    .axi_grid_beat         (axi_grid_beat),
+    .axi_grid_beat_last    (axi_grid_beat.last),
     .track_empty           (track_empty),
     .beat_last             (beat_last),
     .rows_loaded_q         (rows_loaded_q),

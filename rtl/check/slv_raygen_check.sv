@@ -6,19 +6,19 @@ module slv_raygen_check
   import slv_pkg::*;
   import slv_raygen_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic           [      CREDIT_W-1:0] credit_q,
-    input logic           [               2:0] fetch_raygen_credit,
-    input logic                                issue,
-    input logic                                quad_start,
-    input logic                                record_push,
-    input logic                                record_flush,
-    input logic           [RECORD_COUNT_W-1:0] record_count_q,
-    input logic                                raygen_lane_valid,
-    input slv_pixel_tag_t                      raygen_lane_tag,
-    input logic                                raygen_eye_frame_done,
-    input logic                                raygen_eye_slice_done
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic          [      CREDIT_W-1:0] credit_q,
+    input logic          [               2:0] fetch_raygen_credit,
+    input logic                               issue,
+    input logic                               quad_start,
+    input logic                               record_push,
+    input logic                               record_flush,
+    input logic          [RECORD_COUNT_W-1:0] record_count_q,
+    input logic                               raygen_lane_valid,
+    input slv_quad_pos_e                      raygen_lane_quad_pos,
+    input logic                               raygen_eye_frame_done,
+    input logic                               raygen_eye_slice_done
 );
 
   // ---------------------------------------------------------------------------
@@ -51,10 +51,10 @@ module slv_raygen_check
   // A quad's pixels come on four consecutive cycles
   a_quad_consecutive :
   assert property (@(posedge clk) disable iff (!rst_n)
-    raygen_lane_valid && (raygen_lane_tag.quad_pos != QUAD_BOTTOM_RIGHT) |=>
+    raygen_lane_valid && (raygen_lane_quad_pos != QUAD_BOTTOM_RIGHT) |=>
       raygen_lane_valid &&
-      (raygen_lane_tag.quad_pos == slv_quad_pos_e'($past(
-      raygen_lane_tag.quad_pos
+      (raygen_lane_quad_pos == slv_quad_pos_e'($past(
+      raygen_lane_quad_pos
   ) + 2'd1)))
   else $error("%m: quad pixels not on consecutive cycles");
 
@@ -80,7 +80,7 @@ bind slv_raygen slv_raygen_check u_raygen_check (
     .record_flush         (record_flush),
     .record_count_q       (record_count_q),
     .raygen_lane_valid    (raygen_lane_valid),
-    .raygen_lane_tag      (raygen_lane_tag),
+    .raygen_lane_quad_pos (raygen_lane_tag.quad_pos),
     .raygen_eye_frame_done(raygen_eye_frame_done),
     .raygen_eye_slice_done(raygen_eye_slice_done)
 );

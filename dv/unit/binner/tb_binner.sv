@@ -1,0 +1,834 @@
+// =============================================================================
+// tb_binner.sv : cell_index binner against a double-precision listing model
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_binner #(
+    parameter int unsigned LANES = 4
+);
+  import slv_pkg::*;
+
+  localparam int unsigned LAYERS = 16;
+  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam real MARGIN = 1.0 / 1024.0;
+  localparam real NEAR = 1.0 / 1024.0;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  slv_cfg_t                                         cfg;
+  logic                                             frame_start;
+  logic                                             ready;
+  logic             [     SLICE_W-1:0]              ready_slice;
+  logic                                             ready_bank;
+  logic             [       SLICE_W:0]              rows_loaded;
+  logic                                             grid_read;
+  logic             [     SLICE_W-1:0]              grid_slice;
+  logic             [GRID_POINT_W-1:0]              grid_point;
+  slv_ray_t         [             1:0]              grid_corner;
+  logic                                             table_read;
+  logic                                             table_bank;
+  logic             [     LAYER_W-1:0]              table_layer;
+  slv_table_entry_t                                 table_entry;
+  logic             [             1:0]              bank_valid;
+  logic             [             1:0][SLICE_W-1:0] bank_slice;
+  logic             [             1:0][   CELL_W:0] bank_listed;
+  logic                                             release_pulse;
+  logic                                             release_bank;
+  logic                                             list_read;
+  logic                                             list_bank;
+  logic             [      CELL_W-1:0]              list_cell;
+  slv_cell_list_t                                   cell_list;
+  logic             [             3:0]              drops;
+
+  slv_binner #(
+      .EYE          (0),
+      .MAX_LAYERS   (LAYERS),
+      .LANES_PER_EYE(LANES),
+      .MAX_WIDTH    (1920)
+  ) u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .cdc_eye_active            (cfg),
+      .frame_eye_frame_start     (frame_start),
+      .setup_binner_ready        (ready),
+      .setup_binner_slice        (ready_slice),
+      .setup_binner_bank         (ready_bank),
+      .grid_binner_rows_loaded   (rows_loaded),
+      .binner_grid_read          (grid_read),
+      .binner_grid_slice         (grid_slice),
+      .binner_grid_point         (grid_point),
+      .grid_binner_corner        (grid_corner),
+      .binner_table_read         (table_read),
+      .binner_table_bank         (table_bank),
+      .binner_table_layer        (table_layer),
+      .table_binner_entry        (table_entry),
+      .binner_raygen_bank_valid  (bank_valid),
+      .binner_raygen_bank_slice  (bank_slice),
+      .binner_raygen_bank_listed (bank_listed),
+      .raygen_binner_release     (release_pulse),
+      .raygen_binner_release_bank(release_bank),
+      .raygen_binner_read        (list_read),
+      .raygen_binner_bank        (list_bank),
+      .raygen_binner_cell        (list_cell),
+      .binner_raygen_cell_list   (cell_list),
+      .binner_event_drops        (drops)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Numbers
+  // ---------------------------------------------------------------------------
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  // FP32 conversions by hand, because some simulators reinterpret shortreal bits
+  function automatic fp32_t to_fp(real value);
+    logic [63:0] bits;
+    logic [52:0] mantissa;
+    logic [23:0] kept;
+    logic [28:0] rest;
+    int          exponent;
+    bits = $realtobits(value);
+    if (bits[62:52] == '0) return FP32_ZERO;
+    exponent = int'(bits[62:52]) - 1023 + 127;
+    if (exponent <= 0) return FP32_ZERO;
+    mantissa = {1'b1, bits[51:0]};
+    kept = mantissa[52:29];
+    rest = mantissa[28:0];
+    if (rest > 29'h1000_0000 || (rest == 29'h1000_0000 && kept[0])) kept = kept + 24'd1;
+    if (kept == '0) begin
+      kept = 24'h80_0000;
+      exponent++;
+    end
+    return {bits[63], 8'(exponent), kept[22:0]};
+  endfunction
+
+  function automatic real from_fp(fp32_t value);
+    real magnitude;
+    int  exponent;
+    if (value[30:23] == '0) return 0.0;
+    magnitude = 1.0 + real'(value[22:0]) / 8388608.0;
+    exponent  = int'(value[30:23]) - 127;
+    for (int step = 0; step < exponent; step++) magnitude = magnitude * 2.0;
+    for (int step = 0; step > exponent; step--) magnitude = magnitude / 2.0;
+    return value[31] ? -magnitude : magnitude;
+  endfunction
+
+  function automatic real round_fp(real value);
+    return from_fp(to_fp(value));
+  endfunction
+
+  function automatic real random_real(real low, real high);
+    return low + (high - low) * real'($urandom) / 4294967295.0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scene: grid and layers
+  // ---------------------------------------------------------------------------
+  int unsigned width = 256;
+  int unsigned height = 128;
+  real         grid_x       [    64] [64];
+  real         grid_y       [    64] [64];
+
+  // Eye-from-layer: axes X, Y, Z and origin O in eye space, FP32 values
+  real         axis         [LAYERS] [ 4] [3];
+  real         size_w       [LAYERS];
+  real         size_h       [LAYERS];
+  bit          enabled      [LAYERS];
+  bit          opaque       [LAYERS];
+  bit          cylinder     [LAYERS];
+
+  // Barrel-distorted tangents, about 90 degrees across
+  task automatic make_grid(real strength);
+    for (int j = 0; j <= height / 32; j++) begin
+      for (int i = 0; i <= width / 32; i++) begin
+        real u;
+        real v;
+        real scale;
+        u = (real'(i) * 32.0 - real'(width) / 2.0) / (real'(width) / 2.0);
+        v = (real'(height) / 2.0 - real'(j) * 32.0) / (real'(width) / 2.0);
+        scale = 1.0 + strength * (u * u + v * v);
+        grid_x[j][i] = round_fp(u * scale);
+        grid_y[j][i] = round_fp(v * scale);
+      end
+    end
+  endtask
+
+  // Layer from yaw, pitch and roll, origin and size
+  task automatic place_layer(int layer, real yaw, real pitch, real roll, real ox, real oy, real oz,
+                             real w, real h, bit is_opaque);
+    real m  [3][3];
+    real cy;
+    real sy;
+    real cp;
+    real sp;
+    real cr;
+    real sr;
+    cy = $cos(yaw);
+    sy = $sin(yaw);
+    cp = $cos(pitch);
+    sp = $sin(pitch);
+    cr = $cos(roll);
+    sr = $sin(roll);
+    // R = Ry(yaw) Rx(pitch) Rz(roll), columns are the layer axes
+    m[0][0] = cy * cr + sy * sp * sr;
+    m[0][1] = -cy * sr + sy * sp * cr;
+    m[0][2] = sy * cp;
+    m[1][0] = cp * sr;
+    m[1][1] = cp * cr;
+    m[1][2] = -sp;
+    m[2][0] = -sy * cr + cy * sp * sr;
+    m[2][1] = sy * sr + cy * sp * cr;
+    m[2][2] = cy * cp;
+    for (int column = 0; column < 3; column++) begin
+      for (int row = 0; row < 3; row++) axis[layer][column][row] = round_fp(m[row][column]);
+    end
+    axis[layer][3][0] = round_fp(ox);
+    axis[layer][3][1] = round_fp(oy);
+    axis[layer][3][2] = round_fp(oz);
+    size_w[layer]     = round_fp(w);
+    size_h[layer]     = round_fp(h);
+    enabled[layer]    = 1'b1;
+    opaque[layer]     = is_opaque;
+    cylinder[layer]   = 1'b0;
+  endtask
+
+  task automatic clear_layers();
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      enabled[layer]  = 1'b0;
+      opaque[layer]   = 1'b0;
+      cylinder[layer] = 1'b0;
+    end
+  endtask
+
+  task automatic load_cfg();
+    cfg = '0;
+    cfg.general.width = COORD_W'(width);
+    cfg.general.height = COORD_W'(height);
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      cfg.layer[layer].enable    = enabled[layer];
+      cfg.layer[layer].eye_mask  = 2'b01;
+      cfg.layer[layer].cylinder  = cylinder[layer];
+      cfg.layer[layer].use_alpha = !opaque[layer];
+      cfg.layer[layer].size_a    = to_fp(size_w[layer]);
+      cfg.layer[layer].size_b    = to_fp(size_h[layer]);
+      cfg.layer[layer].size_c    = to_fp(1.0);
+    end
+    // A layer for the other eye only is never listed here
+    if (!enabled[15]) begin
+      cfg.layer[15].enable   = 1'b1;
+      cfg.layer[15].eye_mask = 2'b10;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Grid and table models, one cycle after the read
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (grid_read) begin
+      for (int row = 0; row < 2; row++) begin
+        grid_corner[row].x <= to_fp(grid_x[grid_slice+row][grid_point]);
+        grid_corner[row].y <= to_fp(grid_y[grid_slice+row][grid_point]);
+      end
+    end
+    if (table_read) begin
+      for (int row = 0; row < 3; row++) begin
+        for (int column = 0; column < 4; column++) begin
+          table_entry.bound[row][column] <= to_fp(axis[table_layer][column][row]);
+        end
+      end
+      table_entry.xform <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference geometry
+  // ---------------------------------------------------------------------------
+  // Tangent-plane hit of ray (tx, ty, -1) on a quad, in front of the near plane
+  function automatic bit quad_hit(int layer, real tx, real ty);
+    real d[3];
+    real n[3];
+    real o[3];
+    real denominator;
+    real t;
+    real hit[3];
+    real u;
+    real v;
+    d = '{tx, ty, -1.0};
+    for (int k = 0; k < 3; k++) begin
+      n[k] = axis[layer][2][k];
+      o[k] = axis[layer][3][k];
+    end
+    denominator = n[0] * d[0] + n[1] * d[1] + n[2] * d[2];
+    if (denominator == 0.0) return 1'b0;
+    t = (n[0] * o[0] + n[1] * o[1] + n[2] * o[2]) / denominator;
+    if (t <= 0.0) return 1'b0;
+    for (int k = 0; k < 3; k++) hit[k] = t * d[k] - o[k];
+    if (t * d[2] > -NEAR) return 1'b0;
+    u = hit[0] * axis[layer][0][0] + hit[1] * axis[layer][0][1] + hit[2] * axis[layer][0][2];
+    v = hit[0] * axis[layer][1][0] + hit[1] * axis[layer][1][1] + hit[2] * axis[layer][1][2];
+    return (u >= -size_w[layer] / 2.0) && (u <= size_w[layer] / 2.0) &&
+           (v >= -size_h[layer] / 2.0) && (v <= size_h[layer] / 2.0);
+  endfunction
+
+  // Projected polygon of a quad clipped at the near plane
+  real polygon_x[8];
+  real polygon_y[8];
+  int polygon_size;
+
+  task automatic project_quad(int layer);
+    real corner[4][3];
+    real sx[4];
+    real sy[4];
+    sx = '{-0.5, 0.5, 0.5, -0.5};
+    sy = '{0.5, 0.5, -0.5, -0.5};
+    for (int c = 0; c < 4; c++) begin
+      for (int k = 0; k < 3; k++) begin
+        corner[c][k] = axis[layer][3][k] + sx[c] * size_w[layer] * axis[layer][0][k] +
+                       sy[c] * size_h[layer] * axis[layer][1][k];
+      end
+    end
+    polygon_size = 0;
+    for (int c = 0; c < 4; c++) begin
+      int next;
+      bit front_this;
+      bit front_next;
+      next = (c + 1) % 4;
+      front_this = corner[c][2] <= -NEAR;
+      front_next = corner[next][2] <= -NEAR;
+      if (front_this) begin
+        polygon_x[polygon_size] = corner[c][0] / -corner[c][2];
+        polygon_y[polygon_size] = corner[c][1] / -corner[c][2];
+        polygon_size++;
+      end
+      if (front_this != front_next) begin
+        real s;
+        s = (corner[c][2] + NEAR) / (corner[c][2] - corner[next][2]);
+        polygon_x[polygon_size] = (corner[c][0] + s * (corner[next][0] - corner[c][0])) / NEAR;
+        polygon_y[polygon_size] = (corner[c][1] + s * (corner[next][1] - corner[c][1])) / NEAR;
+        polygon_size++;
+      end
+    end
+  endtask
+
+  function automatic real point_segment(real px, real py, real ax, real ay, real bx, real by);
+    real dx;
+    real dy;
+    real length;
+    real s;
+    real ex;
+    real ey;
+    dx = bx - ax;
+    dy = by - ay;
+    length = dx * dx + dy * dy;
+    s = (length == 0.0) ? 0.0 : ((px - ax) * dx + (py - ay) * dy) / length;
+    if (s < 0.0) s = 0.0;
+    if (s > 1.0) s = 1.0;
+    ex = ax + s * dx - px;
+    ey = ay + s * dy - py;
+    return $sqrt(ex * ex + ey * ey);
+  endfunction
+
+  // Euclidean gap between the projected polygon and a box, zero on overlap
+  function automatic real polygon_gap(real x0, real x1, real y0, real y1);
+    real box_x [4];
+    real box_y [4];
+    real gap;
+    bit  apart;
+    if (polygon_size == 0) return 1.0e9;
+    box_x = '{x0, x1, x1, x0};
+    box_y = '{y0, y0, y1, y1};
+    // Separating axes: box sides and polygon edges
+    apart = 1'b1;
+    begin
+      real pmin_x;
+      real pmax_x;
+      real pmin_y;
+      real pmax_y;
+      pmin_x = polygon_x[0];
+      pmax_x = polygon_x[0];
+      pmin_y = polygon_y[0];
+      pmax_y = polygon_y[0];
+      for (int v = 1; v < polygon_size; v++) begin
+        if (polygon_x[v] < pmin_x) pmin_x = polygon_x[v];
+        if (polygon_x[v] > pmax_x) pmax_x = polygon_x[v];
+        if (polygon_y[v] < pmin_y) pmin_y = polygon_y[v];
+        if (polygon_y[v] > pmax_y) pmax_y = polygon_y[v];
+      end
+      apart = (pmax_x < x0) || (pmin_x > x1) || (pmax_y < y0) || (pmin_y > y1);
+    end
+    if (!apart) begin
+      for (int v = 0; v < polygon_size; v++) begin
+        int  w;
+        real nx;
+        real ny;
+        real box_low;
+        real box_high;
+        real poly_low;
+        real poly_high;
+        w = (v + 1) % polygon_size;
+        nx = polygon_y[w] - polygon_y[v];
+        ny = polygon_x[v] - polygon_x[w];
+        box_low = 1.0e30;
+        box_high = -1.0e30;
+        poly_low = 1.0e30;
+        poly_high = -1.0e30;
+        for (int k = 0; k < 4; k++) begin
+          real p;
+          p = nx * box_x[k] + ny * box_y[k];
+          if (p < box_low) box_low = p;
+          if (p > box_high) box_high = p;
+        end
+        for (int k = 0; k < polygon_size; k++) begin
+          real p;
+          p = nx * polygon_x[k] + ny * polygon_y[k];
+          if (p < poly_low) poly_low = p;
+          if (p > poly_high) poly_high = p;
+        end
+        if (box_high < poly_low || box_low > poly_high) apart = 1'b1;
+      end
+    end
+    if (!apart) return 0.0;
+    gap = 1.0e30;
+    for (int v = 0; v < polygon_size; v++) begin
+      int w;
+      w = (v + 1) % polygon_size;
+      for (int k = 0; k < 4; k++) begin
+        real g;
+        g = point_segment(box_x[k], box_y[k], polygon_x[v], polygon_y[v], polygon_x[w],
+                          polygon_y[w]);
+        if (g < gap) gap = g;
+        g = point_segment(polygon_x[v], polygon_y[v], box_x[k], box_y[k], box_x[(k+1)%4],
+                          box_y[(k+1)%4]);
+        if (g < gap) gap = g;
+      end
+    end
+    return gap;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cell check
+  // ---------------------------------------------------------------------------
+  int          left_lane         [LAYERS];
+  bit          left_kept         [LAYERS];
+  int unsigned cells_checked = 0;
+  int unsigned must_total = 0;
+  int unsigned mustnot_total = 0;
+  int unsigned drops_total = 0;
+  int unsigned tight_cells = 0;
+
+  task automatic check_cell(int unsigned slice, int unsigned cell_index, slv_cell_list_t list,
+                            int unsigned dropped);
+    bit must[LAYERS];
+    bit mustnot[LAYERS];
+    bit covers[LAYERS];
+    bit kept[LAYERS];
+    int kept_count;
+    int kept_lowest;
+    int must_count;
+    int possible;
+    real corner_x[4];
+    real corner_y[4];
+    real x0;
+    real x1;
+    real y0;
+    real y1;
+
+    corner_x = '{
+        grid_x[slice][cell_index],
+        grid_x[slice][cell_index+1],
+        grid_x[slice+1][cell_index],
+        grid_x[slice+1][cell_index+1]
+    };
+    corner_y = '{
+        grid_y[slice][cell_index],
+        grid_y[slice][cell_index+1],
+        grid_y[slice+1][cell_index],
+        grid_y[slice+1][cell_index+1]
+    };
+    x0 = corner_x[0];
+    x1 = corner_x[0];
+    y0 = corner_y[0];
+    y1 = corner_y[0];
+    for (int k = 1; k < 4; k++) begin
+      if (corner_x[k] < x0) x0 = corner_x[k];
+      if (corner_x[k] > x1) x1 = corner_x[k];
+      if (corner_y[k] < y0) y0 = corner_y[k];
+      if (corner_y[k] > y1) y1 = corner_y[k];
+    end
+
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      must[layer] = 1'b0;
+      mustnot[layer] = !enabled[layer];
+      covers[layer] = 1'b0;
+      if (!enabled[layer]) continue;
+      if (cylinder[layer]) begin
+        must[layer] = 1'b1;
+        continue;
+      end
+      // Every pixel centre of the cell
+      for (int r = 0; r < 32 && !must[layer]; r++) begin
+        for (int c = 0; c < 32; c++) begin
+          real a;
+          real b;
+          real tx;
+          real ty;
+          a = (real'(c) + 0.5) / 32.0;
+          b = (real'(r) + 0.5) / 32.0;
+          tx = (1 - a) * (1 - b) * corner_x[0] + a * (1 - b) * corner_x[1] +
+               (1 - a) * b * corner_x[2] + a * b * corner_x[3];
+          ty = (1 - a) * (1 - b) * corner_y[0] + a * (1 - b) * corner_y[1] +
+               (1 - a) * b * corner_y[2] + a * b * corner_y[3];
+          if (quad_hit(layer, tx, ty)) begin
+            must[layer] = 1'b1;
+            break;
+          end
+        end
+      end
+      project_quad(layer);
+      mustnot[layer] = polygon_gap(x0, x1, y0, y1) > 2.0 * MARGIN;
+      if (opaque[layer]) begin
+        covers[layer] = 1'b1;
+        for (int k = 0; k < 4; k++) begin
+          if (!quad_hit(layer, corner_x[k], corner_y[k])) covers[layer] = 1'b0;
+        end
+      end
+      if (must[layer] && mustnot[layer]) begin
+        $error("model: layer %0d both hit and apart in cell %0d", layer, cell_index);
+      end
+    end
+
+    // Kept layers from the list
+    for (int layer = 0; layer < LAYERS; layer++) kept[layer] = 1'b0;
+    kept_count  = 0;
+    kept_lowest = LAYERS;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int lane = 0; lane < LANE_LIMIT; lane++) begin
+        if (list.job[pass][lane].valid) begin
+          int layer;
+          layer = list.job[pass][lane].layer;
+          if (lane >= LANES || (pass == 1 && !list.two_pass)) begin
+            $error("cell %0d: job in pass %0d lane %0d outside the build", cell_index, pass, lane);
+            errors++;
+          end
+          if (kept[layer]) begin
+            $error("cell %0d: layer %0d listed twice", cell_index, layer);
+            errors++;
+          end
+          kept[layer] = 1'b1;
+          kept_count++;
+          if (layer < kept_lowest) kept_lowest = layer;
+        end
+      end
+    end
+
+    must_count = 0;
+    possible   = 0;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      bit culled;
+      culled = 1'b0;
+      for (int above = layer + 1; above < LAYERS; above++) begin
+        if (kept[above] && covers[above]) culled = 1'b1;
+      end
+      if (must[layer]) must_total++;
+      if (mustnot[layer] && enabled[layer]) mustnot_total++;
+      if (kept[layer] && mustnot[layer]) begin
+        $error("cell %0d slice %0d: layer %0d listed, but lies apart from the cell", cell_index,
+               slice, layer);
+        errors++;
+        project_quad(layer);
+        $display("  box x %f..%f y %f..%f gap %f", x0, x1, y0, y1, polygon_gap(x0, x1, y0, y1));
+        for (int v = 0; v < polygon_size; v++)
+        $display("  vertex %f %f", polygon_x[v], polygon_y[v]);
+      end
+      if (must[layer] && !kept[layer] && !culled) begin
+        if (dropped == 0 || layer > kept_lowest) begin
+          $error("cell %0d slice %0d: layer %0d is hit, yet neither listed nor dropped",
+                 cell_index, slice, layer);
+          errors++;
+        end
+      end
+      if (must[layer] && !culled) must_count++;
+      if (!mustnot[layer] && !culled) possible++;
+    end
+    if (dropped > 0 && kept_count != 4) begin
+      $error("cell %0d: %0d drops with %0d kept", cell_index, dropped, kept_count);
+      errors++;
+    end
+    if (must_count > kept_count + dropped || kept_count + dropped > possible) begin
+      $error("cell %0d slice %0d: %0d kept and %0d dropped, model allows %0d to %0d", cell_index,
+             slice, kept_count, dropped, must_count, possible);
+      errors++;
+    end
+    if (possible <= 4 && possible < LAYERS) tight_cells++;
+    drops_total += dropped;
+
+    // Passes and lanes, from the kept set and the cell to the left
+    begin
+      int order  [4];
+      int count;
+      int lane_of[4];
+      bit placed [4];
+      bit taken  [2] [4];
+      count = 0;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (kept[layer] && count < 4) begin
+          order[count] = layer;
+          count++;
+        end
+      end
+      if (list.two_pass != (count > LANES)) begin
+        $error("cell %0d: two-pass flag %0d with %0d layers", cell_index, list.two_pass, count);
+        errors++;
+      end
+      for (int p = 0; p < 2; p++) for (int l = 0; l < 4; l++) taken[p][l] = 1'b0;
+      for (int rank = 0; rank < count; rank++) begin
+        int pass;
+        pass = (rank >= LANES) ? 1 : 0;
+        placed[rank] = 1'b0;
+        if (cell_index != 0 && left_kept[order[rank]] && left_lane[order[rank]] < LANES &&
+            !taken[pass][left_lane[order[rank]]]) begin
+          lane_of[rank] = left_lane[order[rank]];
+          placed[rank] = 1'b1;
+          taken[pass][lane_of[rank]] = 1'b1;
+        end
+      end
+      for (int rank = 0; rank < count; rank++) begin
+        int pass;
+        pass = (rank >= LANES) ? 1 : 0;
+        if (!placed[rank]) begin
+          for (int lane = LANES - 1; lane >= 0; lane--) begin
+            if (!taken[pass][lane]) lane_of[rank] = lane;
+          end
+          taken[pass][lane_of[rank]] = 1'b1;
+        end
+        if (!list.job[pass][lane_of[rank]].valid ||
+            list.job[pass][lane_of[rank]].layer != order[rank] ||
+            list.job[pass][lane_of[rank]].rank != rank) begin
+          $error("cell %0d: rank %0d layer %0d expected in pass %0d lane %0d, found %p", cell_index,
+                 rank, order[rank], pass, lane_of[rank], list.job[pass][lane_of[rank]]);
+          errors++;
+        end
+      end
+      for (int layer = 0; layer < LAYERS; layer++) left_kept[layer] = 1'b0;
+      for (int rank = 0; rank < count; rank++) begin
+        left_kept[order[rank]] = 1'b1;
+        left_lane[order[rank]] = lane_of[rank];
+      end
+    end
+    cells_checked++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One frame through the binner, lists read as a ray generator would
+  // ---------------------------------------------------------------------------
+  int unsigned first_cell_latency = 0;
+  int unsigned worst_first_cell = 0;
+  int unsigned worst_cell_cycles = 0;
+  int unsigned drop_events = 0;
+  int unsigned cell_drops[2][64];
+  logic [1:0][CELL_W:0] listed_before = '0;
+
+  // Drops come out in the cycle the cell's listing shows
+  always @(posedge clk) begin
+    drop_events += drops;
+    for (int bank = 0; bank < 2; bank++) begin
+      if (bank_listed[bank] != listed_before[bank] && bank_listed[bank] != 0) begin
+        cell_drops[bank][bank_listed[bank]-1] = drops;
+      end
+    end
+    listed_before <= bank_listed;
+  end
+
+  task automatic run_frame();
+    int unsigned slices;
+    int unsigned cells;
+    slices = height / 32;
+    cells  = width / 32;
+    load_cfg();
+    @(negedge clk);
+    frame_start = 1'b1;
+    @(negedge clk);
+    frame_start = 1'b0;
+    rows_loaded = SLICE_W'(height / 32 + 1);
+    repeat (3) @(negedge clk);
+    for (int unsigned slice = 0; slice < slices; slice++) begin
+      int unsigned start;
+      int unsigned last_listed_cycle;
+      int unsigned bank;
+      bank = slice % 2;
+      ready = 1'b1;
+      ready_slice = SLICE_W'(slice);
+      ready_bank = 1'(bank);
+      start = cycle;
+      @(negedge clk);
+      ready = 1'b0;
+      last_listed_cycle = 0;
+      for (int unsigned cell_index = 0; cell_index < cells; cell_index++) begin
+        int unsigned guard;
+        int unsigned dropped;
+        guard = 0;
+        while (!(bank_valid[bank] && bank_slice[bank] == slice && bank_listed[bank] > cell_index)) begin
+          @(negedge clk);
+          guard++;
+          if (guard > 20000) begin
+            $error("slice %0d cell %0d never listed", slice, cell_index);
+            errors++;
+            return;
+          end
+        end
+        if (cell_index == 0) begin
+          first_cell_latency = cycle - start;
+          if (first_cell_latency > worst_first_cell) worst_first_cell = first_cell_latency;
+        end else if (cycle - last_listed_cycle > worst_cell_cycles) begin
+          worst_cell_cycles = cycle - last_listed_cycle;
+        end
+        last_listed_cycle = cycle;
+        list_read = 1'b1;
+        list_bank = 1'(bank);
+        list_cell = CELL_W'(cell_index);
+        @(negedge clk);
+        list_read = 1'b0;
+        dropped   = cell_drops[bank][cell_index];
+        check_cell(slice, cell_index, cell_list, dropped);
+      end
+      release_pulse = 1'b1;
+      release_bank  = 1'(bank);
+      @(negedge clk);
+      release_pulse = 1'b0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenes
+  // ---------------------------------------------------------------------------
+  task automatic random_scene(int count, int opaque_percent);
+    clear_layers();
+    for (int layer = 0; layer < count; layer++) begin
+      real distance;
+      real yaw;
+      real pitch;
+      distance = random_real(0.3, 4.0);
+      yaw = random_real(-1.2, 1.2);
+      pitch = random_real(-0.8, 0.8);
+      place_layer(layer, random_real(-3.1, 3.1), random_real(-1.4, 1.4), random_real(-3.1, 3.1),
+                  distance * $sin(yaw) * $cos(pitch), distance * $sin(pitch), -distance * $cos(yaw
+                  ) * $cos(pitch), random_real(0.05, 1.5), random_real(0.05, 1.5), $urandom_range(99
+                  ) < opaque_percent);
+    end
+  endtask
+
+  initial begin
+    cfg = '0;
+    frame_start = 1'b0;
+    ready = 1'b0;
+    ready_slice = '0;
+    ready_bank = 1'b0;
+    rows_loaded = '0;
+    grid_corner = '0;
+    table_entry = '0;
+    release_pulse = 1'b0;
+    release_bank = 1'b0;
+    list_read = 1'b0;
+    list_bank = 1'b0;
+    list_cell = '0;
+    clear_layers();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    // One large facing quad covers every cell
+    make_grid(0.15);
+    clear_layers();
+    place_layer(3, 0.0, 0.0, 0.0, 0.0, 0.0, -2.0, 8.0, 8.0, 1'b0);
+    run_frame();
+
+    // Random quads and poses, including layers through the near plane
+    for (int scene = 0; scene < 6; scene++) begin
+      random_scene((scene == 0) ? 16 : 3 + $urandom_range(8), 20);
+      run_frame();
+    end
+
+    // Horizon-crossing floor quad below four real layers: no false drop above the horizon
+    clear_layers();
+    place_layer(0, 0.0, -1.5707963, 0.0, 0.0, -1.6, -20.0, 20.0, 42.0, 1'b0);
+    for (int layer = 1; layer < 5; layer++) begin
+      place_layer(layer, 0.0, 0.0, 0.0, 0.0, 0.0, -1.0 - 0.2 * layer, 8.0, 8.0, 1'b0);
+    end
+    // Narrow quads rotated in their plane, beside the cells they do not touch
+    place_layer(5, 0.0, 0.0, 0.785398, 0.9, 0.3, -2.0, 0.1, 3.0, 1'b0);
+    place_layer(6, 0.3, 0.2, -0.6, -0.8, -0.1, -1.5, 0.05, 2.0, 1'b0);
+    make_grid(0.1);
+    drop_events = 0;
+    tight_cells = 0;
+    run_frame();
+    $display("floor and rotated quads: %0d cells with at most four possible layers, %0d drops",
+             tight_cells, drop_events);
+
+    // A fifth overlapping layer drops exactly the lowest
+    clear_layers();
+    for (int layer = 2; layer < 7; layer++) begin
+      place_layer(layer, 0.0, 0.0, 0.0, 0.0, 0.0, -1.0 - 0.1 * layer, 9.0, 9.0, 1'b0);
+    end
+    drop_events = 0;
+    run_frame();
+    if (drop_events != (width / 32) * (height / 32)) begin
+      $error("five full layers gave %0d drops over %0d cells", drop_events,
+             (width / 32) * (height / 32));
+      errors++;
+    end
+
+    // An opaque quad in front culls everything below it, with no drops
+    clear_layers();
+    for (int layer = 0; layer < 9; layer++) begin
+      place_layer(layer, 0.0, 0.0, 0.0, 0.0, 0.0, -3.0 + 0.1 * layer, 9.0, 9.0, 1'b0);
+    end
+    place_layer(9, 0.0, 0.0, 0.3, 0.0, 0.0, -1.0, 9.0, 9.0, 1'b1);
+    place_layer(12, 0.0, 0.0, 0.0, 0.2, 0.1, -0.8, 0.2, 0.2, 1'b0);
+    drop_events = 0;
+    run_frame();
+    if (drop_events != 0) begin
+      $error("culled layers counted as %0d drops", drop_events);
+      errors++;
+    end
+
+    // Sticky lanes across a row of cells with layers coming and going
+    clear_layers();
+    for (int layer = 0; layer < 6; layer++) begin
+      place_layer(layer, 0.0, 0.0, 0.0, -0.8 + 0.3 * layer, 0.0, -1.0, 0.5, 3.0, 1'b0);
+    end
+    run_frame();
+
+    $display("cells %0d, hit layers %0d, apart layers %0d, drops %0d", cells_checked, must_total,
+             mustnot_total, drops_total);
+    $display("first cell listed %0d cycles after the transforms (worst), worst cell %0d cycles",
+             worst_first_cell, worst_cell_cycles);
+    if (worst_first_cell > 200) begin
+      $error("first cell took %0d cycles, limit 200", worst_first_cell);
+      errors++;
+    end
+    if (worst_cell_cycles > 64) begin
+      $error("a cell took %0d cycles, limit 64", worst_cell_cycles);
+      errors++;
+    end
+    if (errors == 0) $display("PASS tb_binner lanes %0d", LANES);
+    else $display("FAIL tb_binner lanes %0d: %0d errors", LANES, errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("watchdog expired");
+    $display("FAIL tb_binner: watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,78 @@
+// =============================================================================
+// slv_binner_check.sv : cell binner assertions
+// =============================================================================
+
+module slv_binner_check
+  import slv_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        frame_eye_frame_start,
+    input logic                        setup_binner_ready,
+    input logic                        slice_start,
+    input logic                        job_waiting,
+    input logic [       1:0]           binner_raygen_bank_valid,
+    input logic [       1:0][CELL_W:0] binner_raygen_bank_listed,
+    input logic                        raygen_binner_release,
+    input logic                        raygen_binner_release_bank,
+    input logic                        raygen_binner_read,
+    input logic                        raygen_binner_bank,
+    input logic [CELL_W-1:0]           raygen_binner_cell,
+    input logic                        list_write,
+    input logic                        bank_q,
+    input logic                        record_valid,
+    input logic                        prep_window
+);
+
+  // ---------------------------------------------------------------------------
+  // Slice requests
+  // ---------------------------------------------------------------------------
+  a_job_room :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_eye_frame_start)
+    setup_binner_ready && !slice_start |-> !job_waiting)
+  else $error("%m: a third slice was handed over while two wait");
+
+  a_record_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) record_valid |-> prep_window)
+  else $error("%m: layer record written outside its slice");
+
+  // ---------------------------------------------------------------------------
+  // Cell list banks
+  // ---------------------------------------------------------------------------
+  a_write_valid_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    list_write |-> binner_raygen_bank_valid[bank_q])
+  else $error("%m: cell list written to a released bank");
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    raygen_binner_release |-> binner_raygen_bank_valid[raygen_binner_release_bank])
+  else $error("%m: release of a bank that holds no slice");
+
+  a_read_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    raygen_binner_read |-> binner_raygen_bank_valid[raygen_binner_bank] &&
+      (binner_raygen_bank_listed[raygen_binner_bank] > {1'b0, raygen_binner_cell}))
+  else $error("%m: cell list read before the cell was listed");
+
+endmodule
+
+bind slv_binner slv_binner_check u_binner_check (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .frame_eye_frame_start     (frame_eye_frame_start),
+    .setup_binner_ready        (setup_binner_ready),
+    .slice_start               (slice_start),
+    .job_waiting               (job_valid_q[1]),
+    .binner_raygen_bank_valid  (binner_raygen_bank_valid),
+    .binner_raygen_bank_listed (binner_raygen_bank_listed),
+    .raygen_binner_release     (raygen_binner_release),
+    .raygen_binner_release_bank(raygen_binner_release_bank),
+    .raygen_binner_read        (raygen_binner_read),
+    .raygen_binner_bank        (raygen_binner_bank),
+    .raygen_binner_cell        (raygen_binner_cell),
+    .list_write                (list_write),
+    .bank_q                    (bank_q),
+    .record_valid              (record_valid),
+    .prep_window               (state_q == CELL_PREP)
+);

@@ -1,0 +1,207 @@
+// =============================================================================
+// slv_binner_pack.sv : culling, four kept layers, drops and lane packing
+// =============================================================================
+
+module slv_binner_pack
+  import slv_pkg::*;
+  import slv_binner_pkg::*;
+#(
+    parameter int unsigned LANES_PER_EYE = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Test results of one cell, by layer index
+    input logic                   in_valid,
+    input logic                   in_first_cell,
+    input logic [LAYER_LIMIT-1:0] in_listed,
+    input logic [LAYER_LIMIT-1:0] in_cover,
+
+    output logic                 out_valid,
+    output slv_cell_list_t       out_list,
+    output logic           [3:0] out_drops
+);
+
+  localparam int unsigned COUNT_W = $clog2(LAYER_LIMIT + 1);
+
+  typedef logic [LANE_W-1:0] lane_t;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: cull below the highest covering opaque quad
+  // ---------------------------------------------------------------------------
+  logic                   valid_s1;
+  logic                   first_s1;
+  logic [LAYER_LIMIT-1:0] survivors_s1;
+  logic [LAYER_LIMIT-1:0] survivors;
+
+  always_comb begin
+    survivors = in_listed;
+    for (int layer = 0; layer < LAYER_LIMIT; layer++) begin
+      if (in_cover[layer] && in_listed[layer]) begin
+        survivors = in_listed & ~((LAYER_LIMIT'(1) << layer) - LAYER_LIMIT'(1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      survivors_s1 <= survivors;
+      first_s1     <= in_first_cell;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: keep the four highest, count the rest
+  // ---------------------------------------------------------------------------
+  logic                   valid_s2;
+  logic                   first_s2;
+  logic [LAYER_LIMIT-1:0] kept_s2;
+  logic [            3:0] drops_s2;
+  logic [LAYER_LIMIT-1:0] kept;
+  logic [    COUNT_W-1:0] above;
+  logic [    COUNT_W-1:0] dropped;
+
+  always_comb begin
+    kept    = '0;
+    above   = '0;
+    dropped = '0;
+    for (int layer = LAYER_LIMIT - 1; layer >= 0; layer--) begin
+      if (survivors_s1[layer]) begin
+        if (above < COUNT_W'(KEEP_LIMIT)) begin
+          kept[layer] = 1'b1;
+        end else begin
+          dropped = dropped + COUNT_W'(1);
+        end
+        above = above + COUNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      kept_s2  <= kept;
+      drops_s2 <= 4'(dropped);
+      first_s2 <= first_s1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: back to front order, passes and lanes
+  // ---------------------------------------------------------------------------
+  // A layer keeps its lane from the cell to the left when that lane is free
+  // in its pass, and the others fill the free lanes in rank order.
+  logic           [LAYER_LIMIT-1:0]                 left_valid_q;
+  lane_t          [LAYER_LIMIT-1:0]                 left_lane_q;
+  logic           [ KEEP_LIMIT-1:0]                 rank_valid;
+  logic           [ KEEP_LIMIT-1:0][   LAYER_W-1:0] rank_layer;
+  logic           [ KEEP_LIMIT-1:0]                 rank_pass;
+  lane_t          [ KEEP_LIMIT-1:0]                 rank_lane;
+  logic           [ KEEP_LIMIT-1:0]                 rank_placed;
+  logic           [ PASS_LIMIT-1:0][LANE_LIMIT-1:0] lane_taken;
+  slv_cell_list_t                                   list;
+  logic           [            2:0]                 rank_count;
+
+  always_comb begin
+    rank_valid = '0;
+    rank_layer = '0;
+    rank_count = '0;
+    for (int layer = 0; layer < LAYER_LIMIT; layer++) begin
+      if (kept_s2[layer] && (rank_count < 3'(KEEP_LIMIT))) begin
+        rank_valid[rank_count[1:0]] = 1'b1;
+        rank_layer[rank_count[1:0]] = LAYER_W'(layer);
+        rank_count = rank_count + 3'd1;
+      end
+    end
+
+    for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
+      rank_pass[rank] = rank >= LANES_PER_EYE;
+    end
+
+    // Lanes held over from the cell to the left
+    lane_taken  = '0;
+    rank_lane   = '0;
+    rank_placed = '0;
+    for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
+      if (rank_valid[rank] && !first_s2 && left_valid_q[rank_layer[rank]] &&
+          (32'(left_lane_q[rank_layer[rank]]) < LANES_PER_EYE) &&
+          !lane_taken[rank_pass[rank]][left_lane_q[rank_layer[rank]]]) begin
+        rank_lane[rank] = left_lane_q[rank_layer[rank]];
+        rank_placed[rank] = 1'b1;
+        lane_taken[rank_pass[rank]][left_lane_q[rank_layer[rank]]] = 1'b1;
+      end
+    end
+
+    // Free lanes in order for the rest
+    for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
+      if (rank_valid[rank] && !rank_placed[rank]) begin
+        for (int lane = LANES_PER_EYE - 1; lane >= 0; lane--) begin
+          if (!lane_taken[rank_pass[rank]][lane]) begin
+            rank_lane[rank] = LANE_W'(lane);
+          end
+        end
+        lane_taken[rank_pass[rank]][rank_lane[rank]] = 1'b1;
+      end
+    end
+
+    list          = '0;
+    list.two_pass = rank_count > 3'(LANES_PER_EYE);
+    for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
+      if (rank_valid[rank]) begin
+        list.job[rank_pass[rank]][rank_lane[rank]].valid = 1'b1;
+        list.job[rank_pass[rank]][rank_lane[rank]].layer = rank_layer[rank];
+        list.job[rank_pass[rank]][rank_lane[rank]].rank  = RANK_W'(rank);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_valid_q <= '0;
+    end else if (valid_s2) begin
+      left_valid_q <= kept_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
+        if (rank_valid[rank]) begin
+          left_lane_q[rank_layer[rank]] <= rank_lane[rank];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_drops <= '0;
+    end else begin
+      out_valid <= valid_s2;
+      out_drops <= valid_s2 ? drops_s2 : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      out_list <= list;
+    end
+  end
+
+endmodule

@@ -1,0 +1,114 @@
+// =============================================================================
+// slv_binner_test.sv : one layer against one cell box, fixed point
+// =============================================================================
+
+module slv_binner_test
+  import slv_pkg::*;
+  import slv_binner_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Cover asks whether the whole box is edge_inside, otherwise whether any of it is
+    input logic          in_valid,
+    input logic          in_cover,
+    input layer_record_t in_record,
+    input box_t          in_box,
+
+    output logic               out_valid,
+    output logic               out_cover,
+    output logic [LAYER_W-1:0] out_layer,
+    output logic               out_pass
+);
+
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [EDGE_SUM_W-1:0] edge_sum_t;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: box corner per edge, products and the bounding box test
+  // ---------------------------------------------------------------------------
+  // The corner that minimises a x + b y decides separation, the one that
+  // maximises it decides cover.
+  logic                        valid_s1;
+  logic                        cover_s1;
+  logic     [LAYER_W-1:0]      layer_s1;
+  logic                        always_s1;
+  logic                        never_s1;
+  logic                        opaque_s1;
+  logic                        bound_apart_s1;
+  product_t [  EDGES-1:0][1:0] product_s1;
+  offset_t  [  EDGES-1:0]      offset_s1;
+  tangent_t [  EDGES-1:0]      corner_x;
+  tangent_t [  EDGES-1:0]      corner_y;
+  logic                        bound_apart;
+
+  for (genvar index = 0; index < EDGES; index++) begin : g_corner
+    assign corner_x[index] = ((in_record.edge_line[index].a >= 0) != in_cover) ?
+        in_box.x_min : in_box.x_max;
+    assign corner_y[index] = ((in_record.edge_line[index].b >= 0) != in_cover) ?
+        in_box.y_min : in_box.y_max;
+  end
+
+  assign bound_apart = (in_record.bound.x_max < in_box.x_min) ||
+                       (in_record.bound.x_min > in_box.x_max) ||
+                       (in_record.bound.y_max < in_box.y_min) ||
+                       (in_record.bound.y_min > in_box.y_max);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      cover_s1       <= in_cover;
+      layer_s1       <= in_record.layer;
+      always_s1      <= in_record.always_listed;
+      never_s1       <= in_record.never_listed;
+      opaque_s1      <= in_record.opaque;
+      bound_apart_s1 <= bound_apart;
+      for (int index = 0; index < EDGES; index++) begin
+        product_s1[index][0] <= product_t'(in_record.edge_line[index].a) * product_t'(corner_x[index]);
+        product_s1[index][1] <= product_t'(in_record.edge_line[index].b) * product_t'(corner_y[index]);
+        offset_s1[index] <= in_record.edge_line[index].c;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: edge functions
+  // ---------------------------------------------------------------------------
+  logic [EDGES-1:0] edge_inside;
+
+  for (genvar index = 0; index < EDGES; index++) begin : g_edge
+    edge_sum_t value;
+
+    assign value = edge_sum_t'(product_s1[index][0]) + edge_sum_t'(product_s1[index][1]) -
+                   (edge_sum_t'(offset_s1[index]) <<< POINT_FRAC_W);
+    assign edge_inside[index] = value <= 0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      out_cover <= cover_s1;
+      out_layer <= layer_s1;
+      if (cover_s1) begin
+        out_pass <= opaque_s1 && !never_s1 && (&edge_inside);
+      end else begin
+        out_pass <= always_s1 || (!never_s1 && !bound_apart_s1 && (&edge_inside));
+      end
+    end
+  end
+
+endmodule
