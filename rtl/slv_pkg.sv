@@ -192,7 +192,7 @@ package slv_pkg;
   localparam int unsigned FP_MUL_LATENCY = 3;
   localparam int unsigned FP_FMA_LATENCY = 7;
   localparam int unsigned FP_RECIP_LATENCY = 8;
-  localparam int unsigned FP_SQRT_LATENCY = 26;
+  localparam int unsigned FP_SQRT_LATENCY = 14;
   localparam int unsigned FP_ATAN2_LATENCY = 28;
   localparam int unsigned FP_TO_FIXED_LATENCY = 3;
   localparam int unsigned FP_LOG2_LATENCY = 1;
@@ -490,7 +490,7 @@ package slv_pkg;
   // Intersection lane
   // ---------------------------------------------------------------------------
   localparam int unsigned LANE_LEVEL_LATENCY = 30;
-  localparam int unsigned LANE_LATENCY = 120 + LANE_LEVEL_LATENCY;
+  localparam int unsigned LANE_LATENCY = 108 + LANE_LEVEL_LATENCY;
 
   // Point of a pixel on its layer, in level 0 texels
   typedef struct packed {

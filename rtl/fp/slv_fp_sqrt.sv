@@ -1,5 +1,5 @@
 // =============================================================================
-// slv_fp_sqrt.sv : FP32 square root, one root bit per stage
+// slv_fp_sqrt.sv : FP32 square root, two root bits per stage
 // =============================================================================
 
 module slv_fp_sqrt
@@ -12,12 +12,13 @@ module slv_fp_sqrt
     output fp32_t y
 );
 
-  // 24 significand bits and a guard bit, the remainder gives the sticky bit
-  localparam int unsigned ROOT_W = SIG_W + 1;
-  // Upper radicand bits, those below hold zeros
-  localparam int unsigned RADICAND_W = SIG_W + 2;
-  localparam int unsigned REMAINDER_W = ROOT_W + 2;
-  localparam int unsigned STEPS = ROOT_W;
+  // 24 significand bits and a guard bit, the remainder gives the sticky bit.
+  // Two root bits per stage, so the root carries one leading zero.
+  localparam int unsigned ROOT_W = SIG_W + 2;
+  // Upper radicand bits with two leading zeros, those below hold zeros
+  localparam int unsigned RADICAND_W = SIG_W + 4;
+  localparam int unsigned REMAINDER_W = ROOT_W + 4;
+  localparam int unsigned STEPS = ROOT_W / 2;
 
   typedef struct packed {
     logic [RADICAND_W-1:0]  radicand;
@@ -28,21 +29,36 @@ module slv_fp_sqrt
     fp_special_e            special;
   } sqrt_state_t;
 
-  // Restoring step on the next two radicand bits
+  // Restoring radix-4 step on the next four radicand bits: the new digit d is
+  // the largest with 16 r + bits - d (8 q + d) >= 0, all three trials at once.
   function automatic sqrt_state_t sqrt_step(sqrt_state_t state);
     sqrt_state_t                   result;
     logic        [REMAINDER_W-1:0] shifted;
-    logic        [REMAINDER_W-1:0] trial;
+    logic        [  REMAINDER_W:0] root_8;
+    logic        [  REMAINDER_W:0] root_16;
+    logic        [  REMAINDER_W:0] trial1;
+    logic        [  REMAINDER_W:0] trial2;
+    logic        [  REMAINDER_W:0] trial3;
     result = state;
-    shifted = {state.remainder[REMAINDER_W-3:0], state.radicand[RADICAND_W-1-:2]};
-    trial = REMAINDER_W'({state.root[ROOT_W-2:0], 2'b01});
-    result.radicand = {state.radicand[RADICAND_W-3:0], 2'b00};
-    if (shifted >= trial) begin
-      result.remainder = shifted - trial;
-      result.root = {state.root[ROOT_W-2:0], 1'b1};
+    shifted = {state.remainder[REMAINDER_W-5:0], state.radicand[RADICAND_W-1-:4]};
+    root_8 = (REMAINDER_W + 1)'({state.root, 3'd0});
+    root_16 = (REMAINDER_W + 1)'({state.root, 4'd0});
+    trial1 = {1'b0, shifted} - root_8 - (REMAINDER_W + 1)'(1);
+    trial2 = {1'b0, shifted} - root_16 - (REMAINDER_W + 1)'(4);
+    trial3 = {1'b0, shifted} - root_16 - root_8 - (REMAINDER_W + 1)'(9);
+    result.radicand = {state.radicand[RADICAND_W-5:0], 4'd0};
+    if (!trial3[REMAINDER_W]) begin
+      result.remainder = trial3[REMAINDER_W-1:0];
+      result.root = {state.root[ROOT_W-3:0], 2'd3};
+    end else if (!trial2[REMAINDER_W]) begin
+      result.remainder = trial2[REMAINDER_W-1:0];
+      result.root = {state.root[ROOT_W-3:0], 2'd2};
+    end else if (!trial1[REMAINDER_W]) begin
+      result.remainder = trial1[REMAINDER_W-1:0];
+      result.root = {state.root[ROOT_W-3:0], 2'd1};
     end else begin
       result.remainder = shifted;
-      result.root = {state.root[ROOT_W-2:0], 1'b0};
+      result.root = {state.root[ROOT_W-3:0], 2'd0};
     end
     return result;
   endfunction
@@ -56,7 +72,7 @@ module slv_fp_sqrt
     start = '0;
     start.sign = a[31];
     // An odd unbiased exponent (even biased) moves one bit into the radicand
-    start.radicand = a[23] ? {1'b0, 1'b1, a[22:0], 1'b0} : {1'b1, a[22:0], 2'b00};
+    start.radicand = a[23] ? {3'b000, 1'b1, a[22:0], 1'b0} : {2'b00, 1'b1, a[22:0], 2'b00};
     start.exponent = wide_exp_t'((9'(a[30:23]) + 9'(EXP_BIAS)) >> 1);
     if (fp_is_nan(a) || (a[31] && !fp_is_zero(a))) begin
       start.special = FP_SPECIAL_NAN;
@@ -78,7 +94,7 @@ module slv_fp_sqrt
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 2 to 25: remaining steps
+  // Stages 2 to 13: remaining steps
   // ---------------------------------------------------------------------------
   for (genvar step = 1; step < STEPS; step++) begin : g_step
     always_ff @(posedge clk) begin
@@ -89,7 +105,7 @@ module slv_fp_sqrt
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 26: round, pack
+  // Stage 14: round, pack
   // ---------------------------------------------------------------------------
   // The radicand is used up by the last step
   /* verilator lint_off UNUSEDSIGNAL */
@@ -101,7 +117,7 @@ module slv_fp_sqrt
   always_ff @(posedge clk) begin
     if (en) begin
       if (last.special == FP_SPECIAL_NONE) begin
-        y <= fp_round_pack(1'b0, last.exponent, {last.root, last.remainder != '0});
+        y <= fp_round_pack(1'b0, last.exponent, {last.root[ROOT_W-2:0], last.remainder != '0});
       end else begin
         y <= fp_special_value(last.special, last.sign);
       end
