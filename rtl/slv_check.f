@@ -17,3 +17,6 @@ check/slv_stream_out_check.sv
 check/slv_lane_check.sv
 check/slv_setup_check.sv
 check/slv_frame_ctrl_check.sv
+check/slv_grid_fetch_check.sv
+check/slv_raygen_check.sv
+check/slv_binner_check.sv

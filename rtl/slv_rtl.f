@@ -25,10 +25,19 @@ slv_cfg_counters.sv
 slv_cfg_cdc.sv
 slv_frame_ctrl.sv
 slv_setup.sv
+slv_grid_ring.sv
 slv_grid_fetch.sv
 slv_axi_read.sv
 slv_xform_table.sv
+slv_binner_pkg.sv
+slv_binner_align.sv
+slv_binner_prep.sv
+slv_binner_test.sv
+slv_binner_pack.sv
 slv_binner.sv
+slv_raygen_pkg.sv
+slv_raygen_interp.sv
+slv_raygen_walk.sv
 slv_raygen.sv
 slv_lane.sv
 slv_fetch_gather.sv
