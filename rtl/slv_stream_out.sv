@@ -73,6 +73,7 @@ module slv_stream_out
   logic                           line_blank;
   logic                           line_event;
   logic                           flush;
+  logic                           restart;
   logic                           frame_next;
   logic                           current_frame;
   logic                           head_first_pixel;
@@ -81,6 +82,8 @@ module slv_stream_out
   logic                           issue_filler;
   logic                           issue_slot;
   logic                           underflow_cycle;
+  logic                           issue_active;
+  logic                           issue_live;
   logic                           slot_reached;
   logic                           last_slot_of_row;
   logic                           last_slot_of_frame;
@@ -96,8 +99,11 @@ module slv_stream_out
       && (disp_line_index >= cdc_eye_global.height);
   assign line_event = line_zero || line_resync || line_blank;
 
-  // A stream armed for line 0 keeps what it has prepared
-  assign flush = line_resync || line_blank || (line_zero && (state != STREAM_ARMED));
+  // A stream armed for line 0 keeps what it has prepared. Any other stream
+  // drops its beats at line 0 and gives slot (0, 0) the background at once,
+  // because the display may take that slot in the strobe cycle.
+  assign restart = line_zero && (state != STREAM_ARMED);
+  assign flush = line_resync || line_blank || restart;
 
   assign current_frame = (state == STREAM_ARMED) ? armed_frame : frame;
 
@@ -116,24 +122,18 @@ module slv_stream_out
 
   assign last_slot_of_row = (issue_col == last_col);
   assign last_slot_of_frame = last_slot_of_row && (issue_row == last_row);
-  assign frame_done = issue_slot && last_slot_of_frame && (state == STREAM_ACTIVE);
+  assign frame_done = issue_slot && last_slot_of_frame && issue_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state           <= STREAM_WAIT;
-      frame           <= 1'b0;
-      live            <= 1'b0;
-      last_col        <= '0;
-      last_row        <= '0;
-      issue_row       <= '0;
-      issue_col       <= '0;
-      issue_row_slot  <= '0;
-      issue_row_ahead <= COORD_W'(PIXEL_BUFFER_ROWS);
-      underflow_run   <= 1'b0;
+      state    <= STREAM_WAIT;
+      frame    <= 1'b0;
+      live     <= 1'b0;
+      last_col <= '0;
+      last_row <= '0;
     end else if (line_event) begin
-      last_col      <= cdc_eye_global.width - COORD_W'(1);
-      last_row      <= cdc_eye_global.height - COORD_W'(1);
-      underflow_run <= 1'b0;
+      last_col <= cdc_eye_global.width - COORD_W'(1);
+      last_row <= cdc_eye_global.height - COORD_W'(1);
       if (line_zero) begin
         state <= STREAM_ACTIVE;
         frame <= frame_next;
@@ -144,39 +144,47 @@ module slv_stream_out
       end else begin
         state <= STREAM_ARMED;
       end
-      // A frame joined in mid-frame is never read, so its row slot can stay 0
-      if (flush) begin
-        issue_row       <= line_resync ? disp_line_index : '0;
-        issue_col       <= '0;
-        issue_row_slot  <= '0;
-        issue_row_ahead <= (line_resync ? disp_line_index : '0) + COORD_W'(PIXEL_BUFFER_ROWS);
+    end else if (frame_done) begin
+      state    <= STREAM_ARMED;
+      last_col <= cdc_eye_global.width - COORD_W'(1);
+      last_row <= cdc_eye_global.height - COORD_W'(1);
+    end
+  end
+
+  // A frame joined in mid-frame is never read, so its row slot can stay 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_row       <= '0;
+      issue_col       <= '0;
+      issue_row_slot  <= '0;
+      issue_row_ahead <= COORD_W'(PIXEL_BUFFER_ROWS);
+    end else if (flush || frame_done) begin
+      issue_row       <= line_resync ? disp_line_index : '0;
+      issue_col       <= restart ? COORD_W'(1) : '0;
+      issue_row_slot  <= '0;
+      issue_row_ahead <= (line_resync ? disp_line_index : '0) + COORD_W'(PIXEL_BUFFER_ROWS);
+    end else if (issue_slot) begin
+      if (last_slot_of_row) begin
+        issue_col <= '0;
+        issue_row <= issue_row + COORD_W'(1);
+        issue_row_ahead <= issue_row_ahead + COORD_W'(1);
+        issue_row_slot <= (issue_row_slot == ROW_SLOT_W'(PIXEL_BUFFER_ROWS - 1)) ? '0
+                                                                                 : issue_row_slot + ROW_SLOT_W'(1);
+      end else begin
+        issue_col <= issue_col + COORD_W'(1);
       end
-    end else begin
-      if (issue_slot) begin
-        if (last_slot_of_row) begin
-          issue_col <= '0;
-          issue_row <= issue_row + COORD_W'(1);
-          issue_row_ahead <= issue_row_ahead + COORD_W'(1);
-          issue_row_slot <= (issue_row_slot == ROW_SLOT_W'(PIXEL_BUFFER_ROWS - 1)) ? '0
-                                                                                   : issue_row_slot + ROW_SLOT_W'(1);
-        end else begin
-          issue_col <= issue_col + COORD_W'(1);
-        end
-      end
-      if (frame_done) begin
-        state           <= STREAM_ARMED;
-        last_col        <= cdc_eye_global.width - COORD_W'(1);
-        last_row        <= cdc_eye_global.height - COORD_W'(1);
-        issue_row       <= '0;
-        issue_col       <= '0;
-        issue_row_slot  <= '0;
-        issue_row_ahead <= COORD_W'(PIXEL_BUFFER_ROWS);
-        underflow_run   <= 1'b0;
-      end else if (underflow_cycle) begin
-        underflow_run <= 1'b1;
-      end else if (issue_pixel) begin
-        underflow_run <= 1'b0;
-      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      underflow_run <= 1'b0;
+    end else if (flush || frame_done) begin
+      underflow_run <= restart && frame_eye_running;
+    end else if (underflow_cycle) begin
+      underflow_run <= 1'b1;
+    end else if (issue_pixel || line_event) begin
+      underflow_run <= 1'b0;
     end
   end
 
@@ -285,9 +293,15 @@ module slv_stream_out
   assign ahead = queue_count + COUNT_W'(fetch_valid);
   assign queue_credit = (ahead < COUNT_W'(QUEUE_DEPTH));
 
+  // The strobe of line 0 already decides slot (0, 0) of an armed stream,
+  // because the display may want that slot in the same cycle.
+  assign issue_active = ((state == STREAM_ACTIVE) && !line_event)
+      || (line_zero && (state == STREAM_ARMED));
+  assign issue_live = line_zero ? frame_eye_running : live;
+
   // A slot is reached once every slot before it has gone or goes now
   assign slot_reached = (ahead == '0) || ((ahead == COUNT_W'(1)) && beat_taken);
-  assign underflow_cycle = (state == STREAM_ACTIVE) && live && axis_tready && !axis_tvalid;
+  assign underflow_cycle = issue_active && issue_live && axis_tready && !axis_tvalid;
 
   // Within a run each missing slot takes the background as it is reached,
   // one per clock, so a lost row cannot overrun the line. An armed stream
@@ -296,22 +310,21 @@ module slv_stream_out
     issue_pixel      = 1'b0;
     issue_background = 1'b0;
     issue_filler     = 1'b0;
-    if (!line_event) begin
-      unique case (state)
-        STREAM_WAIT:  issue_filler = axis_tready && !axis_tvalid;
-        STREAM_ARMED: issue_pixel = buffer_out_present && queue_credit;
-        default: begin
-          if (!live) begin
-            issue_background = queue_credit;
-          end else if (underflow_cycle) begin
-            issue_background = 1'b1;
-          end else if (buffer_out_present) begin
-            issue_pixel = queue_credit;
-          end else begin
-            issue_background = underflow_run && slot_reached;
-          end
-        end
-      endcase
+    if (issue_active) begin
+      if (!issue_live) begin
+        issue_background = queue_credit;
+      end else if (underflow_cycle) begin
+        issue_background = 1'b1;
+      end else if (buffer_out_present) begin
+        issue_pixel = queue_credit;
+      end else begin
+        issue_background = underflow_run && slot_reached;
+      end
+    end else if (restart) begin
+      issue_background = 1'b1;
+    end else if (!line_event) begin
+      issue_filler = (state == STREAM_WAIT) && axis_tready && !axis_tvalid;
+      issue_pixel  = (state == STREAM_ARMED) && buffer_out_present && queue_credit;
     end
   end
 
@@ -321,7 +334,7 @@ module slv_stream_out
     if (!rst_n) begin
       out_event_underflow <= 1'b0;
     end else begin
-      out_event_underflow <= issue_background && live;
+      out_event_underflow <= issue_background && issue_live;
     end
   end
 
@@ -341,8 +354,8 @@ module slv_stream_out
   always_ff @(posedge clk) begin
     if (issue_slot || issue_filler) begin
       fetch_background <= !issue_pixel;
-      fetch_user       <= issue_slot && (issue_row == '0) && (issue_col == '0);
-      fetch_last       <= issue_slot && last_slot_of_row;
+      fetch_user       <= restart || (issue_slot && (issue_row == '0) && (issue_col == '0));
+      fetch_last       <= !restart && issue_slot && last_slot_of_row;
     end
   end
 
@@ -360,7 +373,7 @@ module slv_stream_out
   logic                    fetch_taken;
 
   assign head_beat   = (queue_count != '0) ? queue[0] : fetched_beat;
-  assign axis_tvalid = (queue_count != '0) || fetch_valid;
+  assign axis_tvalid = ((queue_count != '0) || fetch_valid) && !restart;
   assign fetch_taken = beat_taken && (queue_count == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -8,8 +8,10 @@ module slv_stream_out_check
     input logic               clk,
     input logic               rst_n,
     input logic [        1:0] state,
-    input logic               live,
+    input logic               issue_live,
+    input logic               issue_active,
     input logic               flush,
+    input logic               restart,
     input logic               line_event,
     input logic               frame_done,
     input logic               issue_slot,
@@ -33,7 +35,6 @@ module slv_stream_out_check
 );
 
   localparam logic [1:0] WAIT = 2'd0;
-  localparam logic [1:0] ACTIVE = 2'd1;
   localparam int unsigned BEATS = 4;
   localparam int unsigned BEAT_COUNT_W = 3;
 
@@ -54,7 +55,7 @@ module slv_stream_out_check
     if (!rst_n) begin
       shadow_count <= '0;
     end else if (flush) begin
-      shadow_count <= '0;
+      shadow_count <= BEAT_COUNT_W'(restart);
     end else begin
       shadow_count <= shadow_fill + BEAT_COUNT_W'(issue_slot || issue_filler);
     end
@@ -62,9 +63,10 @@ module slv_stream_out_check
 
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < BEATS; entry++) begin
-      if ((issue_slot || issue_filler) && (shadow_fill == BEAT_COUNT_W'(entry))) begin
-        shadow_user[entry] <= issue_slot && (issue_row == '0) && (issue_col == '0);
-        shadow_last[entry] <= issue_slot && (issue_col == last_col);
+      if ((issue_slot || issue_filler) && ((restart ? '0 : shadow_fill) == BEAT_COUNT_W'(entry)))
+      begin
+        shadow_user[entry] <= restart || (issue_slot && (issue_row == '0) && (issue_col == '0));
+        shadow_last[entry] <= !restart && issue_slot && (issue_col == last_col);
       end else if (beat_taken && (entry < BEATS - 1)) begin
         shadow_user[entry] <= shadow_user[entry+1];
         shadow_last[entry] <= shadow_last[entry+1];
@@ -94,7 +96,7 @@ module slv_stream_out_check
 
   a_issue_in_raster_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (issue_slot && !frame_done)
+      (issue_slot && !frame_done && !line_event)
       |=> ((issue_row == $past(
       issue_row
   )) && (issue_col == $past(
@@ -142,16 +144,14 @@ module slv_stream_out_check
   // AXI4-Stream
   // ---------------------------------------------------------------------------
   // A line 0 that moves a stream back withdraws what it had prepared
+  logic [TDATA_W+1:0] beat;
+  assign beat = {axis_tdata, axis_tuser, axis_tlast};
+
   a_tvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (axis_tvalid && !axis_tready && !flush)
-      |=> axis_tvalid && $stable(
-      axis_tdata
-  ) && $stable(
-      axis_tuser
-  ) && $stable(
-      axis_tlast
-  ))
+      (axis_tvalid && !axis_tready && !flush) |=> restart || (axis_tvalid && $stable(
+      beat
+  )))
   else $error("%m: TVALID or the beat changed before the transfer");
 
   a_tvalid_known :
@@ -171,7 +171,7 @@ module slv_stream_out_check
 
   a_underflow_counted_live :
   assert property (@(posedge clk) disable iff (!rst_n) out_event_underflow |-> $past(
-      issue_background && live && (state == ACTIVE)
+      issue_background && issue_live && (issue_active || restart)
   ))
   else $error("%m: underflow counted outside a frame in production");
 
@@ -181,8 +181,10 @@ bind slv_stream_out slv_stream_out_check u_stream_out_check (
     .clk                (clk),
     .rst_n              (rst_n),
     .state              (state),
-    .live               (live),
+    .issue_live         (issue_live),
+    .issue_active       (issue_active),
     .flush              (flush),
+    .restart            (restart),
     .line_event         (line_event),
     .frame_done         (frame_done),
     .issue_slot         (issue_slot),

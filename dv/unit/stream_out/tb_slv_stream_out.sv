@@ -9,6 +9,7 @@ module tb_slv_stream_out;
   parameter int unsigned MAX_WIDTH = 256;
   parameter int unsigned WIDTH = 64;
   parameter int unsigned HEIGHT = 32;
+  parameter int unsigned SLOT_DELAY = 0;
 
   localparam int unsigned BLANK_LINES = 8;
   localparam int unsigned V_TOTAL = HEIGHT + BLANK_LINES;
@@ -136,6 +137,17 @@ module tb_slv_stream_out;
     end
   end
 
+  // The background follows an underflow cycle at once
+  bit underflow_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && display_checked && underflow_seen && axis_tready && !axis_tvalid) begin
+      fail($sformatf(
+           "no beat in the cycle after an underflow at (%0d, %0d)", display_col, display_line));
+    end
+    underflow_seen <= rst_n && axis_tready && !axis_tvalid;
+  end
+
   // Transfers are checked against the display's own slot position
   always @(posedge clk) begin
     if (axis_tvalid && axis_tready) begin
@@ -196,15 +208,19 @@ module tb_slv_stream_out;
       display_frame_parity = producer_parity;
       display_checked      = rst_n;
     end
-    @(negedge clk);
-    disp_line_start <= 1'b0;
     start = int'(cycle);
+    fork
+      begin
+        @(negedge clk);
+        disp_line_start <= 1'b0;
+      end
+    join_none
     if (verbose) begin
       $display("tb_slv_stream_out: line %0d at cycle %0d", line, start);
     end
     if (line < HEIGHT) begin
       for (int col = 0; col < WIDTH; col++) begin
-        due = start + (col * 121) / 100;
+        due = start + SLOT_DELAY + (col * 121) / 100;
         while (int'(cycle) < due) begin
           @(negedge clk);
         end
