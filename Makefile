@@ -36,23 +36,31 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 VERILATOR_LINT := verilator --lint-only --quiet -Wall $(WAIVERS)
 
-lint: $(BUILDS:%=lint-%) lint-check
+LIB_FILES  := $(sort $(wildcard rtl/lib/*.sv))
+LIB_CHECKS := $(LIB_MODULES:%=rtl/check/%_check.sv)
+
+# The builds are linted in parallel, each one's messages kept together
+lint:
+	@$(MAKE) --no-print-directory --output-sync=target -j$(NPROC) $(BUILDS:%=lint-%) lint-check lint-lib
 
 lint-%:
 	@echo "lint $*: $(BUILD_$*)"
 	@$(VERILATOR_LINT) -F $(RTL_LIST) --top-module $(TOP) $(BUILD_$*:%=-G%)
 	@slang -q -Werror -F $(RTL_LIST) --top $(TOP) $(BUILD_$*:%=-G%)
 
-# The checkers are linted bound into the top and into every library module
 lint-check:
-	@echo "lint checkers"
+	@echo "lint checkers bound into $(TOP)"
 	@$(VERILATOR_LINT) -F $(RTL_LIST) -F $(CHECK_LIST) --top-module $(TOP)
 	@slang -q -Werror -F $(RTL_LIST) -F $(CHECK_LIST) --top $(TOP)
+
+# Every library module with its checkers, and the FIFO on a RAM
+lint-lib:
+	@echo "lint library modules with their checkers"
 	@for module in $(LIB_MODULES); do \
-	  $(VERILATOR_LINT) -F $(RTL_LIST) -F $(CHECK_LIST) --top-module $$module || exit 1; \
-	  slang -q -Werror -F $(RTL_LIST) -F $(CHECK_LIST) --top $$module || exit 1; \
+	  $(VERILATOR_LINT) $(LIB_FILES) $(LIB_CHECKS) --top-module $$module || exit 1; \
+	  slang -q -Werror $(LIB_FILES) $(LIB_CHECKS) --top $$module || exit 1; \
 	done
-	@$(VERILATOR_LINT) -F $(RTL_LIST) -F $(CHECK_LIST) --top-module slv_fifo -GDEPTH=64
+	@$(VERILATOR_LINT) $(LIB_FILES) $(LIB_CHECKS) --top-module slv_fifo -GDEPTH=64
 
 # -----------------------------------------------------------------------------
 # Tests
