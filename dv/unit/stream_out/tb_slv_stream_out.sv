@@ -137,13 +137,19 @@ module tb_slv_stream_out;
     end
   end
 
-  // The background follows an underflow cycle at once
+  // The background follows an underflow cycle at once, and inside a run
+  // every further missing slot has its background ready when it is reached
   bit underflow_seen = 1'b0;
+  bit run_open = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && display_checked && underflow_seen && axis_tready && !axis_tvalid) begin
       fail($sformatf(
            "no beat in the cycle after an underflow at (%0d, %0d)", display_col, display_line));
+    end
+    if (rst_n && display_checked && display_frame_live && run_open && axis_tready && !axis_tvalid)
+    begin
+      fail($sformatf("underflow cycle inside a run at (%0d, %0d)", display_col, display_line));
     end
     underflow_seen <= rst_n && axis_tready && !axis_tvalid;
   end
@@ -164,6 +170,7 @@ module tb_slv_stream_out;
         if (axis_tlast !== (display_col == WIDTH - 1)) begin
           fail($sformatf("TLAST %b at (%0d, %0d)", axis_tlast, display_col, display_line));
         end
+        run_open = display_frame_live && (data == BACKGROUND);
         if (data == BACKGROUND) begin
           if (display_frame_live) begin
             background_slots++;
@@ -204,6 +211,7 @@ module tb_slv_stream_out;
     disp_line_index <= COORD_W'(line);
     display_line = line;
     if (line == 0) begin
+      run_open             = 1'b0;
       display_frame_live   = frame_eye_running;
       display_frame_parity = producer_parity;
       display_checked      = rst_n;
@@ -259,7 +267,7 @@ module tb_slv_stream_out;
     slv_pixel_tag_t  tag;
   } flight_t;
 
-  flight_t         flight               [$];
+  flight_t         flight                [$];
   bit              producing = 1'b0;
   int              produce_pair = 0;
   int              produce_quad = 0;
@@ -269,6 +277,9 @@ module tb_slv_stream_out;
   int              hold_col = -1;
   bit              hold_released = 1'b0;
   int unsigned     late_released = 0;
+  int              catch_row = -1;
+  int              catch_col = -1;
+  bit              catch_released = 1'b0;
   int              stall_row = -1;
   int              stall_col = -1;
   int unsigned     stall_cycles = 0;
@@ -331,8 +342,10 @@ module tb_slv_stream_out;
         producer_advance();
       end
 
-      held = (int'(producer_tag().row) == hold_row) && (int'(producer_tag().col) == hold_col)
-          && !hold_released;
+      held = ((int'(producer_tag().row) == hold_row) && (int'(producer_tag().col) == hold_col)
+              && !hold_released)
+          || ((int'(producer_tag().row) == catch_row) && (int'(producer_tag().col) == catch_col)
+              && !catch_released);
       if (producing && (int'(producer_tag().row) == stall_row)
           && (int'(producer_tag().col) == stall_col)) begin
         stall_until = cycle + stall_cycles;
@@ -340,6 +353,14 @@ module tb_slv_stream_out;
       end
       fetch_out_head_valid <= producing && !held && (cycle >= stall_until);
       fetch_out_head_tag   <= producer_tag();
+    end
+  end
+
+  // The caught-up pixel goes once the stream has reached its slot
+  always @(posedge clk) begin
+    if ((catch_row >= 0) && (int'(out_raygen_slot.row) == catch_row)
+        && (int'(out_raygen_slot.col) == catch_col)) begin
+      catch_released <= 1'b1;
     end
   end
 
@@ -443,6 +464,11 @@ module tb_slv_stream_out;
     hold_col = WIDTH - 1;
     missing_col_row = hold_row;
     missing_col = hold_col;
+
+    // and a pixel that comes after the stream reached its slot, but before
+    // the display asks for it, which ends no run and is shown
+    catch_row = HEIGHT / 2 + 4;
+    catch_col = 0;
     run_frame(1'b1);
     check_counts("single missing pixel", 1, 1);
     if (late_released != 1) begin
@@ -451,6 +477,9 @@ module tb_slv_stream_out;
     hold_row = -1;
     hold_col = -1;
     hold_released = 1'b0;
+    catch_row = -1;
+    catch_col = -1;
+    catch_released = 1'b0;
     missing_col_row = -1;
     missing_col = -1;
 
