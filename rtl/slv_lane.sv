@@ -395,32 +395,36 @@ module slv_lane
   // ---------------------------------------------------------------------------
   // Shared reciprocal and product: c / q, or the quad's t = -oz / Dz
   // ---------------------------------------------------------------------------
-  fp32_t direction_z_q;
-  fp32_t constant_recip;
-  fp32_t origin_z_recip;
-  fp32_t divisor;
-  fp32_t reciprocal;
-  fp32_t root_b;
+  // Origin, direction and c travel in one chain tapped at each use
+  fp32_t       constant_q;
+  fp32_t [2:0] origin_q;
+  fp32_t [2:0] direction_q;
+  fp32_t       constant_recip;
+  fp32_t [2:0] origin_recip;
+  fp32_t [2:0] direction_recip;
+  fp32_t       divisor;
+  fp32_t       reciprocal;
+  fp32_t       root_b;
 
   slv_lane_pipe #(
-      .WIDTH  (32),
+      .WIDTH  (7 * 32),
       .LATENCY(S_Q - S_DIRECTION)
-  ) u_direction_z_q (
+  ) u_ray_q (
       .clk     (clk),
-      .in_data (direction[2]),
-      .out_data(direction_z_q)
+      .in_data ({constant_c, origin_direction, direction}),
+      .out_data({constant_q, origin_q, direction_q})
   );
 
   slv_lane_pipe #(
-      .WIDTH  (2 * 32),
-      .LATENCY(S_RECIP - S_DIRECTION)
-  ) u_recip_operands (
+      .WIDTH  (7 * 32),
+      .LATENCY(S_RECIP - S_Q)
+  ) u_ray_recip (
       .clk     (clk),
-      .in_data ({constant_c, origin_direction[2]}),
-      .out_data({constant_recip, origin_z_recip})
+      .in_data ({constant_q, origin_q, direction_q}),
+      .out_data({constant_recip, origin_recip, direction_recip})
   );
 
-  assign divisor = cylinder_q[S_Q] ? q : direction_z_q;
+  assign divisor = cylinder_q[S_Q] ? q : direction_q[2];
 
   slv_fp_recip u_reciprocal (
       .clk(clk),
@@ -432,7 +436,7 @@ module slv_lane
   slv_fp_mul u_root_b (
       .clk(clk),
       .en (1'b1),
-      .a  (cylinder_q[S_RECIP] ? constant_recip : negate(origin_z_recip)),
+      .a  (cylinder_q[S_RECIP] ? constant_recip : negate(origin_recip[2])),
       .b  (reciprocal),
       .y  (root_b)
   );
@@ -471,10 +475,10 @@ module slv_lane
 
   slv_lane_pipe #(
       .WIDTH  (6 * 32),
-      .LATENCY(S_ORDER - S_DIRECTION)
-  ) u_hit_operands (
+      .LATENCY(S_ORDER - S_RECIP)
+  ) u_ray_hit (
       .clk     (clk),
-      .in_data ({origin_direction, direction}),
+      .in_data ({origin_recip, direction_recip}),
       .out_data({origin_hit, direction_hit})
   );
 
@@ -584,14 +588,20 @@ module slv_lane
   fp32_t                 width_select;
   fp32_t                 height_select;
 
+  // A quad's u shares the word of the far root's v
+  fp32_t                 v_far_select;
+
   slv_lane_pipe #(
-      .WIDTH  (3 * 32),
+      .WIDTH  (2 * 32),
       .LATENCY(S_U - S_HIT)
   ) u_point_select (
       .clk     (clk),
-      .in_data ({point[1][1], point[0][1], point[0][0]}),
-      .out_data({v_select[1], v_select[0], u_quad_select})
+      .in_data ({cylinder_q[S_HIT] ? point[1][1] : point[0][0], point[0][1]}),
+      .out_data({v_far_select, v_select[0]})
   );
+
+  assign v_select[1]   = v_far_select;
+  assign u_quad_select = v_far_select;
 
   slv_lane_pipe #(
       .WIDTH  (2),

@@ -114,12 +114,16 @@ module slv_lane_level
 
   typedef struct packed {
     logic               issue;
-    derivative_e        slot;
+    derivative_e        kind;
     logic               found;
     logic               surface;
-    logic               cylinder;
     logic [LAYER_W-1:0] layer;
-    fp32_t              half_period;
+  } derivative_slot_t;
+
+  typedef struct packed {
+    derivative_slot_t slot;
+    logic             cylinder;
+    fp32_t            half_period;
   } derivative_info_t;
 
   quad_point_t      minuend;
@@ -131,37 +135,37 @@ module slv_lane_level
     subtrahend = quad_q[QUAD_TOP_LEFT];
     info_issue = '0;
     info_issue.cylinder = point_cylinder;
-    info_issue.layer = point_layer;
+    info_issue.slot.layer = point_layer;
     info_issue.half_period = point_half_period;
     if (last_issue_q) begin
       minuend = quad_q[QUAD_BOTTOM_RIGHT];
       subtrahend = quad_q[QUAD_TOP_RIGHT];
-      info_issue.issue = 1'b1;
-      info_issue.slot = DERIVATIVE_Y_RIGHT;
+      info_issue.slot.issue = 1'b1;
+      info_issue.slot.kind = DERIVATIVE_Y_RIGHT;
       info_issue.cylinder = quad_cylinder_q;
-      info_issue.layer = quad_layer_q;
+      info_issue.slot.layer = quad_layer_q;
       info_issue.half_period = quad_half_period_q;
     end else if (point_valid) begin
       case (point_quad_pos)
         QUAD_TOP_RIGHT: begin
-          info_issue.issue = 1'b1;
-          info_issue.slot  = DERIVATIVE_X_TOP;
+          info_issue.slot.issue = 1'b1;
+          info_issue.slot.kind  = DERIVATIVE_X_TOP;
         end
         QUAD_BOTTOM_LEFT: begin
-          info_issue.issue = 1'b1;
-          info_issue.slot  = DERIVATIVE_Y_LEFT;
+          info_issue.slot.issue = 1'b1;
+          info_issue.slot.kind  = DERIVATIVE_Y_LEFT;
         end
         QUAD_BOTTOM_RIGHT: begin
           subtrahend = quad_q[QUAD_BOTTOM_LEFT];
-          info_issue.issue = 1'b1;
-          info_issue.slot = DERIVATIVE_X_BOTTOM;
+          info_issue.slot.issue = 1'b1;
+          info_issue.slot.kind = DERIVATIVE_X_BOTTOM;
         end
         default: ;
       endcase
     end
-    info_issue.found = minuend.exists && subtrahend.exists &&
+    info_issue.slot.found = minuend.exists && subtrahend.exists &&
         (minuend.surface == subtrahend.surface);
-    info_issue.surface = minuend.surface;
+    info_issue.slot.surface = minuend.surface;
   end
 
   fp32_t            du;
@@ -254,28 +258,25 @@ module slv_lane_level
   // ---------------------------------------------------------------------------
   // Longer derivative per surface
   // ---------------------------------------------------------------------------
-  // Seam data is used up by the wrap
-  /* verilator lint_off UNUSEDSIGNAL */
-  derivative_info_t       info_derivative;
-  /* verilator lint_on UNUSEDSIGNAL */
+  derivative_slot_t       info_derivative;
   fp32_t                  slot_length_q   [3];
   logic             [2:0] slot_found_q;
   logic             [2:0] slot_surface_q;
 
   slv_lane_pipe #(
-      .WIDTH  ($bits(derivative_info_t)),
+      .WIDTH  ($bits(derivative_slot_t)),
       .LATENCY(S_DERIVATIVE - S_WRAP)
   ) u_info_derivative (
       .clk     (clk),
-      .in_data (info_wrap),
+      .in_data (info_wrap.slot),
       .out_data(info_derivative)
   );
 
   always_ff @(posedge clk) begin
-    if (info_derivative.issue && info_derivative.slot != DERIVATIVE_Y_RIGHT) begin
-      slot_length_q[info_derivative.slot]  <= length_square;
-      slot_found_q[info_derivative.slot]   <= info_derivative.found;
-      slot_surface_q[info_derivative.slot] <= info_derivative.surface;
+    if (info_derivative.issue && info_derivative.kind != DERIVATIVE_Y_RIGHT) begin
+      slot_length_q[info_derivative.kind]  <= length_square;
+      slot_found_q[info_derivative.kind]   <= info_derivative.found;
+      slot_surface_q[info_derivative.kind] <= info_derivative.surface;
     end
   end
 
@@ -343,7 +344,7 @@ module slv_lane_level
       quad_done_combine <= 1'b0;
       quad_done_log     <= 1'b0;
     end else begin
-      quad_done_combine <= info_derivative.issue && info_derivative.slot == DERIVATIVE_Y_RIGHT;
+      quad_done_combine <= info_derivative.issue && info_derivative.kind == DERIVATIVE_Y_RIGHT;
       quad_done_log     <= quad_done_combine;
     end
   end
