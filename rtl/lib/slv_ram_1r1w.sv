@@ -16,6 +16,22 @@ module slv_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data
 );
 
+`ifdef SLV_SYNTH_MACROS
+  // Synthesis view with register file macros
+  slv_ram_macro_1r1w #(
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_macro (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+`else
   logic [WIDTH-1:0] mem[DEPTH];
 
   // Write port
@@ -33,5 +49,6 @@ module slv_ram_1r1w #(
       rd_data <= (32'(rd_addr) < DEPTH) ? mem[rd_addr] : '0;
     end
   end
+`endif
 
 endmodule
