@@ -146,3 +146,10 @@ format:
 	@verible-verilog-format --inplace $$(find rtl dv -name '*.sv' | sort)
 
 FORCE:
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# Runs outside CI: make synth, make synth-top, make synth-<unit>
+include tools/synth.mk
+include syn/syn.mk

@@ -23,8 +23,10 @@ set_clock_uncertainty 50 [all_clocks]
 set core_inputs [get_ports {pose_valid pose_data* disp_line_start disp_line_index* \
                             axi_arready axi_rid* axi_rdata* axi_rresp* axi_rlast axi_rvalid \
                             left_tready right_tready}]
-set core_outputs [get_ports {pose_ready axi_ar* axi_rready left_t* right_t*}]
-set core_outputs [remove_from_collection $core_outputs [get_ports {left_tready right_tready axi_arready}]]
+set core_outputs [get_ports {pose_ready axi_arid* axi_araddr* axi_arlen* axi_arsize* axi_arburst* \
+                             axi_arlock axi_arcache* axi_arprot* axi_arqos* axi_arvalid axi_rready \
+                             left_tdata* left_tvalid left_tuser left_tlast \
+                             right_tdata* right_tvalid right_tuser right_tlast}]
 
 set_input_delay  -max [expr {0.30 * $core_period}] -clock clk $core_inputs
 set_input_delay  -min [expr {0.05 * $core_period}] -clock clk $core_inputs

@@ -1,0 +1,70 @@
+# =============================================================================
+# slv_unit.sdc : clocks and port budgets of one unit built alone
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clocks (ps)
+# -----------------------------------------------------------------------------
+set core_period 2350
+set apb_period  10000
+
+# A unit port sits between two units, so it gets a quarter of the period on
+# each side, which leaves room for the logic of the neighbour.
+set port_share 0.25
+
+set core_ports {}
+set apb_ports  {}
+set has_core   [llength [get_ports -quiet clk]]
+set has_apb    [llength [get_ports -quiet pclk]]
+
+if {$has_core} {
+  create_clock -name clk -period $core_period [get_ports clk]
+}
+if {$has_apb} {
+  create_clock -name pclk -period $apb_period [get_ports pclk]
+}
+if {$has_core && $has_apb} {
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+}
+
+set_clock_uncertainty 50 [all_clocks]
+
+# -----------------------------------------------------------------------------
+# Port domains
+# -----------------------------------------------------------------------------
+# In a unit with both clocks, the ports to and from the register file and the
+# APB reset belong to pclk.
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_name $port]
+  if {$name eq "clk" || $name eq "pclk"} {
+    continue
+  }
+  if {!$has_core || ($has_apb && [regexp {^(presetn|pclk_.*|apb_.*|irq|regs_.*|cdc_regs_.*)$} $name])} {
+    lappend apb_ports $port
+  } else {
+    lappend core_ports $port
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+foreach {clock period ports} [list clk $core_period $core_ports pclk $apb_period $apb_ports] {
+  set inputs  {}
+  set outputs {}
+  foreach port $ports {
+    if {[get_property $port direction] eq "input"} {
+      lappend inputs $port
+    } else {
+      lappend outputs $port
+    }
+  }
+  if {[llength $inputs]} {
+    set_input_delay -max [expr {$port_share * $period}] -clock $clock $inputs
+    set_input_delay -min 0 -clock $clock $inputs
+  }
+  if {[llength $outputs]} {
+    set_output_delay -max [expr {$port_share * $period}] -clock $clock $outputs
+    set_output_delay -min 0 -clock $clock $outputs
+  }
+}

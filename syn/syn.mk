@@ -1,0 +1,50 @@
+# =============================================================================
+# syn.mk : synthesis of the block and of each unit alone
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Libraries
+# -----------------------------------------------------------------------------
+# ASAP7 at the slow corner (SS), regular threshold cells as in the layout
+# flow's default, and the register file macros that the RAM wrapper maps to.
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR  := $(PLATFORM_DIR)/lib/NLDM
+SYN_LEF_DIR  := $(PLATFORM_DIR)/lef
+SYN_MACROS   := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+SYN_LIBS := $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+            $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+            $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+            $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+            $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+            $(SYN_MACROS:%=$(SYN_LIB_DIR)/%.lib)
+SYN_LEFS := $(SYN_LEF_DIR)/asap7_tech_1x_201209.lef \
+            $(SYN_LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
+            $(SYN_MACROS:%=$(SYN_LEF_DIR)/%.lef)
+
+# Cells that the layout flow bars on this platform
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# -----------------------------------------------------------------------------
+# Designs
+# -----------------------------------------------------------------------------
+SYN_LIST    := syn/slv_syn.f
+SYN_DEFINES := SLV_SYNTH_MACROS
+SYN_UNITS   := slv_setup slv_frame_ctrl slv_lane slv_texel_fetch slv_axi_read \
+               slv_binner slv_raygen slv_filter slv_blend slv_stream_out \
+               slv_regs slv_cfg_cdc slv_grid_fetch
+SYN_BUILD   := $(BUILD)/synth
+
+.PHONY: synth synth-top $(SYN_UNITS:%=synth-%)
+
+# The whole block at the default build, then every unit alone at its defaults
+synth:
+	@rm -rf $(SYN_BUILD)
+	@$(MAKE) --no-print-directory -k synth-top $(SYN_UNITS:%=synth-%) || true
+	@$(call SYN_SUMMARY,$(SYN_BUILD),slv_top $(SYN_UNITS))
+
+synth-top:
+	@$(call SYN_RUN,$(SYN_BUILD)/slv_top,slv_top,syn/slv_top.sdc,$(BUILD_default))
+
+$(SYN_UNITS:%=synth-%): synth-%:
+	@$(call SYN_RUN,$(SYN_BUILD)/$*,$*,syn/slv_unit.sdc,)
