@@ -579,6 +579,12 @@ module slv_lane_level
 
   assign tiles_terms = TILE_ROW_W'((width_terms + TEX_DIM_W'(7)) >> 3);
 
+  // Levels are clamped below LEVEL_LIMIT, the guard only keeps the read in range
+  logic [LEVEL_OFFSET_W-1:0] level_offset_terms;
+
+  assign level_offset_terms = (32'(level_terms) < LEVEL_LIMIT) ?
+      cdc_eye_levels[pixel_terms.layer][level_terms] : '0;
+
   always_ff @(posedge clk) begin
     pixel_line <= pixel_terms;
     level_line <= level_terms;
@@ -586,8 +592,7 @@ module slv_lane_level
     y_line <= y_terms;
     tiles_line <= tiles_terms;
     row_line <= ROW_TERM_W'(y_terms.texel >> 2) * ROW_TERM_W'(tiles_terms);
-    base_line  <= layer_cfg[pixel_terms.layer].tex_base +
-        LINE_ADDR_W'(cdc_eye_levels[pixel_terms.layer][level_terms]);
+    base_line <= layer_cfg[pixel_terms.layer].tex_base + LINE_ADDR_W'(level_offset_terms);
   end
 
   // ---------------------------------------------------------------------------
