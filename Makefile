@@ -36,7 +36,7 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 VERILATOR_LINT := verilator --lint-only --quiet -Wall $(WAIVERS)
 
-LIB_FILES  := $(sort $(wildcard rtl/lib/*.sv))
+LIB_FILES  := $(addprefix rtl/,$(shell grep '^lib/' $(RTL_LIST)))
 LIB_CHECKS := $(LIB_MODULES:%=rtl/check/%_check.sv)
 
 # The builds are linted in parallel, each one's messages kept together

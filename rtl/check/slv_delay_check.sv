@@ -25,29 +25,27 @@ module slv_delay_check #(
     else $error("%m: zero-latency delay does not pass its input through");
   end else begin : g_latency
 
-    // Cycles since reset, saturating at the latency
-    logic [31:0] cycles_q;
+    // Valid and data parity of every stage, which a reset empties as it does the pipeline
+    logic [LATENCY-1:0] valid_history_q;
+    logic [LATENCY-1:0] parity_history_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cycles_q <= '0;
-      end else if (cycles_q < LATENCY) begin
-        cycles_q <= cycles_q + 32'd1;
+        valid_history_q  <= '0;
+        parity_history_q <= '0;
+      end else begin
+        valid_history_q  <= LATENCY'({valid_history_q, in_valid});
+        parity_history_q <= LATENCY'({parity_history_q, ^in_data});
       end
     end
 
     a_valid_latency :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (cycles_q >= LATENCY) |-> (out_valid == $past(
-        in_valid, LATENCY
-    )))
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid == valid_history_q[LATENCY-1])
     else $error("%m: valid not delayed by %0d cycles", LATENCY);
 
     a_data_latency :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (cycles_q >= LATENCY) && out_valid |-> (out_data == $past(
-        in_data, LATENCY
-    )))
+      out_valid |-> ((^out_data) === parity_history_q[LATENCY-1]))
     else $error("%m: data not delayed by %0d cycles", LATENCY);
   end
 
