@@ -261,26 +261,37 @@ module slv_binner
     end
   end
 
+  // Layer size and kind are taken with the entry, for timing
+  slv_layer_cfg_t read_cfg;
+  fp32_t          half_width_q;
+  fp32_t          half_height_q;
+  logic           opaque_q;
+  logic           cylinder_q;
+
+  assign read_cfg = cdc_eye_active.layer[read_layer_q];
+
   always_ff @(posedge clk) begin
     if (latch) begin
       entry_q       <= table_binner_entry.bound;
       entry_layer_q <= read_layer_q;
       entry_slot_q  <= load_slot_q;
+      half_width_q  <= halve(read_cfg.size_a);
+      half_height_q <= halve(read_cfg.size_b);
+      opaque_q      <= !read_cfg.use_alpha;
+      cylinder_q    <= read_cfg.cylinder;
     end
   end
 
   // Matrix columns: layer x, y and z axes, then the layer origin
-  slv_vec3_t      column_origin;
-  slv_vec3_t      column_x;
-  slv_vec3_t      column_y;
-  slv_vec3_t      column_z;
-  slv_layer_cfg_t entry_cfg;
+  slv_vec3_t column_origin;
+  slv_vec3_t column_x;
+  slv_vec3_t column_y;
+  slv_vec3_t column_z;
 
   assign column_x      = '{x: entry_q[0][0], y: entry_q[1][0], z: entry_q[2][0]};
   assign column_y      = '{x: entry_q[0][1], y: entry_q[1][1], z: entry_q[2][1]};
   assign column_z      = '{x: entry_q[0][2], y: entry_q[1][2], z: entry_q[2][2]};
   assign column_origin = '{x: entry_q[0][3], y: entry_q[1][3], z: entry_q[2][3]};
-  assign entry_cfg     = cdc_eye_active.layer[entry_layer_q];
 
   logic                       record_valid;
   logic          [SLOT_W-1:0] record_slot;
@@ -297,12 +308,12 @@ module slv_binner
       .in_axis_x     (column_x),
       .in_axis_y     (column_y),
       .in_axis_z     (column_z),
-      .in_half_width (halve(entry_cfg.size_a)),
-      .in_half_height(halve(entry_cfg.size_b)),
+      .in_half_width (half_width_q),
+      .in_half_height(half_height_q),
       .in_slot       (entry_slot_q),
       .in_layer      (entry_layer_q),
-      .in_opaque     (!entry_cfg.use_alpha),
-      .in_cylinder   (entry_cfg.cylinder),
+      .in_opaque     (opaque_q),
+      .in_cylinder   (cylinder_q),
       .record_valid  (record_valid),
       .record_slot   (record_slot),
       .record        (record)

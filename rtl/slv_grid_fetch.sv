@@ -80,13 +80,27 @@ module slv_grid_fetch
       GRID_POINTS_PER_LINE
   );
 
+  // Reads in flight are retired at once, and the wide fetch state is loaded a
+  // cycle later from a registered copy of the start, for timing.
+  logic frame_start_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      epoch_q      <= 1'b0;
+      frame_start_q <= 1'b0;
+      epoch_q       <= 1'b0;
+    end else begin
+      frame_start_q <= frame_grid_frame_start;
+      if (frame_grid_frame_start) begin
+        epoch_q <= !epoch_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       row_lines_q  <= '0;
       rows_total_q <= '0;
-    end else if (frame_grid_frame_start) begin
-      epoch_q      <= !epoch_q;
+    end else if (frame_start_q) begin
       row_lines_q  <= LINE_COUNT_W'(lines_per_row);
       rows_total_q <= row_t'(cdc_grid_global.height >> $clog2(CELL_SIZE)) + row_t'(1);
     end
@@ -95,11 +109,11 @@ module slv_grid_fetch
   // ---------------------------------------------------------------------------
   // Per-eye fetch state and ring tags
   // ---------------------------------------------------------------------------
-  logic  [EYES-1:0][LINE_ADDR_W-1:0] row_line_q;
+  logic  [EYES-1:0][LINE_ADDR_W-1:0] line_address_q;
   logic  [EYES-1:0][     LINE_W-1:0] fetch_line_q;
   row_t  [EYES-1:0]                  fetch_row_q;
   slot_t [EYES-1:0]                  fetch_slot_q;
-  row_t  [EYES-1:0]                  slices_done_q;
+  row_t  [EYES-1:0]                  fetch_limit_q;
   row_t  [EYES-1:0]                  rows_loaded_q;
   row_t  [EYES-1:0][            2:0] slot_row_q;
   logic  [EYES-1:0][            2:0] slot_error_q;
@@ -108,11 +122,12 @@ module slv_grid_fetch
   logic                              issue;
   logic                              last_eye_q;
   logic                              track_full;
+  logic                              request_full;
 
   for (genvar eye = 0; eye < EYES; eye++) begin : g_want
     // A row may be fetched once the slice that used its slot is done
     assign eye_wants[eye] = (fetch_row_q[eye] < rows_total_q) &&
-                            (fetch_row_q[eye] < slices_done_q[eye] + row_t'(3));
+                            (fetch_row_q[eye] < fetch_limit_q[eye]);
   end
 
   // Alternate the eyes whenever both want a line
@@ -125,15 +140,26 @@ module slv_grid_fetch
     end
   end
 
-  assign issue = (|eye_grant) && !track_full && (!grid_axi_req_valid || axi_grid_req_ready);
+  // The grant is registered and the state moves only on an issue, so a line
+  // goes out at most every other cycle and the choice is never stale.
+  logic grant_valid_q;
+  logic grant_eye_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_eye_q <= 1'b0;
-    end else if (issue) begin
-      last_eye_q <= eye_grant[1];
+      grant_valid_q <= 1'b0;
+      grant_eye_q   <= 1'b0;
+      last_eye_q    <= 1'b0;
+    end else if (frame_grid_frame_start || frame_start_q || issue) begin
+      grant_valid_q <= 1'b0;
+      last_eye_q    <= issue ? grant_eye_q : last_eye_q;
+    end else begin
+      grant_valid_q <= |eye_grant;
+      grant_eye_q   <= eye_grant[1];
     end
   end
+
+  assign issue = grant_valid_q && !track_full && !request_full;
 
   for (genvar eye = 0; eye < EYES; eye++) begin : g_eye_state
     logic row_end;
@@ -142,18 +168,19 @@ module slv_grid_fetch
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        row_line_q[eye]   <= '0;
+        line_address_q[eye] <= '0;
         fetch_line_q[eye] <= '0;
-        fetch_row_q[eye]  <= '0;
+        fetch_row_q[eye] <= '0;
         fetch_slot_q[eye] <= '0;
-      end else if (frame_grid_frame_start) begin
-        row_line_q[eye]   <= cdc_grid_global.grid_base[eye];
+      end else if (frame_start_q) begin
+        line_address_q[eye] <= cdc_grid_global.grid_base[eye];
         fetch_line_q[eye] <= '0;
-        fetch_row_q[eye]  <= '0;
+        fetch_row_q[eye] <= '0;
         fetch_slot_q[eye] <= '0;
-      end else if (issue && eye_grant[eye]) begin
+      end else if (issue && (grant_eye_q == 1'(eye))) begin
+        // Rows follow each other, so the lines of a grid are consecutive
+        line_address_q[eye] <= line_address_q[eye] + LINE_ADDR_W'(1);
         if (row_end) begin
-          row_line_q[eye]   <= row_line_q[eye] + LINE_ADDR_W'(row_lines_q);
           fetch_line_q[eye] <= '0;
           fetch_row_q[eye]  <= fetch_row_q[eye] + row_t'(1);
           fetch_slot_q[eye] <= (fetch_slot_q[eye] == 2'd2) ? 2'd0 : fetch_slot_q[eye] + 2'd1;
@@ -165,11 +192,11 @@ module slv_grid_fetch
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        slices_done_q[eye] <= '0;
+        fetch_limit_q[eye] <= row_t'(3);
       end else if (frame_grid_frame_start) begin
-        slices_done_q[eye] <= '0;
+        fetch_limit_q[eye] <= row_t'(3);
       end else if (eye_grid_slice_done[eye]) begin
-        slices_done_q[eye] <= slices_done_q[eye] + row_t'(1);
+        fetch_limit_q[eye] <= fetch_limit_q[eye] + row_t'(1);
       end
     end
   end
@@ -180,7 +207,7 @@ module slv_grid_fetch
   read_entry_t issue_entry;
   logic        issue_eye;
 
-  assign issue_eye = eye_grant[1];
+  assign issue_eye = grant_eye_q;
 
   always_comb begin
     issue_entry = '0;
@@ -192,21 +219,27 @@ module slv_grid_fetch
                            row_lines_q;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grid_axi_req_valid <= 1'b0;
-    end else if (issue) begin
-      grid_axi_req_valid <= 1'b1;
-    end else if (axi_grid_req_ready) begin
-      grid_axi_req_valid <= 1'b0;
-    end
-  end
+  // Two requests are buffered, so the issue decision never waits on ready
+  logic request_empty;
 
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      grid_axi_req.line <= row_line_q[issue_eye] + LINE_ADDR_W'(fetch_line_q[issue_eye]);
-    end
-  end
+  slv_fifo #(
+      .WIDTH($bits(slv_read_req_t)),
+      .DEPTH(2)
+  ) u_requests (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (issue),
+      .push_data(line_address_q[issue_eye]),
+      .pop      (axi_grid_req_ready && !request_empty),
+      .pop_data (grid_axi_req),
+      .full     (request_full),
+      .empty    (request_empty),
+      // verilator lint_off PINCONNECTEMPTY
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign grid_axi_req_valid = !request_empty;
 
   // ---------------------------------------------------------------------------
   // Reads in flight
@@ -284,7 +317,7 @@ module slv_grid_fetch
 
       assign slot_write = beat_current && (head_entry.eye == 1'(eye)) &&
                           (head_entry.slot == 2'(slot));
-      assign slot_issue = issue && eye_grant[eye] && (fetch_slot_q[eye] == 2'(slot)) &&
+      assign slot_issue = issue && (grant_eye_q == 1'(eye)) && (fetch_slot_q[eye] == 2'(slot)) &&
                           (fetch_line_q[eye] == '0);
 
       // Row tag set when its first line is requested

@@ -16,7 +16,7 @@ module slv_grid_fetch_check
     input logic                                 track_empty,
     input logic                                 beat_last,
     input logic          [ EYES-1:0][SLICE_W:0] rows_loaded_q,
-    input logic          [ EYES-1:0][SLICE_W:0] slices_done_q,
+    input logic          [ EYES-1:0][SLICE_W:0] fetch_limit_q,
     input logic          [SLICE_W:0]            rows_total_q
 );
 
@@ -55,8 +55,7 @@ module slv_grid_fetch_check
   // ---------------------------------------------------------------------------
   for (genvar eye = 0; eye < EYES; eye++) begin : g_eye
     a_ring_capacity :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      rows_loaded_q[eye] <= slices_done_q[eye] + (SLICE_W + 1)'(3))
+    assert property (@(posedge clk) disable iff (!rst_n) rows_loaded_q[eye] <= fetch_limit_q[eye])
     else $error("%m: eye %0d holds more than three rows", eye);
 
     a_rows_bounded :
@@ -79,6 +78,6 @@ bind slv_grid_fetch slv_grid_fetch_check u_grid_fetch_check (
     .track_empty           (track_empty),
     .beat_last             (beat_last),
     .rows_loaded_q         (rows_loaded_q),
-    .slices_done_q         (slices_done_q),
+    .fetch_limit_q         (fetch_limit_q),
     .rows_total_q          (rows_total_q)
 );
