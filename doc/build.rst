@@ -156,4 +156,4 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
 6. Continuous Integration
 =========================
 
-``.ci/run`` installs the Debian packages that the Makefile needs if any of their commands is missing, stops with a clear message if one of the preinstalled design tools is absent, and runs ``make lint test elab``. It works with an empty or unset ``HOME``, exits with a non-zero status on any failure and repeats the test totals as its last line.
+``.ci/run`` installs the Debian packages that the Makefile needs if any of their commands is missing, stops with a clear message if one of the preinstalled design tools is absent, and runs ``make -k lint test elab``, so every step runs even after another one has failed. It works with an empty or unset ``HOME``, exits with a non-zero status on any failure and repeats the test totals as its last line.
