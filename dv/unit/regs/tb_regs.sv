@@ -34,25 +34,25 @@ module tb_regs;
     logic [31:0] reset;
   } reg_spec_t;
 
-  function automatic reg_spec_t spec_of(int unsigned addr);
+  function automatic reg_spec_t spec_of(int unsigned byte_addr);
+    /* verilator no_inline_task */
     reg_spec_t   spec;
     int unsigned word;
+    int unsigned addr;
+    addr       = byte_addr & 32'h1FFC;
     spec.kind  = KIND_UNMAPPED;
     spec.mask  = '0;
     spec.reset = '0;
-    addr       = addr & 32'h1FFC;
     if (addr >= 32'h1000) begin
       if ((addr - 32'h1000) / LAYER_BYTES < MAX_LAYERS) begin
         word      = ((addr - 32'h1000) % LAYER_BYTES) / 4;
         spec.kind = KIND_SHADOW;
-        case (word)
-          0: spec.mask = 32'hFF0F_037F;
-          11: spec.mask = 32'hFFFF_FF80;
-          12: spec.mask = 32'h0000_00FF;
-          13: spec.mask = 32'h1FFF_1FFF;
-          14, 15: spec.mask = 32'h0;
-          default: spec.mask = 32'hFFFF_FFFF;
-        endcase
+        spec.mask = 32'hFFFF_FFFF;
+        if (word == 0) spec.mask = 32'hFF0F_037F;
+        if (word == 11) spec.mask = 32'hFFFF_FF80;
+        if (word == 12) spec.mask = 32'h0000_00FF;
+        if (word == 13) spec.mask = 32'h1FFF_1FFF;
+        if (word >= 14) spec.mask = 32'h0;
       end
       return spec;
     end
@@ -284,6 +284,7 @@ module tb_regs;
 
   // Build the configuration that the committed words describe
   function automatic slv_cfg_t cfg_of(logic [31:0] words[MAP_WORDS]);
+    /* verilator no_inline_task */
     slv_cfg_t cfg = '0;
     cfg.general.width        = words['h20/4][11:0];
     cfg.general.height       = words['h20/4][27:16];
@@ -336,6 +337,7 @@ module tb_regs;
 
   // Line offsets of the mip levels, straight from the layout formula
   function automatic slv_level_table_t levels_of(slv_cfg_t cfg);
+    /* verilator no_inline_task */
     slv_level_table_t table_value = '0;
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
       longint offset = 0;
@@ -356,39 +358,81 @@ module tb_regs;
   // ---------------------------------------------------------------------------
   // Signals change and are sampled at the falling edge, so every value is
   // settled for the rising edge that registers it.
-  int unsigned last_read_waits;
-  int unsigned last_read_clk;
+  int unsigned                  last_read_waits;
+  int unsigned                  last_read_clk;
+
+  // One driver process serves every transfer, so the transfer code exists
+  // once however many tests call it.
+  logic        [APB_ADDR_W-1:0] slot_addr;
+  bit                           slot_write;
+  logic        [          31:0] slot_wdata;
+  logic        [           3:0] slot_strb;
+  logic        [          31:0] slot_rdata;
+  bit                           slot_error;
+  int unsigned                  slot_waits;
+  bit                           slot_busy = 1'b0;
+  bit                           slot_abort = 1'b0;
+
+  initial begin : apb_driver
+    longint unsigned start;
+    forever begin
+      wait (slot_busy);
+      @(negedge pclk);
+      start       = clk_cycles;
+      apb_psel    = 1'b1;
+      apb_penable = 1'b0;
+      apb_paddr   = slot_addr;
+      apb_pwrite  = slot_write;
+      apb_pwdata  = slot_write ? slot_wdata : $urandom();
+      apb_pstrb   = slot_write ? slot_strb : 4'h0;
+      @(negedge pclk);
+      apb_penable = 1'b1;
+      slot_waits  = 0;
+      #1;
+      while (apb_pready !== 1'b1 && !slot_abort) begin
+        @(negedge pclk);
+        #1;
+        slot_waits++;
+      end
+      slot_rdata = apb_prdata;
+      slot_error = apb_pslverr;
+      if (!slot_abort) begin
+        @(posedge pclk);
+        #1;
+      end
+      apb_psel        = 1'b0;
+      apb_penable     = 1'b0;
+      last_read_waits = slot_waits;
+      last_read_clk   = int'(clk_cycles - start);
+      slot_busy       = 1'b0;
+    end
+  end
 
   task automatic apb_transfer(input logic [APB_ADDR_W-1:0] addr, input bit write,
                               input logic [31:0] wdata, input logic [3:0] strb,
                               output logic [31:0] rdata, output bit error,
                               output int unsigned waits);
-    longint unsigned start;
-    @(negedge pclk);
-    start       = clk_cycles;
-    apb_psel    = 1'b1;
-    apb_penable = 1'b0;
-    apb_paddr   = addr;
-    apb_pwrite  = write;
-    apb_pwdata  = write ? wdata : $urandom();
-    apb_pstrb   = write ? strb : 4'h0;
-    @(negedge pclk);
-    apb_penable = 1'b1;
-    waits       = 0;
-    #1;
-    while (apb_pready !== 1'b1) begin
-      @(negedge pclk);
-      #1;
-      waits++;
+    wait (!slot_busy);
+    slot_addr  = addr;
+    slot_write = write;
+    slot_wdata = wdata;
+    slot_strb  = strb;
+    slot_busy  = 1'b1;
+    wait (!slot_busy);
+    rdata = slot_rdata;
+    error = slot_error;
+    waits = slot_waits;
+  endtask
+
+  // Drop a transfer whose caller was stopped, ahead of a reset
+  task automatic apb_abort();
+    if (slot_busy) begin
+      slot_abort = 1'b1;
+      wait (!slot_busy);
+      slot_abort = 1'b0;
     end
-    rdata = apb_prdata;
-    error = apb_pslverr;
-    @(posedge pclk);
-    #1;
-    apb_psel        = 1'b0;
-    apb_penable     = 1'b0;
-    last_read_waits = waits;
-    last_read_clk   = int'(clk_cycles - start);
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
   endtask
 
   task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
@@ -413,6 +457,7 @@ module tb_regs;
   endtask
 
   function automatic logic [31:0] byte_mask_of(logic [3:0] strb);
+    /* verilator no_inline_task */
     logic [31:0] mask;
     for (int lane = 0; lane < 4; lane++) begin
       mask[8*lane+:8] = {8{strb[lane]}};
@@ -590,6 +635,7 @@ module tb_regs;
   endtask
 
   function automatic logic [APB_ADDR_W-1:0] random_mapped_word();
+    /* verilator no_inline_task */
     int unsigned pick = $urandom_range(3);
     if (pick == 0) begin
       int unsigned list[21] = '{
@@ -1033,6 +1079,7 @@ module tb_regs;
           repeat ($urandom_range(0, 2)) @(negedge clk);
           // Off both clock edges, to keep the assertion sampling free of races
           #(1 + $urandom_range(0, clk_half_ps - 2) + ($urandom_range(1) ? clk_half_ps : 0));
+          if ($time % 100 == 0) #1;
           presetn = 1'b0;
           model_apb_reset();
           irq_model = '0;
@@ -1125,11 +1172,11 @@ module tb_regs;
           wait (regs_cdc_count_req === 1'b1);
           repeat ($urandom_range(0, 8)) @(negedge pclk);
           disable fork;
+          @(negedge pclk);
+          apb_abort();
         end
       join
-      apb_psel    = 1'b0;
-      apb_penable = 1'b0;
-      presetn     = 1'b0;
+      presetn = 1'b0;
       model_apb_reset();
       irq_model = '0;
       repeat ($urandom_range(1, 2)) @(negedge pclk);
@@ -1195,10 +1242,10 @@ module tb_regs;
         join_none
         repeat ($urandom_range(20, 150)) @(negedge pclk);
         disable fork;
+        @(negedge pclk);
+        apb_abort();
       end
     join
-    apb_psel    = 1'b0;
-    apb_penable = 1'b0;
     apb_reset($urandom_range(1, 6));
     repeat (100) @(negedge clk);
     events_on = 1'b0;
@@ -1336,20 +1383,18 @@ module tb_regs;
   initial begin
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    // Core clock 2.7 times faster than pclk
-    clk_half_ps  = 1000;
-    pclk_half_ps = 2700;
-    run_suite("pclk = clk / 2.7");
-    take_clk_max = 0;
-    take_clk_min = 1 << 30;
-    take_pclk_max = 0;
-    count_read_waits_max = 0;
-    count_read_waits_min = 1 << 30;
-    count_read_clk_max = 0;
-    // Core clock slower than pclk
-    clk_half_ps = 1850;
-    pclk_half_ps = 1000;
-    run_suite("pclk = clk * 1.85");
+    // Core clock 2.7 times faster than pclk, then slower than pclk
+    for (int ratio = 0; ratio < 2; ratio++) begin
+      clk_half_ps          = (ratio == 0) ? 1000 : 1850;
+      pclk_half_ps         = (ratio == 0) ? 2700 : 1000;
+      take_clk_max         = 0;
+      take_clk_min         = 1 << 30;
+      take_pclk_max        = 0;
+      count_read_waits_max = 0;
+      count_read_waits_min = 1 << 30;
+      count_read_clk_max   = 0;
+      run_suite((ratio == 0) ? "pclk = clk / 2.7" : "pclk = clk * 1.85");
+    end
     if (errors == 0) begin
       $display("PASS: tb_regs MAX_LAYERS=%0d, %0d checks", MAX_LAYERS, checks);
     end else begin
