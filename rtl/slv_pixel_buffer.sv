@@ -47,22 +47,6 @@ module slv_pixel_buffer
     logic [COORD_W-1:0] frontier;
   } row_track_t;
 
-  // Row modulo 3, from the sum of base-4 digits
-  function automatic logic [ROW_SLOT_W-1:0] row_slot(input logic [COORD_W-1:0] row);
-    logic [4:0] digit_sum;
-    logic [2:0] folded;
-    digit_sum = '0;
-    for (int digit = 0; digit < COORD_W / 2; digit++) begin
-      digit_sum = digit_sum + 5'(row[2*digit+:2]);
-    end
-    folded = 3'(digit_sum[1:0]) + 3'(digit_sum[3:2]) + 3'(digit_sum[4]);
-    unique case (folded)
-      3'd0, 3'd3, 3'd6: return 2'd0;
-      3'd1, 3'd4, 3'd7: return 2'd1;
-      default: return 2'd2;
-    endcase
-  endfunction
-
   function automatic logic [BUFFER_ADDR_W-1:0] address(input logic [ROW_SLOT_W-1:0] slot,
                                                        input logic [COORD_W-1:0] col);
     logic [BUFFER_ADDR_W-1:0] base;
@@ -120,16 +104,39 @@ module slv_pixel_buffer
   // ---------------------------------------------------------------------------
   // Pixel RAM
   // ---------------------------------------------------------------------------
+  logic [   ROW_SLOT_W-1:0] write_row_slot;
+  logic [BUFFER_ADDR_W-1:0] write_address;
+  logic [BUFFER_ADDR_W-1:0] read_address;
+
+  // Row modulo 3, from the sum of its base-4 digits
+  always_comb begin
+    logic [4:0] digit_sum;
+    logic [2:0] folded;
+    digit_sum = '0;
+    for (int digit = 0; digit < COORD_W / 2; digit++) begin
+      digit_sum = digit_sum + 5'(out_buffer_write_slot.row[2*digit+:2]);
+    end
+    folded = 3'(digit_sum[1:0]) + 3'(digit_sum[3:2]) + 3'(digit_sum[4]);
+    unique case (folded)
+      3'd0, 3'd3, 3'd6: write_row_slot = 2'd0;
+      3'd1, 3'd4, 3'd7: write_row_slot = 2'd1;
+      default: write_row_slot = 2'd2;
+    endcase
+  end
+
+  assign write_address = address(write_row_slot, out_buffer_write_slot.col);
+  assign read_address  = address(out_buffer_read_row_slot, out_buffer_read_col);
+
   slv_ram_1r1w #(
       .WIDTH(PIXEL_W),
       .DEPTH(DEPTH)
   ) u_ram (
       .clk    (clk),
       .wr_en  (out_buffer_write),
-      .wr_addr(address(row_slot(out_buffer_write_slot.row), out_buffer_write_slot.col)),
+      .wr_addr(write_address),
       .wr_data(out_buffer_write_pixel),
       .rd_en  (out_buffer_read),
-      .rd_addr(address(out_buffer_read_row_slot, out_buffer_read_col)),
+      .rd_addr(read_address),
       .rd_data(buffer_out_pixel)
   );
 
