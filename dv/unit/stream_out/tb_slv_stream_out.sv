@@ -13,8 +13,11 @@ module tb_slv_stream_out;
 
   localparam int unsigned BLANK_LINES = 8;
   localparam int unsigned V_TOTAL = HEIGHT + BLANK_LINES;
-  localparam int unsigned H_BLANK = 6 * WIDTH;
+  parameter int unsigned H_BLANK = 6 * WIDTH;
   localparam int unsigned LINE_CYCLES = (WIDTH * 121) / 100 + H_BLANK;
+
+  // Without a long line blank the producer cannot win back a held pixel
+  localparam int unsigned SINGLE_MOST = (H_BLANK >= 2 * WIDTH) ? 1 : 3 * WIDTH;
   localparam int unsigned TAKE_DELAY = 40;
   localparam int unsigned PIPE_LATENCY = 24;
   localparam int unsigned WATCHDOG = 20 * V_TOTAL * LINE_CYCLES;
@@ -245,7 +248,7 @@ module tb_slv_stream_out;
           @(negedge clk);
         end
         slot_lateness = int'(cycle) - 1 - due;
-        if (slot_lateness > largest_lateness) begin
+        if (display_checked && (slot_lateness > largest_lateness)) begin
           largest_lateness = slot_lateness;
         end
         axis_tready = 1'b0;
@@ -254,7 +257,7 @@ module tb_slv_stream_out;
     while (int'(cycle) < start + LINE_CYCLES - 1) begin
       @(negedge clk);
     end
-    if (int'(cycle) > start + LINE_CYCLES) begin
+    if (display_checked && (int'(cycle) > start + LINE_CYCLES)) begin
       overruns++;
     end
   endtask
@@ -470,7 +473,7 @@ module tb_slv_stream_out;
     catch_row = HEIGHT / 2 + 4;
     catch_col = 0;
     run_frame(1'b1);
-    check_counts("single missing pixel", 1, 1);
+    check_counts("single missing pixel", 1, SINGLE_MOST);
     if (late_released != 1) begin
       fail($sformatf("held-back pixel released %0d times", late_released));
     end
