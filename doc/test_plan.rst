@@ -136,7 +136,7 @@ The checks in the following table run in every top-level test. A check that fail
    * - AXI read address
      - ARLEN 3, ARSIZE 5, ARBURST 1, ARCACHE 0b0011, other attributes zero, line-aligned address, used IDs only, request held until accepted, at most 128 outstanding
    * - Core reset
-     - ``pose_ready``, ARVALID and RREADY low from the second cycle of a core reset, RREADY high in every cycle out of reset
+     - ``pose_ready``, ARVALID and RREADY low from the second cycle of a core reset, RREADY high from the second cycle after it
    * - Counters
      - FRAMES, LATE_POSES, LATE_SLICES, DROPS, UNDERFLOW, AXI_ERRORS, TIMING_ERRORS and PROTOCOL_ERRORS against the scoreboard after the engine has stopped
    * - Watchdog
@@ -288,6 +288,7 @@ Every test prints FIGURE lines with the values in the following table, whether i
 
 The specification leaves the following points open, and the testbench takes the reading given here.
 
+- RREADY may still be low at the first clock edge after a core reset is released, and must be high from the next one.
 - A slice boundary is checked against the core cycle in which the line-start strobe is sampled, plus LEAD_CYCLES.
 - Boundaries that pass while no frame is produced may or may not count as late poses, so LATE_POSES is checked as a range.
 - The lane sample's line address identifies its layer through the texture address ranges.

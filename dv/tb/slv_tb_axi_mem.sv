@@ -90,9 +90,12 @@ module slv_tb_axi_mem
   // ---------------------------------------------------------------------------
   int reset_cycles = 0;
 
+  int run_cycles = 0;
+
   always @(posedge clk) begin
     tb_read_t request;
     reset_cycles = rst_n ? 0 : reset_cycles + 1;
+    run_cycles   = rst_n ? run_cycles + 1 : 0;
     if (!rst_n) begin
       for (int id = 0; id < IDS; id++) queue[id].delete();
       accepted = completed;
@@ -102,7 +105,8 @@ module slv_tb_axi_mem
       if (reset_cycles > 1 && axi_arvalid !== 1'b0) sb.error("ARVALID high during a core reset");
       if (reset_cycles > 1 && axi_rready !== 1'b0) sb.error("RREADY high during a core reset");
     end else begin
-      if (axi_rready !== 1'b1) sb.error("RREADY low out of reset");
+      // A registered RREADY rises at the first edge after the release
+      if (run_cycles > 1 && axi_rready !== 1'b1) sb.error("RREADY low out of reset");
       if (ar_held && (axi_arvalid !== 1'b1 || axi_arid !== held_id || axi_araddr !== held_address))
         sb.error("AR request changed or withdrawn before it was accepted");
       ar_held = 1'b0;

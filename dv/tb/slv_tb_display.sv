@@ -12,7 +12,8 @@ module slv_tb_display
     output logic               slot_active,
     output logic [COORD_W-1:0] slot_col,
     output logic [COORD_W-1:0] slot_row,
-    output int                 slot_frame
+    output int                 slot_frame,
+    output int                 line_frame
 );
 
   // Slots per line and lines per frame
@@ -23,6 +24,9 @@ module slv_tb_display
   int rate_num = 351;
   int rate_den = 425;
   bit running = 1'b0;
+
+  // Cycles from a line-start strobe to the slot of the line's first pixel
+  int slot_delay = 0;
 
   int phase = 0;
   int col = 0;
@@ -37,6 +41,7 @@ module slv_tb_display
     slot_col        = '0;
     slot_row        = '0;
     slot_frame      = 0;
+    line_frame      = 0;
   end
 
   // Start at a given line, so that tests need not wait a whole frame
@@ -47,22 +52,34 @@ module slv_tb_display
     running = 1'b1;
   endtask
 
+  typedef struct {
+    logic               valid;
+    logic               active;
+    logic [COORD_W-1:0] col;
+    logic [COORD_W-1:0] row;
+    int                 frame;
+  } tb_slot_t;
+
+  tb_slot_t delayed[$];
+  tb_slot_t next_slot;
+
   always @(posedge clk) begin
     disp_line_start <= 1'b0;
-    slot            <= 1'b0;
-    slot_active     <= 1'b0;
+    next_slot.valid  = 1'b0;
+    next_slot.active = 1'b0;
     if (running) begin
       phase = phase + rate_num;
       if (phase >= rate_den) begin
         phase = phase - rate_den;
-        slot        <= 1'b1;
-        slot_active <= (col < h_active) && (line < v_active);
-        slot_col    <= COORD_W'(col);
-        slot_row    <= COORD_W'(line);
-        slot_frame  <= frame;
+        next_slot.valid = 1'b1;
+        next_slot.active = (col < h_active) && (line < v_active);
+        next_slot.col = COORD_W'(col);
+        next_slot.row = COORD_W'(line);
+        next_slot.frame = frame;
         if (col == 0) begin
           disp_line_start <= 1'b1;
           disp_line_index <= COORD_W'(line);
+          line_frame      <= frame;
         end
         col = col + 1;
         if (col == h_total) begin
@@ -74,6 +91,20 @@ module slv_tb_display
           end
         end
       end
+    end
+
+    // Slots follow the strobe by the given number of cycles
+    delayed.push_back(next_slot);
+    while (delayed.size() > slot_delay + 1) void'(delayed.pop_front());
+    if (delayed.size() == slot_delay + 1) begin
+      slot        <= delayed[0].valid;
+      slot_active <= delayed[0].active;
+      slot_col    <= delayed[0].col;
+      slot_row    <= delayed[0].row;
+      slot_frame  <= delayed[0].frame;
+    end else begin
+      slot        <= 1'b0;
+      slot_active <= 1'b0;
     end
   end
 

@@ -88,6 +88,7 @@ module slv_tb_env
   logic      [   COORD_W-1:0] slot_col;
   logic      [   COORD_W-1:0] slot_row;
   int                         slot_frame;
+  int                         line_frame;
 
   slv_top #(
       .MAX_LAYERS   (MAX_LAYERS),
@@ -178,7 +179,8 @@ module slv_tb_env
       .slot_active    (slot_active),
       .slot_col       (slot_col),
       .slot_row       (slot_row),
-      .slot_frame     (slot_frame)
+      .slot_frame     (slot_frame),
+      .line_frame     (line_frame)
   );
 
   slv_tb_stream #(
@@ -264,14 +266,20 @@ module slv_tb_env
     if (sb == null) sb = new(MAX_LAYERS, LANES_PER_EYE, TEST_NAME);
   endfunction
 
-  initial build();
+  // The first slot of a line comes with its line-start strobe unless a test
+  // asks for a later one
+  initial begin
+    int delay;
+    build();
+    if ($value$plusargs("slot_delay=%d", delay)) u_display.slot_delay = delay;
+  end
 
   // The cycle number changes on the falling edge, so every rising-edge
   // process reads the same value.
   always @(negedge clk) sb.cycle++;
 
   always @(posedge clk) begin
-    if (disp_line_start === 1'b1) sb.line_start(slot_frame, int'(disp_line_index));
+    if (disp_line_start === 1'b1) sb.line_start(line_frame, int'(disp_line_index));
     reset_cycles = rst_n ? 0 : reset_cycles + 1;
     if (rst_n) sb.pose_cycle(pose_valid, pose_ready, pose_data);
     else if (reset_cycles > 1 && pose_ready !== 1'b0)

@@ -69,10 +69,12 @@ module slv_tb_pose
     forever begin
       @(negedge clk);
       if (!active || !rst_n || pose_ready !== 1'b1) continue;
+      // Skip the asked number of windows, then offer just after the last
+      // one closes, so that the pose waits for the next window
       if (late_windows > 0) begin
         late_windows--;
         while (pose_ready === 1'b1) @(negedge clk);
-        offer(random_pose());
+        if (late_windows == 0) offer(random_pose());
         continue;
       end
       delay = $urandom % (window_cycles * 3 / 4 + 1);

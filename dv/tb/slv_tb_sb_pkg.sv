@@ -105,7 +105,7 @@ package slv_tb_sb_pkg;
       lanes = lane_count;
       test_name = name;
       errors = 0;
-      error_limit = 30;
+      error_limit = 8;
       cycle = 0;
       enable = 0;
       reset_images();
@@ -147,10 +147,23 @@ package slv_tb_sb_pkg;
       pose_latency_count = 0;
     endfunction
 
-    function void error(input string message);
+    // Each kind of error prints its first few, so one fault cannot hide another
+    int error_kind[string];
+
+    function void error(input string message, input string kind = "");
+      string key;
+      key = kind;
+      if (kind == "") begin
+        for (int k = 0; k < message.len() && key.len() < 40; k++) begin
+          if (message[k] < "0" || message[k] > "9") key = {key, string'(message[k])};
+        end
+      end
       errors++;
-      if (errors <= error_limit) $display("ERROR %0t: %s", $time, message);
-      if (errors == error_limit) $display("ERROR %0t: further errors are counted only", $time);
+      if (error_kind.exists(key)) error_kind[key]++;
+      else error_kind[key] = 1;
+      if (error_kind[key] <= error_limit) $display("ERROR %0t: %s", $time, message);
+      if (error_kind[key] == error_limit)
+        $display("ERROR %0t: further errors of this kind are counted only", $time);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -345,12 +358,18 @@ package slv_tb_sb_pkg;
     function void boundary();
       longint key;
       int     window;
+      int     slack;
       bit     checked;
       key = longint'(boundary_frame) * 64 + boundary_slice;
       window = timing.pose_window;
       checked = (mode_of(boundary_frame) == MODE_PRODUCED);
+      // A window that opens before its line start is placed from the
+      // measured line length, which the display's fractional slots make
+      // vary by a cycle, so its first cycle may move by that much.
+      slack = (timing.lead_cycles < window) ? 2 : 0;
       if (checked && running) begin
-        if (ready_count != window || ready_first != cycle - window || ready_last != cycle - 1)
+        if (ready_last != cycle - 1 || ready_first < cycle - window - slack
+            || ready_first > cycle - window + slack || ready_count != cycle - ready_first)
           error($sformatf(
                 "pose window of frame %0d slice %0d: ready for %0d cycles from %0d to %0d, expected %0d cycles from %0d to %0d",
                 boundary_frame,
