@@ -45,8 +45,7 @@ module slv_lane
   localparam int unsigned S_DIRECTION = S_PARTIAL + FP_FMA_LATENCY;
   localparam int unsigned S_SQUARES = S_DIRECTION + FP_MUL_LATENCY;
   localparam int unsigned S_COEFFICIENTS = S_SQUARES + FP_FMA_LATENCY;
-  localparam int unsigned S_PRODUCT = S_COEFFICIENTS + FP_MUL_LATENCY;
-  localparam int unsigned S_DISCRIMINANT = S_PRODUCT + FP_FMA_LATENCY;
+  localparam int unsigned S_DISCRIMINANT = S_COEFFICIENTS + FP_FMA_LATENCY;
   localparam int unsigned S_ROOT = S_DISCRIMINANT + FP_SQRT_LATENCY;
   localparam int unsigned S_Q = S_ROOT + FP_ADD_LATENCY;
   localparam int unsigned S_RECIP = S_Q + FP_RECIP_LATENCY;
@@ -221,6 +220,9 @@ module slv_lane
   fp32_t       origin_z_squares;
   fp32_t       coefficient_a;
   fp32_t       coefficient_b;
+  fp32_t       cross_z;
+  fp32_t       origin_x_squares;
+  fp32_t       cross_product;
 
   slv_lane_pipe #(
       .WIDTH  (3 * 32),
@@ -247,13 +249,21 @@ module slv_lane
       .y  (cross_x)
   );
 
+  slv_fp_mul u_cross_z (
+      .clk(clk),
+      .en (1'b1),
+      .a  (origin_direction[2]),
+      .b  (direction[0]),
+      .y  (cross_z)
+  );
+
   slv_lane_pipe #(
-      .WIDTH  (2 * 32),
+      .WIDTH  (3 * 32),
       .LATENCY(FP_MUL_LATENCY)
   ) u_squares_operands (
       .clk     (clk),
-      .in_data ({direction[2], origin_direction[2]}),
-      .out_data({direction_z_squares, origin_z_squares})
+      .in_data ({direction[2], origin_direction[2], origin_direction[0]}),
+      .out_data({direction_z_squares, origin_z_squares, origin_x_squares})
   );
 
   slv_fp_fma u_coefficient_a (
@@ -274,50 +284,32 @@ module slv_lane
       .y  (coefficient_b)
   );
 
+  slv_fp_fma u_cross (
+      .clk(clk),
+      .en (1'b1),
+      .a  (origin_x_squares),
+      .b  (direction_z_squares),
+      .c  (negate(cross_z)),
+      .y  (cross_product)
+  );
+
   // ---------------------------------------------------------------------------
-  // Discriminant b^2 - a c and its root
+  // Discriminant b^2 - a c = a - (o x D)^2 and its root
   // ---------------------------------------------------------------------------
-  fp32_t constant_product;
-  fp32_t product_ac;
-  fp32_t coefficient_b_product;
+  // The cross-product form cancels far less than b^2 - a c when the eye is
+  // far from the axis, where b^2 and a c agree in their leading bits.
   fp32_t discriminant;
   // The sign of the root is replaced by the sign of b
   /* verilator lint_off UNUSEDSIGNAL */
   fp32_t root;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  slv_lane_pipe #(
-      .WIDTH  (32),
-      .LATENCY(S_COEFFICIENTS - S_DIRECTION)
-  ) u_constant_product (
-      .clk     (clk),
-      .in_data (constant_c),
-      .out_data(constant_product)
-  );
-
-  slv_fp_mul u_product_ac (
-      .clk(clk),
-      .en (1'b1),
-      .a  (coefficient_a),
-      .b  (constant_product),
-      .y  (product_ac)
-  );
-
-  slv_lane_pipe #(
-      .WIDTH  (32),
-      .LATENCY(FP_MUL_LATENCY)
-  ) u_coefficient_b_product (
-      .clk     (clk),
-      .in_data (coefficient_b),
-      .out_data(coefficient_b_product)
-  );
-
   slv_fp_fma u_discriminant (
       .clk(clk),
       .en (1'b1),
-      .a  (coefficient_b_product),
-      .b  (coefficient_b_product),
-      .c  (negate(product_ac)),
+      .a  (negate(cross_product)),
+      .b  (cross_product),
+      .c  (coefficient_a),
       .y  (discriminant)
   );
 
@@ -342,10 +334,10 @@ module slv_lane
 
   slv_lane_pipe #(
       .WIDTH  (32),
-      .LATENCY(S_ROOT - S_PRODUCT)
+      .LATENCY(S_ROOT - S_COEFFICIENTS)
   ) u_coefficient_b_root (
       .clk     (clk),
-      .in_data (coefficient_b_product),
+      .in_data (coefficient_b),
       .out_data(coefficient_b_root)
   );
 

@@ -490,7 +490,7 @@ package slv_pkg;
   // Intersection lane
   // ---------------------------------------------------------------------------
   localparam int unsigned LANE_LEVEL_LATENCY = 30;
-  localparam int unsigned LANE_LATENCY = 108 + LANE_LEVEL_LATENCY;
+  localparam int unsigned LANE_LATENCY = 105 + LANE_LEVEL_LATENCY;
 
   // Point of a pixel on its layer, in level 0 texels
   typedef struct packed {

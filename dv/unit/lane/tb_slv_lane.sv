@@ -591,7 +591,9 @@ module tb_slv_lane #(
     slv_lane_job_t  job;
     model_point_t   point;
     real            spread;
+    bit             unstable;
     real            lod;
+    string          quad_note;
     int unsigned    issue_cycle;
   } expected_t;
 
@@ -601,6 +603,7 @@ module tb_slv_lane #(
   int unsigned hits;
   int unsigned edge_accepts;
   int unsigned level_accepts;
+  int unsigned unstable_accepts;
   int unsigned level_clamps_low;
   int unsigned level_clamps_high;
   int unsigned edge_clamps;
@@ -687,9 +690,18 @@ module tb_slv_lane #(
               l, e.lod + LEVEL_MARGIN
           ))) begin
         level_accepts++;
+      end else if (e.unstable) begin
+        unstable_accepts++;
       end else begin
         fail($sformatf(
-             "layer %0d level %0d expected %0d (lod %f)", e.layer, level, level_expected, e.lod));
+             "layer %0d level %0d expected %0d (lod %f) cycle %0d quad %s",
+             e.layer,
+             level,
+             level_expected,
+             e.lod,
+             e.issue_cycle,
+             e.quad_note
+             ));
         return;
       end
     end
@@ -848,10 +860,12 @@ module tb_slv_lane #(
 
   task automatic drive_quad(int index, int bank, real x0, real y0, real step_x, real step_y,
                             real skew);
-    real            ray_x[4];
-    real            ray_y[4];
-    model_point_t   point[4];
-    real            lod  [2];
+    real            ray_x    [4];
+    real            ray_y    [4];
+    model_point_t   point    [4];
+    real            lod      [2];
+    real            spread   [4];
+    bit             unstable;
     slv_lane_job_t  job;
     slv_pixel_tag_t tag;
     job.valid = $urandom_range(0, 9) != 0;
@@ -879,6 +893,13 @@ module tb_slv_lane #(
       end
     end
     model_lod(layer[index], point, lod);
+    // A pixel whose point appears, vanishes or changes surface under a few ulps
+    // of ray change makes the quad's derivatives uncertain
+    unstable = 0;
+    for (int p = 0; p < 4; p++) begin
+      spread[p] = sensitivity(layer[index], bank, ray_x[p], ray_y[p], point[p]);
+      if (spread[p] >= 1.0e9) unstable = 1;
+    end
     for (int p = 0; p < 4; p++) begin
       expected_t e;
       tag.quad_pos = slv_quad_pos_e'(p);
@@ -892,7 +913,21 @@ module tb_slv_lane #(
       e.tag = tag;
       e.job = job;
       e.point = point[p];
-      e.spread = sensitivity(layer[index], bank, ray_x[p], ray_y[p], point[p]);
+      e.spread = spread[p];
+      e.unstable = unstable;
+      e.quad_note = $sformatf(
+          "exists %0b%0b%0b%0b surface %0d%0d%0d%0d lod %f %f",
+          point[0].exists,
+          point[1].exists,
+          point[2].exists,
+          point[3].exists,
+          point[0].surface,
+          point[1].surface,
+          point[2].surface,
+          point[3].surface,
+          lod[0],
+          lod[1]
+      );
       e.lod = lod[point[p].surface];
       e.issue_cycle = cycle;
       if (debug_cycle != 0 && cycle == debug_cycle)
@@ -965,6 +1000,7 @@ module tb_slv_lane #(
     hits = 0;
     edge_accepts = 0;
     level_accepts = 0;
+    unstable_accepts = 0;
     level_clamps_low = 0;
     level_clamps_high = 0;
     edge_clamps = 0;
@@ -1041,6 +1077,7 @@ module tb_slv_lane #(
              widened, worst_widened);
     $display("  levels accepted within 1/8 of a boundary %0d, hits accepted at an edge %0d",
              level_accepts, edge_accepts);
+    $display("  levels accepted in quads with an ill-conditioned pixel %0d", unstable_accepts);
     $display("  level clamps low %0d high %0d, edge clamps %0d, parallel %0d, behind %0d",
              level_clamps_low, level_clamps_high, edge_clamps, misses_parallel, misses_behind);
     $display("  derivatives wrapped at a cylinder seam %0d, resets in traffic %0d", seam_wraps,
