@@ -13,6 +13,7 @@
 #   SYN_DONT_USE cell patterns that are barred
 #   SYN_THREADS  threads
 #   SYN_PATHS    endpoints listed in the slack report
+#   SYN_FIGURES  figures of the layout estimate (may be empty)
 
 proc env_or {name default} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
@@ -73,6 +74,14 @@ foreach param [env_or SYN_PARAMS {}] {
 read_rtl {*}$options {*}[list_files $list]
 
 read_sdc $sdc
+
+# Figures of the layout estimate, as name and value pairs. With pin_trees the
+# nets into many register and macro pins get their buffer trees here, so the
+# path reports time them as layout will.
+set figures [env_or SYN_FIGURES {}]
+if {[llength $figures]} {
+  set_layout_estimate -figures $figures
+}
 
 # -----------------------------------------------------------------------------
 # Synthesis
