@@ -28,7 +28,7 @@ BUILD_lanes3   := MAX_LAYERS=16 LANES_PER_EYE=3 CACHE_KIB=32 MAX_WIDTH=1920
 BUILD_cache64  := MAX_LAYERS=16 LANES_PER_EYE=4 CACHE_KIB=64 MAX_WIDTH=1920
 ELAB_BUILDS    := default smallest
 
-.PHONY: all lint test unit coverage mutants elab format FORCE
+.PHONY: all lint test unit coverage mutants elab format model FORCE
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -152,4 +152,22 @@ FORCE:
 # -----------------------------------------------------------------------------
 # Runs outside CI: make synth, make synth-top, make synth-<unit>
 include tools/synth.mk
+include tools/pnr.mk
 include syn/syn.mk
+
+# -----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# -----------------------------------------------------------------------------
+MODELS := fill_order tag_pipeline
+
+model: $(MODELS:%=model-%)
+
+model-%:
+	@command -v rumur >/dev/null || { echo "model: rumur is missing (apt-get install rumur)"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@rumur model/$*.m --output $(BUILD)/model/$*.c
+	@cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	@timeout 300 $(BUILD)/model/$* >$(BUILD)/model/$*.log 2>&1; \
+	  grep -q 'No error found' $(BUILD)/model/$*.log \
+	  && echo "model $*: $$(grep -m1 'states, ' $(BUILD)/model/$*.log | sed 's/^[[:space:]]*//')" \
+	  || { echo "model $*: FAIL, see $(BUILD)/model/$*.log"; exit 1; }

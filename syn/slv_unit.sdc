@@ -9,8 +9,10 @@ set core_period 2350
 set apb_period  10000
 
 # A unit port sits between two units, so it gets a quarter of the period on
-# each side, which leaves room for the logic of the neighbour.
+# each side, which leaves room for the logic of the neighbour. The earliest
+# change at a port is a neighbour's clock to output.
 set port_share 0.25
+set hold_share 0.05
 
 set core_ports {}
 set apb_ports  {}
@@ -27,7 +29,8 @@ if {$has_core && $has_apb} {
   set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
 }
 
-set_clock_uncertainty 50 [all_clocks]
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold  20 [all_clocks]
 
 # -----------------------------------------------------------------------------
 # Port domains
@@ -61,10 +64,11 @@ foreach {clock period ports} [list clk $core_period $core_ports pclk $apb_period
   }
   if {[llength $inputs]} {
     set_input_delay -max [expr {$port_share * $period}] -clock $clock $inputs
-    set_input_delay -min 0 -clock $clock $inputs
+    set_input_delay -min [expr {$hold_share * $period}] -clock $clock $inputs
   }
   if {[llength $outputs]} {
+    set_load 1.0 $outputs
     set_output_delay -max [expr {$port_share * $period}] -clock $clock $outputs
-    set_output_delay -min 0 -clock $clock $outputs
+    set_output_delay -min [expr {$hold_share * $period}] -clock $clock $outputs
   }
 }

@@ -48,3 +48,17 @@ synth-top:
 
 $(SYN_UNITS:%=synth-%): synth-%:
 	@$(call SYN_RUN,$(SYN_BUILD)/$*,$*,syn/slv_unit.sdc,)
+
+# -----------------------------------------------------------------------------
+# Layout of one unit
+# -----------------------------------------------------------------------------
+PNR_UNIT  ?= slv_axi_read
+PNR_BUILD := $(BUILD)/pnr/$(PNR_UNIT)
+
+.PHONY: pnr
+pnr:
+	@rm -rf $(PNR_BUILD)
+	@$(call SYN_RUN,$(PNR_BUILD)/synth,$(PNR_UNIT),syn/slv_unit.sdc,)
+	@$(call PNR_RUN,$(PNR_BUILD),$(PNR_UNIT),$(PNR_BUILD)/synth/netlist.v,syn/slv_unit.sdc) \
+	  || { echo "pnr $(PNR_UNIT): flow failed, log in $(PNR_BUILD)/flow.log"; exit 1; }
+	@$(call PNR_REPORT,$(PNR_BUILD),$(PNR_UNIT))
