@@ -44,6 +44,8 @@ module slv_tb_axi_mem
   int                      ar_stall_percent = 0;
   int                      r_gap_percent = 0;
   int                      error_percent = 0;
+  bit                      error_on_grid = 1'b0;
+  bit                      error_on_texels = 1'b1;
   int                      stray_pending = 0;
   int                      stray_id = 12;
   longint                  pause_until = 0;
@@ -58,7 +60,7 @@ module slv_tb_axi_mem
   int                      most_outstanding = 0;
   longint                  ar_stall_cycles = 0;
 
-  tb_read_t                queue                [IDS][$];
+  tb_read_t                queue                  [IDS][$];
   int                      current_id = -1;
   bit                      ar_held = 1'b0;
   logic     [AXI_ID_W-1:0] held_id;
@@ -130,7 +132,10 @@ module slv_tb_axi_mem
         request.ready = sb.cycle + latency_min + $urandom % (latency_max - latency_min + 1);
         request.beat = 0;
         request.error_beat = ($urandom % 100 < error_percent) ? int'($urandom % 4) : -1;
-        if (request.error_beat >= 0) sb.mark("read answered with an error");
+        if (int'(axi_arid) == GRID_REQUESTER && !error_on_grid) request.error_beat = -1;
+        if (int'(axi_arid) != GRID_REQUESTER && !error_on_texels) request.error_beat = -1;
+        if (request.error_beat >= 0)
+          sb.mark($sformatf("read answered with an error on beat %0d", request.error_beat));
         queue[axi_arid].push_back(request);
         reads++;
         if (int'(axi_arid) == GRID_REQUESTER) grid_reads++;

@@ -90,6 +90,7 @@ package slv_tb_sb_pkg;
     longint                level_mismatches;
     real                   largest_texel_error;
     bit                    compare_pixels;
+    bit                    compare_samples;
     int                    largest_pose_latency;
     int                    largest_lead;
     int                    smallest_lead;
@@ -123,6 +124,7 @@ package slv_tb_sb_pkg;
       level_mismatches = 0;
       largest_texel_error = 0.0;
       compare_pixels = 1;
+      compare_samples = 1;
       clear_latency();
       produced_slots  = 0;
       produced_cycles = 0;
@@ -557,7 +559,7 @@ package slv_tb_sb_pkg;
       tb_layer_t       desc;
       int x, y, fx, fy, alt_level;
       real error_x, error_y;
-      if (core_in_reset) return;
+      if (core_in_reset || !compare_samples) return;
       frame = (display_line <= row && display_line < timing.height) ? display_frame
           : display_frame + 1;
       if (mode_of(frame) != MODE_PRODUCED) begin
