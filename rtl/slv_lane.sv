@@ -73,8 +73,8 @@ module slv_lane
   // Pixel valid, layer and side data
   // ---------------------------------------------------------------------------
   logic [    S_OUT:0] valid_q;
-  logic [LAYER_W-1:0] layer_q     [S_OUT+1];
-  logic [    S_OUT:0] cylinder_q;
+  logic [LAYER_W-1:0] layer_q     [S_SELECT+1];
+  logic [ S_SELECT:0] cylinder_q;
   logic               cylinder_in;
 
   assign cylinder_in = cdc_eye_active.layer[raygen_lane_job.layer].cylinder;
@@ -91,7 +91,7 @@ module slv_lane
   assign layer_q[0] = raygen_lane_job.layer;
   assign cylinder_q[0] = cylinder_in;
 
-  for (genvar stage = 1; stage <= S_OUT; stage++) begin : g_layer
+  for (genvar stage = 1; stage <= S_SELECT; stage++) begin : g_layer
     always_ff @(posedge clk) begin
       layer_q[stage]    <= layer_q[stage-1];
       cylinder_q[stage] <= cylinder_q[stage-1];
