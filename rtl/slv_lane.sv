@@ -211,7 +211,7 @@ module slv_lane
   );
 
   // ---------------------------------------------------------------------------
-  // Quadratic a = Dx^2 + Dz^2 and half b = ox Dx + oz Dz
+  // Quadratic a = Dx^2 + Dz^2, half b = ox Dx + oz Dz, cross product ox Dz - oz Dx
   // ---------------------------------------------------------------------------
   fp32_t [2:0] origin_direction;
   fp32_t       square_x;
