@@ -53,7 +53,7 @@ module slv_binner
   localparam int unsigned SLOT_COUNT_W = $clog2(MAX_LAYERS + 1);
   localparam int unsigned CELLS_MAX = MAX_WIDTH / CELL_SIZE;
   localparam int unsigned LIST_DEPTH = 2 * (1 << CELL_W);
-  localparam int unsigned TEST_LATENCY = 3;
+  localparam int unsigned TEST_LATENCY = 4;
   localparam int unsigned PACK_LATENCY = 3;
 
   typedef enum logic [3:0] {
@@ -81,12 +81,30 @@ module slv_binner
   // ---------------------------------------------------------------------------
   // Slices waiting for their bank and grid rows
   // ---------------------------------------------------------------------------
+  // Records still in the pipeline at a frame start belong to no slice, and
+  // are dropped until it has drained.
+  localparam int unsigned FLUSH_CYCLES = 64;
+  localparam int unsigned FLUSH_W = $clog2(FLUSH_CYCLES + 1);
+
+  logic [FLUSH_W-1:0] flush_q;
+  logic               record_keep;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= '0;
+    end else if (frame_eye_frame_start) begin
+      flush_q <= FLUSH_W'(FLUSH_CYCLES);
+    end else if (flush_q != '0) begin
+      flush_q <= flush_q - FLUSH_W'(1);
+    end
+  end
+
   // At most one slice waits while another is binned
-  slice_job_t  [        1:0] job_q;
-  logic        [        1:0] job_valid_q;
-  slice_job_t                job_head;
-  logic                      job_empty;
-  logic                      slice_start;
+  slice_job_t [1:0] job_q;
+  logic       [1:0] job_valid_q;
+  slice_job_t       job_head;
+  logic             job_empty;
+  logic             slice_start;
 
   assign job_head  = job_q[0];
   assign job_empty = !job_valid_q[0];
@@ -135,6 +153,7 @@ module slv_binner
   end
 
   assign slice_start = (state_q == CELL_IDLE) && !job_empty && !frame_eye_frame_start &&
+                       (flush_q == '0) &&
                        !binner_raygen_bank_valid[job_head.bank] &&
                        (grid_binner_rows_loaded > {1'b0, job_head.slice} + (SLICE_W + 1)'(1));
 
@@ -324,6 +343,8 @@ module slv_binner
     return {value[31], value[30:23] - 8'd1, value[22:0]};
   endfunction
 
+  assign record_keep = record_valid && (flush_q == '0);
+
   // Opaque layers also get the cover test
   logic [MAX_LAYERS-1:0] slot_opaque_q;
 
@@ -334,7 +355,7 @@ module slv_binner
     end else if (slice_start || frame_eye_frame_start) begin
       records_q     <= '0;
       slot_opaque_q <= '0;
-    end else if (record_valid) begin
+    end else if (record_keep) begin
       records_q                  <= records_q + SLOT_COUNT_W'(1);
       slot_opaque_q[record_slot] <= record.opaque;
     end
@@ -352,7 +373,7 @@ module slv_binner
       .DEPTH(MAX_LAYERS)
   ) u_records (
       .clk    (clk),
-      .wr_en  (record_valid),
+      .wr_en  (record_keep),
       .wr_addr(record_slot),
       .wr_data(record),
       .rd_en  (record_read),

@@ -25,6 +25,30 @@ module slv_binner_test
   typedef logic signed [EDGE_SUM_W-1:0] edge_sum_t;
 
   // ---------------------------------------------------------------------------
+  // Stage 0: record from the RAM into flops, for timing
+  // ---------------------------------------------------------------------------
+  logic          valid_s0;
+  logic          cover_s0;
+  layer_record_t record_s0;
+  box_t          box_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s0 <= 1'b0;
+    end else begin
+      valid_s0 <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      cover_s0  <= in_cover;
+      record_s0 <= in_record;
+      box_s0    <= in_box;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage 1: box corner per edge, products and the bounding box test
   // ---------------------------------------------------------------------------
   // The corner that minimises a x + b y decides separation, the one that
@@ -43,37 +67,37 @@ module slv_binner_test
   logic                        bound_apart;
 
   for (genvar index = 0; index < EDGES; index++) begin : g_corner
-    assign corner_x[index] = ((in_record.edge_line[index].a >= 0) != in_cover) ?
-        in_box.x_min : in_box.x_max;
-    assign corner_y[index] = ((in_record.edge_line[index].b >= 0) != in_cover) ?
-        in_box.y_min : in_box.y_max;
+    assign corner_x[index] = ((record_s0.edge_line[index].a >= 0) != cover_s0) ?
+        box_s0.x_min : box_s0.x_max;
+    assign corner_y[index] = ((record_s0.edge_line[index].b >= 0) != cover_s0) ?
+        box_s0.y_min : box_s0.y_max;
   end
 
-  assign bound_apart = (in_record.bound.x_max < in_box.x_min) ||
-                       (in_record.bound.x_min > in_box.x_max) ||
-                       (in_record.bound.y_max < in_box.y_min) ||
-                       (in_record.bound.y_min > in_box.y_max);
+  assign bound_apart = (record_s0.bound.x_max < box_s0.x_min) ||
+                       (record_s0.bound.x_min > box_s0.x_max) ||
+                       (record_s0.bound.y_max < box_s0.y_min) ||
+                       (record_s0.bound.y_min > box_s0.y_max);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
     end else begin
-      valid_s1 <= in_valid;
+      valid_s1 <= valid_s0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      cover_s1       <= in_cover;
-      layer_s1       <= in_record.layer;
-      always_s1      <= in_record.always_listed;
-      never_s1       <= in_record.never_listed;
-      opaque_s1      <= in_record.opaque;
+    if (valid_s0) begin
+      cover_s1       <= cover_s0;
+      layer_s1       <= record_s0.layer;
+      always_s1      <= record_s0.always_listed;
+      never_s1       <= record_s0.never_listed;
+      opaque_s1      <= record_s0.opaque;
       bound_apart_s1 <= bound_apart;
       for (int index = 0; index < EDGES; index++) begin
-        product_s1[index][0] <= product_t'(in_record.edge_line[index].a) * product_t'(corner_x[index]);
-        product_s1[index][1] <= product_t'(in_record.edge_line[index].b) * product_t'(corner_y[index]);
-        offset_s1[index] <= in_record.edge_line[index].c;
+        product_s1[index][0] <= product_t'(record_s0.edge_line[index].a) * product_t'(corner_x[index]);
+        product_s1[index][1] <= product_t'(record_s0.edge_line[index].b) * product_t'(corner_y[index]);
+        offset_s1[index] <= record_s0.edge_line[index].c;
       end
     end
   end

@@ -65,15 +65,17 @@ module slv_raygen
   // ---------------------------------------------------------------------------
   logic frame_active_q;
   logic abandon_q;
-  logic parity_q;
+  logic epoch_q;
   logic marker;
   logic marker_frame_end;
 
+  // Records and markers carry the epoch of their frame, so a frame start
+  // needs no flush and a pass in progress still completes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      parity_q <= 1'b0;
+      epoch_q <= 1'b0;
     end else if (frame_eye_frame_start) begin
-      parity_q <= frame_eye_frame_parity;
+      epoch_q <= !epoch_q;
     end
   end
 
@@ -109,6 +111,7 @@ module slv_raygen
       .frame_start               (frame_eye_frame_start),
       .frame_parity              (frame_eye_frame_parity),
       .stop                      (abandon_q),
+      .epoch                     (epoch_q),
       .binner_raygen_bank_valid  (binner_raygen_bank_valid),
       .binner_raygen_bank_slice  (binner_raygen_bank_slice),
       .binner_raygen_bank_listed (binner_raygen_bank_listed),
@@ -187,10 +190,14 @@ module slv_raygen
   logic                last_pass;
   logic                record_end;
   logic                abandon_marker;
+  logic                stale;
+  logic                stale_drop;
 
   assign quad_start = position_q == 2'd0;
   assign last_pass = pass_q == head.list.two_pass;
-  assign issue      = head_valid && head.has_cell && !(abandon_q && quad_start) &&
+  assign stale = head.epoch != epoch_q;
+  assign stale_drop = head_valid && stale && quad_start;
+  assign issue      = head_valid && head.has_cell && !(quad_start && (abandon_q || stale)) &&
                       (!quad_start || (credit_q >= QUAD_CREDITS));
   assign pass_end = issue && (position_q == 2'd3);
   assign record_end = pass_end && last_pass && (quad_q == QUAD_W'(QUADS_PER_CELL - 1));
@@ -198,10 +205,10 @@ module slv_raygen
   // The abandon marker waits for the pass in progress to finish
   assign abandon_marker = abandon_q && frame_active_q && quad_start;
 
-  assign record_pop = (head_valid && !head.has_cell && !abandon_q) || record_end;
-  assign record_flush = frame_eye_frame_start || abandon_marker;
+  assign record_pop = (head_valid && !head.has_cell && !abandon_q) || record_end || stale_drop;
+  assign record_flush = abandon_marker;
 
-  assign marker = abandon_marker || (!abandon_q && record_pop && head.slice_end);
+  assign marker = abandon_marker || (!abandon_q && !stale && record_pop && head.slice_end);
   assign marker_frame_end = abandon_marker || head.frame_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,10 +216,9 @@ module slv_raygen
       position_q <= '0;
       pass_q     <= 1'b0;
       quad_q     <= '0;
-    end else if (frame_eye_frame_start) begin
-      position_q <= '0;
-      pass_q     <= 1'b0;
-      quad_q     <= '0;
+    end else if (stale_drop || record_flush) begin
+      pass_q <= 1'b0;
+      quad_q <= '0;
     end else if (issue) begin
       position_q <= position_q + 2'd1;
       if (pass_end) begin
@@ -251,7 +257,7 @@ module slv_raygen
 
   always_comb begin
     side_issue                = '0;
-    side_issue.tag.frame      = parity_q;
+    side_issue.tag.frame      = head.parity;
     side_issue.tag.row        = COORD_W'({head.slice, y_issue});
     side_issue.tag.col        = COORD_W'({head.column, x_issue});
     side_issue.tag.quad_pos   = slv_quad_pos_e'(position_q);
@@ -313,20 +319,24 @@ module slv_raygen
   // ---------------------------------------------------------------------------
   // Slice and frame done, after the slice's last pixel has reached the lanes
   // ---------------------------------------------------------------------------
+  // Markers of a frame left behind by a new frame start are dropped
+  logic marker_valid_out;
   logic marker_frame_end_out;
+  logic marker_epoch_out;
 
   slv_delay #(
-      .WIDTH  (1),
+      .WIDTH  (2),
       .LATENCY(MARKER_LATENCY)
   ) u_marker_delay (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (marker),
-      .in_data  (marker_frame_end),
-      .out_valid(raygen_eye_slice_done),
-      .out_data (marker_frame_end_out)
+      .in_data  ({marker_frame_end, epoch_q}),
+      .out_valid(marker_valid_out),
+      .out_data ({marker_frame_end_out, marker_epoch_out})
   );
 
+  assign raygen_eye_slice_done = marker_valid_out && (marker_epoch_out == epoch_q);
   assign raygen_eye_frame_done = raygen_eye_slice_done && marker_frame_end_out;
 
 endmodule

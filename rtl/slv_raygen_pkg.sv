@@ -24,6 +24,8 @@ package slv_raygen_pkg;
 
   // One cell of one row pair, or the end of a slice with no cell
   typedef struct packed {
+    logic               epoch;
+    logic               parity;
     logic               has_cell;
     logic               slice_end;
     logic               frame_end;

@@ -13,6 +13,7 @@ module slv_raygen_walk
     input logic               frame_start,
     input logic               frame_parity,
     input logic               stop,
+    input logic               epoch,
 
     // Cell lists
     input  logic           [       1:0]              binner_raygen_bank_valid,
@@ -77,6 +78,7 @@ module slv_raygen_walk
   // Read issued last cycle, data arrives now
   read_kind_e                read_kind_q;
   logic                      read_has_cell_q;
+  logic                      read_epoch_q;
   logic                      read_slice_end_q;
   logic                      read_frame_end_q;
   logic        [SLICE_W-1:0] read_slice_q;
@@ -228,6 +230,7 @@ module slv_raygen_walk
   always_ff @(posedge clk) begin
     if (read_cell || read_end) begin
       read_has_cell_q  <= read_cell;
+      read_epoch_q     <= epoch;
       read_slice_q     <= slice_q;
       read_pair_q      <= pair_q;
       read_column_q    <= cell_q;
@@ -243,6 +246,8 @@ module slv_raygen_walk
   end
 
   always_comb begin
+    record.epoch     = read_epoch_q;
+    record.parity    = parity_q;
     record.has_cell  = read_has_cell_q;
     record.slice_end = read_slice_end_q;
     record.frame_end = read_frame_end_q;

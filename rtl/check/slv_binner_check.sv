@@ -73,6 +73,6 @@ bind slv_binner slv_binner_check u_binner_check (
     .raygen_binner_cell        (raygen_binner_cell),
     .list_write                (list_write),
     .bank_q                    (bank_q),
-    .record_valid              (record_valid),
+    .record_valid              (record_keep),
     .prep_window               (state_q == CELL_PREP)
 );

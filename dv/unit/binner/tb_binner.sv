@@ -659,7 +659,8 @@ module tb_binner #(
     @(negedge clk);
     frame_start = 1'b0;
     rows_loaded = SLICE_W'(height / 32 + 1);
-    repeat (3) @(negedge clk);
+    // The setup program takes far longer than this after a frame start
+    repeat (100) @(negedge clk);
     for (int unsigned slice = 0; slice < slices; slice++) begin
       int unsigned start;
       int unsigned last_listed_cycle;
@@ -799,6 +800,22 @@ module tb_binner #(
       $error("culled layers counted as %0d drops", drop_events);
       errors++;
     end
+
+    // A frame start while layer records are in flight, then a normal frame
+    random_scene(12, 30);
+    load_cfg();
+    @(negedge clk);
+    frame_start = 1'b1;
+    @(negedge clk);
+    frame_start = 1'b0;
+    repeat (100) @(negedge clk);
+    ready = 1'b1;
+    ready_slice = '0;
+    ready_bank = 1'b0;
+    @(negedge clk);
+    ready = 1'b0;
+    repeat (30) @(negedge clk);
+    run_frame();
 
     // Sticky lanes across a row of cells with layers coming and going
     clear_layers();

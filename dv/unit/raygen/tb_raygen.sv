@@ -4,10 +4,11 @@
 
 `timescale 1ns / 1ps
 
-module tb_raygen;
+module tb_raygen #(
+    parameter int unsigned LANES = 4
+);
   import slv_pkg::*;
 
-  localparam int unsigned LANES = 4;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
 
   logic clk = 1'b0;
@@ -260,6 +261,7 @@ module tb_raygen;
   } pixel_t;
 
   pixel_t expected[$];
+  int unsigned stale_pixels = 0;
   int unsigned first_skipped_row = 0;
   int unsigned pixels_seen = 0;
   int unsigned first_pixel_cycle = 0;
@@ -303,7 +305,10 @@ module tb_raygen;
     if (slice_done) slice_done_count++;
     if (frame_done) frame_done_count++;
     if (release_pulse) release_count++;
-    if (pixel_valid) begin
+    // Pixels of an interrupted frame may still leave the pipeline
+    if (pixel_valid && pixel_tag.frame != frame_parity) begin
+      stale_pixels++;
+    end else if (pixel_valid) begin
       pixel_t want;
       slv_cell_list_t list;
       real a;
@@ -373,7 +378,8 @@ module tb_raygen;
   // Tasks
   // ---------------------------------------------------------------------------
   task automatic run_frame(int unsigned frame_width, int unsigned frame_height, bit parity,
-                           int unsigned skip_row, int unsigned abandon_after);
+                           int unsigned skip_row, int unsigned abandon_after,
+                           int unsigned restart_after = 0);
     int unsigned guard;
     int unsigned slices;
     width  = frame_width;
@@ -381,6 +387,7 @@ module tb_raygen;
     slices = height / 32;
     frame_id++;
     first_skipped_row = skip_row;
+    frame_parity = parity;
     build_expected();
     @(negedge clk);
     global_cfg.width = COORD_W'(width);
@@ -406,6 +413,10 @@ module tb_raygen;
       @(negedge clk);
       if (slice_done) slices_finished++;
       guard++;
+      if (restart_after != 0 && guard == restart_after) begin
+        expected.delete();
+        return;
+      end
       if (abandon_after != 0 && guard == abandon_after) begin
         abandon = 1'b1;
         @(negedge clk);
@@ -484,6 +495,11 @@ module tb_raygen;
 
     // Abandon in mid-frame
     run_frame(256, 256, 1'b1, 0, 20_000);
+
+    // A new frame start in mid-frame, with no abandon, then a whole frame
+    run_frame(256, 256, 1'b0, 0, 0, 5_000);
+    run_frame(256, 128, 1'b1, 0, 0);
+    $display("%0d pixels of the interrupted frame left the pipeline", stale_pixels);
 
     // A normal frame after the abandon
     two_pass_percent = 20;
