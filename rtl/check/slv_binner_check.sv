@@ -21,6 +21,8 @@ module slv_binner_check
     input logic                        list_write,
     input logic                        bank_q,
     input logic                        record_valid,
+    input logic                        testing,
+    input logic                        step_issue,
     input logic                        prep_window
 );
 
@@ -35,6 +37,11 @@ module slv_binner_check
   a_record_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) record_valid |-> prep_window)
   else $error("%m: layer record written outside its slice");
+
+  // Layer tests of a cell follow each other with no gap
+  a_test_steps_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n) testing |-> step_issue)
+  else $error("%m: idle cycle inside a cell's layer tests");
 
   // ---------------------------------------------------------------------------
   // Cell list banks
@@ -74,5 +81,7 @@ bind slv_binner slv_binner_check u_binner_check (
     .list_write                (list_write),
     .bank_q                    (bank_q),
     .record_valid              (record_keep),
-    .prep_window               (state_q == CELL_PREP)
+    .prep_window               (state_q == CELL_PREP),
+    .testing                   ((state_q == CELL_TEST) && (layer_count_q != '0)),
+    .step_issue                (step_issue)
 );

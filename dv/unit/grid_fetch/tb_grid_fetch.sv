@@ -294,6 +294,12 @@ module tb_grid_fetch;
     ready_percent = 30;
     run_frame(256, 256, 33'h0_0003_0010, 33'h0_0004_0020);
 
+    // Clean reads raise no error event
+    if (error_events != 0) begin
+      $error("%0d error events without an errored read", error_events);
+      errors++;
+    end
+
     // An errored read zeroes its row and raises one event
     begin
       int unsigned events_before;
