@@ -264,7 +264,7 @@ module slv_binner
     end else begin
       read_pending_q <= table_read;
       if (table_read) begin
-        remaining_q[next_layer] <= 1'b0;
+        remaining_q[SLOT_W'(next_layer)] <= 1'b0;
         read_layer_q            <= next_layer;
       end
       if (latch) begin

@@ -5,7 +5,8 @@
 `timescale 1ns / 1ps
 
 module tb_binner #(
-    parameter int unsigned LANES = 4
+    parameter int unsigned LANES = 4,
+    parameter int unsigned BUILD_LAYERS = 16
 );
   import slv_pkg::*;
 
@@ -49,7 +50,7 @@ module tb_binner #(
 
   slv_binner #(
       .EYE          (0),
-      .MAX_LAYERS   (LAYERS),
+      .MAX_LAYERS   (BUILD_LAYERS),
       .LANES_PER_EYE(LANES),
       .MAX_WIDTH    (1920)
   ) u_dut (
@@ -222,6 +223,8 @@ module tb_binner #(
       cfg.layer[layer].size_b    = to_fp(size_h[layer]);
       cfg.layer[layer].size_c    = to_fp(1.0);
     end
+    // Entries beyond the build are ignored by the binner
+    for (int layer = BUILD_LAYERS; layer < LAYERS; layer++) enabled[layer] = 1'b0;
     // A layer for the other eye only is never listed here
     if (!enabled[15]) begin
       cfg.layer[15].enable   = 1'b1;
@@ -781,7 +784,7 @@ module tb_binner #(
     end
     drop_events = 0;
     run_frame();
-    if (drop_events != (width / 32) * (height / 32)) begin
+    if (BUILD_LAYERS == LAYERS && drop_events != (width / 32) * (height / 32)) begin
       $error("five full layers gave %0d drops over %0d cells", drop_events,
              (width / 32) * (height / 32));
       errors++;
