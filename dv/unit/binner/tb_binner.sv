@@ -827,6 +827,11 @@ module tb_binner #(
     end
     run_frame();
 
+    // A cylinder around the eye is listed in every cell
+    place_layer(2, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 2.0, 3.0, 1'b0);
+    cylinder[2] = 1'b1;
+    run_frame();
+
     $display("cells %0d, hit layers %0d, apart layers %0d, drops %0d", cells_checked, must_total,
              mustnot_total, drops_total);
     $display("first cell listed %0d cycles after the transforms (worst), worst cell %0d cycles",
