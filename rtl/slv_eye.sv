@@ -302,25 +302,26 @@ module slv_eye
   slv_stream_out #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_stream_out (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cdc_eye_global      (cdc_eye_active.general),
-      .frame_eye_running   (frame_eye_running),
-      .disp_line_start     (disp_line_start),
-      .disp_line_index     (disp_line_index),
-      .blend_out_valid     (blend_out_valid),
-      .blend_out_tag       (blend_out_tag),
-      .blend_out_pixel     (blend_out_pixel),
-      .fetch_out_head_valid(fetch_out_head_valid),
-      .fetch_out_head_tag  (fetch_out_head_tag),
-      .out_fetch_ready     (out_fetch_ready),
-      .out_raygen_slot     (out_raygen_slot),
-      .axis_tdata          (axis_tdata),
-      .axis_tvalid         (axis_tvalid),
-      .axis_tready         (axis_tready),
-      .axis_tuser          (axis_tuser),
-      .axis_tlast          (axis_tlast),
-      .out_event_underflow (eye_event_underflow)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cdc_eye_global        (cdc_eye_active.general),
+      .frame_eye_running     (frame_eye_running),
+      .frame_eye_frame_parity(frame_eye_frame_parity),
+      .disp_line_start       (disp_line_start),
+      .disp_line_index       (disp_line_index),
+      .blend_out_valid       (blend_out_valid),
+      .blend_out_tag         (blend_out_tag),
+      .blend_out_pixel       (blend_out_pixel),
+      .fetch_out_head_valid  (fetch_out_head_valid),
+      .fetch_out_head_tag    (fetch_out_head_tag),
+      .out_fetch_ready       (out_fetch_ready),
+      .out_raygen_slot       (out_raygen_slot),
+      .axis_tdata            (axis_tdata),
+      .axis_tvalid           (axis_tvalid),
+      .axis_tready           (axis_tready),
+      .axis_tuser            (axis_tuser),
+      .axis_tlast            (axis_tlast),
+      .out_event_underflow   (eye_event_underflow)
   );
 
 endmodule

@@ -64,12 +64,20 @@ module slv_pixel_buffer
   row_track_t [TRACKED_ROWS-1:0] track;
   logic       [     TRACK_W-1:0] write_track;
   logic       [     TRACK_W-1:0] lookup_track;
+  logic                          write_continues;
 
-  assign write_track  = out_buffer_write_slot.row[TRACK_W-1:0];
+  assign write_track = out_buffer_write_slot.row[TRACK_W-1:0];
   assign lookup_track = out_buffer_lookup_slot.row[TRACK_W-1:0];
+
+  assign write_continues = track[write_track].valid
+      && (track[write_track].frame == out_buffer_write_slot.frame)
+      && (track[write_track].row == out_buffer_write_slot.row);
 
   // A restart keeps only the early rows of the new frame. Writes arrive in
   // column order within a row, so the newest column bounds what has arrived.
+  // A row is tracked only from its column 0, because after a restart the
+  // producer may resume a row in mid-row, over columns that the RAM still
+  // holds from another row.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track <= '0;
@@ -79,7 +87,7 @@ module slv_pixel_buffer
       for (int index = 0; index < TRACKED_ROWS; index++) begin
         if (out_buffer_write && (write_track == TRACK_W'(index))) begin
           track[index] <= '{
-              valid: 1'b1,
+              valid: (out_buffer_write_slot.col == '0) || write_continues,
               frame: out_buffer_write_slot.frame,
               row: out_buffer_write_slot.row,
               frontier: out_buffer_write_slot.col + COORD_W'(1)

@@ -11,6 +11,7 @@ module slv_stream_out
     input logic                          rst_n,
     input slv_global_cfg_t               cdc_eye_global,
     input logic                          frame_eye_running,
+    input logic                          frame_eye_frame_parity,
     input logic                          disp_line_start,
     input logic            [COORD_W-1:0] disp_line_index,
 
@@ -39,6 +40,7 @@ module slv_stream_out
 
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned COUNT_W = 2;
+  localparam int unsigned HELD_W = 3;
 
   typedef enum logic [1:0] {
     STREAM_WAIT,
@@ -58,8 +60,7 @@ module slv_stream_out
   stream_state_e                  state;
   logic                           frame;
   logic                           live;
-  logic                           armed_frame;
-  logic                           armed_known;
+  logic          [    HELD_W-1:0] stale_count;
   logic          [   COORD_W-1:0] last_col;
   logic          [   COORD_W-1:0] last_row;
   logic          [   COORD_W-1:0] issue_row;
@@ -72,11 +73,11 @@ module slv_stream_out
   logic                           line_resync;
   logic                           line_blank;
   logic                           line_event;
+  logic                           armed_clean;
   logic                           flush;
   logic                           restart;
-  logic                           frame_next;
+  logic                           hold_head;
   logic                           current_frame;
-  logic                           head_first_pixel;
   logic                           issue_pixel;
   logic                           issue_background;
   logic                           issue_filler;
@@ -89,6 +90,10 @@ module slv_stream_out
   logic                           last_slot_of_frame;
   logic                           frame_done;
   logic                           buffer_out_present;
+  logic                           beat_taken;
+  logic          [    HELD_W-1:0] held_after;
+  logic          [   COUNT_W-1:0] queue_count;
+  logic                           fetch_valid;
 
   // Active lines other than 0 place a stream that has lost its position, and
   // blanking lines tell it that line 0 comes next.
@@ -99,26 +104,20 @@ module slv_stream_out
       && (disp_line_index >= cdc_eye_global.height);
   assign line_event = line_zero || line_resync || line_blank;
 
-  // A stream armed for line 0 keeps what it has prepared. Any other stream
-  // drops its beats at line 0 and gives slot (0, 0) the background at once,
-  // because the display may take that slot in the strobe cycle.
-  assign restart = line_zero && (state != STREAM_ARMED);
+  // A stream armed for line 0 keeps what it has prepared, unless beats of
+  // slots before line 0 are still held. Those exist only if the display let
+  // slots pass without a transfer, so the stream starts over at slot (0, 0).
+  assign armed_clean = (state == STREAM_ARMED) && (stale_count == '0);
+  assign restart = line_zero && !armed_clean;
   assign flush = line_resync || line_blank || restart;
 
-  assign current_frame = (state == STREAM_ARMED) ? armed_frame : frame;
+  // A beat offered on the port stays there until the display takes it, so a
+  // flush keeps it, and at line 0 or a resync it fills the first slot.
+  assign hold_head = flush && axis_tvalid;
 
-  // A running frame follows the last one, and the producer's first pixel of a
-  // frame, seen at the fetch head before line 0, names its parity.
-  always_comb begin
-    unique case (state)
-      STREAM_ARMED: frame_next = frame_eye_running ? armed_frame : frame;
-      STREAM_WAIT:  frame_next = armed_known ? armed_frame : frame;
-      default:      frame_next = frame_eye_running ? !frame : frame;
-    endcase
-  end
-
-  assign head_first_pixel = fetch_out_head_valid && (state != STREAM_ACTIVE)
-      && (fetch_out_head_tag.row == '0) && (fetch_out_head_tag.col == '0);
+  // Frame control flips the parity at each take, before the frame's line 0.
+  // Until line 0 the finished frame keeps its parity in frame.
+  assign current_frame = (state == STREAM_ACTIVE) ? frame : frame_eye_frame_parity;
 
   assign last_slot_of_row = (issue_col == last_col);
   assign last_slot_of_frame = last_slot_of_row && (issue_row == last_row);
@@ -136,7 +135,7 @@ module slv_stream_out
       last_row <= cdc_eye_global.height - COORD_W'(1);
       if (line_zero) begin
         state <= STREAM_ACTIVE;
-        frame <= frame_next;
+        frame <= frame_eye_frame_parity;
         live  <= frame_eye_running;
       end else if (line_resync) begin
         state <= STREAM_ACTIVE;
@@ -160,7 +159,7 @@ module slv_stream_out
       issue_row_ahead <= COORD_W'(PIXEL_BUFFER_ROWS);
     end else if (flush || frame_done) begin
       issue_row       <= line_resync ? disp_line_index : '0;
-      issue_col       <= restart ? COORD_W'(1) : '0;
+      issue_col       <= (restart || (line_resync && hold_head)) ? COORD_W'(1) : '0;
       issue_row_slot  <= '0;
       issue_row_ahead <= (line_resync ? disp_line_index : '0) + COORD_W'(PIXEL_BUFFER_ROWS);
     end else if (issue_slot) begin
@@ -188,19 +187,20 @@ module slv_stream_out
     end
   end
 
+  // Beats of the finished frame, counted down as the display takes them
+  assign held_after = HELD_W'(queue_count) + HELD_W'(fetch_valid) - HELD_W'(beat_taken);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed_frame <= 1'b0;
-      armed_known <= 1'b0;
-    end else if (frame_done) begin
-      armed_frame <= !frame;
-      armed_known <= 1'b1;
-    end else if (head_first_pixel) begin
-      armed_frame <= fetch_out_head_tag.frame;
-      armed_known <= 1'b1;
+      stale_count <= '0;
     end else if (line_blank) begin
-      armed_frame <= armed_known ? armed_frame : !frame;
-      armed_known <= 1'b1;
+      stale_count <= HELD_W'(hold_head && !beat_taken);
+    end else if (flush) begin
+      stale_count <= '0;
+    end else if (frame_done) begin
+      stale_count <= held_after + HELD_W'(1);
+    end else if (beat_taken && (stale_count != '0)) begin
+      stale_count <= stale_count - HELD_W'(1);
     end
   end
 
@@ -219,10 +219,12 @@ module slv_stream_out
       };
 
   // A pixel whose slot has been decided is dropped, and so is one released
-  // before a line 0 that moved the stream back
+  // before a line 0 that moved the stream back. Until line 0 only rows 0 to
+  // 2 enter, so a restart at slot (0, 0) finds no row overwritten.
   always_comb begin
-    if (state == STREAM_WAIT) begin
-      write_accept = blend_out_valid && (!armed_known || (blend_out_tag.frame == armed_frame))
+    if (state != STREAM_ACTIVE) begin
+      write_accept = blend_out_valid && (blend_out_tag.frame == current_frame)
+          && !((state == STREAM_ARMED) && (blend_out_tag.frame == frame))
           && (blend_out_tag.row < COORD_W'(PIXEL_BUFFER_ROWS));
     end else begin
       write_accept = blend_out_valid && (blend_out_tag.frame == current_frame)
@@ -237,17 +239,18 @@ module slv_stream_out
   // Release of the texel fetch head
   // ---------------------------------------------------------------------------
   // Pixel (c, r) may enter once slot (c, r - 3) has been read. A pixel of
-  // another frame is late and is released only to be dropped.
+  // another frame is late and is released only to be dropped, and so is one
+  // of the finished frame while the stream waits for line 0.
   always_comb begin
-    logic same_frame;
-    same_frame = (fetch_out_head_tag.frame == current_frame);
-    if (state == STREAM_WAIT) begin
+    logic head_late;
+    head_late = (fetch_out_head_tag.frame != current_frame)
+        || ((state == STREAM_ARMED) && (fetch_out_head_tag.frame == frame));
+    if (state != STREAM_ACTIVE) begin
       out_fetch_ready = fetch_out_head_valid
-          && ((armed_known && !same_frame)
-              || (fetch_out_head_tag.row < COORD_W'(PIXEL_BUFFER_ROWS)));
+          && (head_late || (fetch_out_head_tag.row < COORD_W'(PIXEL_BUFFER_ROWS)));
     end else begin
       out_fetch_ready = fetch_out_head_valid
-          && (!same_frame || (fetch_out_head_tag.row < issue_row_ahead)
+          && (head_late || (fetch_out_head_tag.row < issue_row_ahead)
               || ((fetch_out_head_tag.row == issue_row_ahead)
                   && (fetch_out_head_tag.col < issue_col)));
     end
@@ -257,6 +260,11 @@ module slv_stream_out
   // Pixel buffer
   // ---------------------------------------------------------------------------
   logic [PIXEL_W-1:0] buffer_out_pixel;
+  logic               buffer_clear;
+
+  // Without a take the frame after a line 0 in mid-frame keeps the parity of
+  // the one in flight, so none of the rows written so far can be trusted.
+  assign buffer_clear = line_resync || frame_done || (restart && (state == STREAM_ACTIVE));
 
   slv_pixel_buffer #(
       .MAX_WIDTH(MAX_WIDTH)
@@ -266,9 +274,9 @@ module slv_stream_out
       .out_buffer_write        (write_accept),
       .out_buffer_write_slot   (write_slot),
       .out_buffer_write_pixel  (blend_out_pixel),
-      .out_buffer_clear        (line_resync || frame_done),
-      .out_buffer_restart      (line_zero && (state != STREAM_ARMED)),
-      .out_buffer_restart_frame(frame_next),
+      .out_buffer_clear        (buffer_clear),
+      .out_buffer_restart      (restart),
+      .out_buffer_restart_frame(frame_eye_frame_parity),
       .out_buffer_lookup_slot  (out_raygen_slot),
       .buffer_out_present      (buffer_out_present),
       .out_buffer_read         (issue_pixel),
@@ -280,23 +288,19 @@ module slv_stream_out
   // ---------------------------------------------------------------------------
   // Slot decisions
   // ---------------------------------------------------------------------------
-  logic [COUNT_W-1:0] queue_count;
-  logic               fetch_valid;
+  logic [COUNT_W-1:0] ahead;
+  logic               queue_credit;
   logic               fetch_background;
   logic               fetch_user;
   logic               fetch_last;
-  logic [COUNT_W-1:0] ahead;
-  logic               queue_credit;
-  logic               beat_taken;
 
   assign beat_taken = axis_tvalid && axis_tready;
   assign ahead = queue_count + COUNT_W'(fetch_valid);
   assign queue_credit = (ahead < COUNT_W'(QUEUE_DEPTH));
 
-  // The strobe of line 0 already decides slot (0, 0) of an armed stream,
-  // because the display may want that slot in the same cycle.
-  assign issue_active = ((state == STREAM_ACTIVE) && !line_event)
-      || (line_zero && (state == STREAM_ARMED));
+  // The strobe of line 0 already decides the next slot of an armed stream,
+  // because the display may want slot (0, 0) in the same cycle.
+  assign issue_active = ((state == STREAM_ACTIVE) && !line_event) || (line_zero && armed_clean);
   assign issue_live = line_zero ? frame_eye_running : live;
 
   // A slot is reached once every slot before it has gone or goes now
@@ -305,7 +309,8 @@ module slv_stream_out
 
   // Within a run each missing slot takes the background as it is reached,
   // one per clock, so a lost row cannot overrun the line. An armed stream
-  // only prepares pixels that are already there.
+  // only prepares pixels that are already there. A restart with nothing on
+  // the port gives slot (0, 0) the background at once.
   always_comb begin
     issue_pixel      = 1'b0;
     issue_background = 1'b0;
@@ -321,7 +326,7 @@ module slv_stream_out
         issue_background = underflow_run && slot_reached;
       end
     end else if (restart) begin
-      issue_background = 1'b1;
+      issue_background = !hold_head;
     end else if (!line_event) begin
       issue_filler = (state == STREAM_WAIT) && axis_tready && !axis_tvalid;
       issue_pixel  = (state == STREAM_ARMED) && buffer_out_present && queue_credit;
@@ -330,11 +335,12 @@ module slv_stream_out
 
   assign issue_slot = issue_pixel || issue_background;
 
+  // A restart costs slot (0, 0) its pixel, whatever fills it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_event_underflow <= 1'b0;
     end else begin
-      out_event_underflow <= issue_background && issue_live;
+      out_event_underflow <= (issue_background && issue_live) || (restart && frame_eye_running);
     end
   end
 
@@ -368,19 +374,20 @@ module slv_stream_out
   // ---------------------------------------------------------------------------
   // Output queue, oldest beat first
   // ---------------------------------------------------------------------------
+  // A flush drops every beat but the one on the port, which moves to entry 0
   beat_t [QUEUE_DEPTH-1:0] queue;
   beat_t                   head_beat;
   logic                    fetch_taken;
 
   assign head_beat   = (queue_count != '0) ? queue[0] : fetched_beat;
-  assign axis_tvalid = ((queue_count != '0) || fetch_valid) && !restart;
+  assign axis_tvalid = (queue_count != '0) || fetch_valid;
   assign fetch_taken = beat_taken && (queue_count == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_count <= '0;
     end else if (flush) begin
-      queue_count <= '0;
+      queue_count <= COUNT_W'(hold_head && !beat_taken);
     end else begin
       queue_count <= queue_count - COUNT_W'(beat_taken && !fetch_taken)
           + COUNT_W'(fetch_valid && !fetch_taken);
@@ -388,13 +395,17 @@ module slv_stream_out
   end
 
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      logic [COUNT_W-1:0] fill;
-      fill = queue_count - COUNT_W'(beat_taken && !fetch_taken);
-      if (fetch_valid && !fetch_taken && (fill == COUNT_W'(entry))) begin
-        queue[entry] <= fetched_beat;
-      end else if (beat_taken && !fetch_taken && (entry < QUEUE_DEPTH - 1)) begin
-        queue[entry] <= queue[entry+1];
+    if (flush) begin
+      queue[0] <= head_beat;
+    end else begin
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        logic [COUNT_W-1:0] fill;
+        fill = queue_count - COUNT_W'(beat_taken && !fetch_taken);
+        if (fetch_valid && !fetch_taken && (fill == COUNT_W'(entry))) begin
+          queue[entry] <= fetched_beat;
+        end else if (beat_taken && !fetch_taken && (entry < QUEUE_DEPTH - 1)) begin
+          queue[entry] <= queue[entry+1];
+        end
       end
     end
   end

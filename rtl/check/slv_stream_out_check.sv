@@ -12,6 +12,7 @@ module slv_stream_out_check
     input logic               issue_active,
     input logic               flush,
     input logic               restart,
+    input logic               frame_eye_running,
     input logic               line_event,
     input logic               frame_done,
     input logic               issue_slot,
@@ -49,13 +50,13 @@ module slv_stream_out_check
   logic [BEAT_COUNT_W-1:0] shadow_count;
   logic [BEAT_COUNT_W-1:0] shadow_fill;
 
-  assign shadow_fill = shadow_count - BEAT_COUNT_W'(beat_taken);
+  // A flush keeps only the beat on the port
+  assign shadow_fill = flush ? BEAT_COUNT_W'(axis_tvalid && !axis_tready)
+                             : shadow_count - BEAT_COUNT_W'(beat_taken);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_count <= '0;
-    end else if (flush) begin
-      shadow_count <= BEAT_COUNT_W'(restart);
     end else begin
       shadow_count <= shadow_fill + BEAT_COUNT_W'(issue_slot || issue_filler);
     end
@@ -63,8 +64,7 @@ module slv_stream_out_check
 
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < BEATS; entry++) begin
-      if ((issue_slot || issue_filler) && ((restart ? '0 : shadow_fill) == BEAT_COUNT_W'(entry)))
-      begin
+      if ((issue_slot || issue_filler) && (shadow_fill == BEAT_COUNT_W'(entry))) begin
         shadow_user[entry] <= restart || (issue_slot && (issue_row == '0) && (issue_col == '0));
         shadow_last[entry] <= !restart && issue_slot && (issue_col == last_col);
       end else if (beat_taken && (entry < BEATS - 1)) begin
@@ -143,16 +143,21 @@ module slv_stream_out_check
   // ---------------------------------------------------------------------------
   // AXI4-Stream
   // ---------------------------------------------------------------------------
-  // A line 0 that moves a stream back withdraws what it had prepared
   logic [TDATA_W+1:0] beat;
   assign beat = {axis_tdata, axis_tuser, axis_tlast};
 
   a_tvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (axis_tvalid && !axis_tready && !flush) |=> restart || (axis_tvalid && $stable(
+      (axis_tvalid && !axis_tready) |=> axis_tvalid && $stable(
       beat
-  )))
+  ))
   else $error("%m: TVALID or the beat changed before the transfer");
+
+  // A line 0 leaves at most the beat on the port, or the decision of slot (0, 0)
+  a_restart_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart |=> (BEAT_COUNT_W'(queue_count) + BEAT_COUNT_W'(fetch_valid) <= BEAT_COUNT_W'(1)))
+  else $error("%m: beats from before line 0 kept past the restart");
 
   a_tvalid_known :
   assert property (@(posedge clk) rst_n |-> !$isunknown(axis_tvalid))
@@ -171,7 +176,8 @@ module slv_stream_out_check
 
   a_underflow_counted_live :
   assert property (@(posedge clk) disable iff (!rst_n) out_event_underflow |-> $past(
-      issue_background && issue_live && (issue_active || restart)
+      (issue_background && issue_live && (issue_active || restart))
+          || (restart && frame_eye_running)
   ))
   else $error("%m: underflow counted outside a frame in production");
 
@@ -185,6 +191,7 @@ bind slv_stream_out slv_stream_out_check u_stream_out_check (
     .issue_active       (issue_active),
     .flush              (flush),
     .restart            (restart),
+    .frame_eye_running  (frame_eye_running),
     .line_event         (line_event),
     .frame_done         (frame_done),
     .issue_slot         (issue_slot),

@@ -20,7 +20,7 @@ module tb_slv_stream_out;
   localparam int unsigned SINGLE_MOST = (H_BLANK >= 2 * WIDTH) ? 1 : 3 * WIDTH;
   localparam int unsigned TAKE_DELAY = 40;
   localparam int unsigned PIPE_LATENCY = 24;
-  localparam int unsigned WATCHDOG = 20 * V_TOTAL * LINE_CYCLES;
+  localparam int unsigned WATCHDOG = 40 * V_TOTAL * LINE_CYCLES;
   localparam logic [PIXEL_W-1:0] BACKGROUND = '1;
 
   // ---------------------------------------------------------------------------
@@ -30,6 +30,7 @@ module tb_slv_stream_out;
   logic                          rst_n = 1'b0;
   slv_global_cfg_t               cdc_eye_global;
   logic                          frame_eye_running = 1'b0;
+  logic                          frame_eye_frame_parity;
   logic                          disp_line_start = 1'b0;
   logic            [COORD_W-1:0] disp_line_index = '0;
   logic                          blend_out_valid = 1'b0;
@@ -59,25 +60,26 @@ module tb_slv_stream_out;
   slv_stream_out #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cdc_eye_global      (cdc_eye_global),
-      .frame_eye_running   (frame_eye_running),
-      .disp_line_start     (disp_line_start),
-      .disp_line_index     (disp_line_index),
-      .blend_out_valid     (blend_out_valid),
-      .blend_out_tag       (blend_out_tag),
-      .blend_out_pixel     (blend_out_pixel),
-      .fetch_out_head_valid(fetch_out_head_valid),
-      .fetch_out_head_tag  (fetch_out_head_tag),
-      .out_fetch_ready     (out_fetch_ready),
-      .out_raygen_slot     (out_raygen_slot),
-      .axis_tdata          (axis_tdata),
-      .axis_tvalid         (axis_tvalid),
-      .axis_tready         (axis_tready),
-      .axis_tuser          (axis_tuser),
-      .axis_tlast          (axis_tlast),
-      .out_event_underflow (out_event_underflow)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cdc_eye_global        (cdc_eye_global),
+      .frame_eye_running     (frame_eye_running),
+      .frame_eye_frame_parity(frame_eye_frame_parity),
+      .disp_line_start       (disp_line_start),
+      .disp_line_index       (disp_line_index),
+      .blend_out_valid       (blend_out_valid),
+      .blend_out_tag         (blend_out_tag),
+      .blend_out_pixel       (blend_out_pixel),
+      .fetch_out_head_valid  (fetch_out_head_valid),
+      .fetch_out_head_tag    (fetch_out_head_tag),
+      .out_fetch_ready       (out_fetch_ready),
+      .out_raygen_slot       (out_raygen_slot),
+      .axis_tdata            (axis_tdata),
+      .axis_tvalid           (axis_tvalid),
+      .axis_tready           (axis_tready),
+      .axis_tuser            (axis_tuser),
+      .axis_tlast            (axis_tlast),
+      .out_event_underflow   (out_event_underflow)
   );
 
   // Every pixel carries its own frame parity and position
@@ -118,6 +120,18 @@ module tb_slv_stream_out;
   int unsigned largest_lateness = 0;
   int unsigned overruns = 0;
 
+  // Display faults: slots passed over without TREADY, or TREADY raised for
+  // one cycle only, as by a display pipe that has not yet found line 0
+  int          pass_line = -1;
+  int          pass_col = -1;
+  int          pass_count = 0;
+  bit          lossy_after_reset = 1'b0;
+  bit          display_lossy = 1'b0;
+  bit          relock_expected = 1'b0;
+  bit          relock_slot = 1'b0;
+  int unsigned slots_lost = 0;
+  int unsigned relocks = 0;
+
   // Scenario marks
   int          missing_row_from = -1;
   int          missing_row_to = -1;
@@ -130,9 +144,12 @@ module tb_slv_stream_out;
   int unsigned real_slots = 0;
   int unsigned frames_checked = 0;
 
-  // Producer frame in production, which the display shows from line 0
+  // Producer frame in production, which the display shows from line 0. Its
+  // parity flips at each take, as the frame control's does.
   logic        producer_parity = 1'b0;
   bit          producer_started = 1'b0;
+
+  assign frame_eye_frame_parity = producer_parity;
 
   always @(posedge clk) begin
     if (rst_n && out_event_underflow) begin
@@ -161,12 +178,28 @@ module tb_slv_stream_out;
   always @(posedge clk) begin
     if (axis_tvalid && axis_tready) begin
       logic [PIXEL_W-1:0] data;
+      bit                 stale_first;
       transfers++;
       data = axis_tdata[PIXEL_W-1:0];
       if (axis_tdata[TDATA_W-1:PIXEL_W] != '0) begin
         fail("TDATA bits 31:30 set");
       end
-      if (display_checked) begin
+      // Slot (0, 0) after a display fault takes whatever was on the port,
+      // and counts as an underflow of a frame in production
+      stale_first = relock_slot &&
+          ((axis_tuser !== 1'b1) || (data != pixel_value(display_frame_parity, 0, 0)));
+      if (display_checked && stale_first) begin
+        relock_slot = 1'b0;
+        relocks++;
+        run_open = 1'b0;
+        if ((display_line != 0) || (display_col != 0)) begin
+          fail($sformatf("relock slot at (%0d, %0d)", display_col, display_line));
+        end
+        if (display_frame_live) begin
+          background_slots++;
+        end
+      end else if (display_checked) begin
+        relock_slot = 1'b0;
         if (axis_tuser !== ((display_line == 0) && (display_col == 0))) begin
           fail($sformatf("TUSER %b at (%0d, %0d)", axis_tuser, display_col, display_line));
         end
@@ -218,6 +251,9 @@ module tb_slv_stream_out;
       display_frame_live   = frame_eye_running;
       display_frame_parity = producer_parity;
       display_checked      = rst_n;
+      display_lossy        = 1'b0;
+      relock_slot          = relock_expected;
+      relock_expected      = 1'b0;
     end
     start = int'(cycle);
     fork
@@ -237,13 +273,28 @@ module tb_slv_stream_out;
         end
         if ((line_restart_at >= 0) && (col == line_restart_at)) begin
           line_restart_at = -1;
-          axis_tready = 1'b0;
+          relock_expected = 1'b1;
+          axis_tready     = 1'b0;
           return;
         end
         display_col = col;
+        if ((line == pass_line) && (col >= pass_col) && (col < pass_col + pass_count)) begin
+          display_checked = 1'b0;
+          relock_expected = 1'b1;
+          slots_lost++;
+          continue;
+        end
         taken       = transfers;
         axis_tready = 1'b1;
         @(negedge clk);
+        if (display_lossy) begin
+          axis_tready = 1'b0;
+          if (transfers == taken) begin
+            relock_expected = 1'b1;
+            slots_lost++;
+          end
+          continue;
+        end
         while (transfers == taken) begin
           @(negedge clk);
         end
@@ -404,7 +455,9 @@ module tb_slv_stream_out;
             repeat (LINE_CYCLES / 5) @(negedge clk);
             rst_n = 1'b0;
             display_checked = 1'b0;
+            display_lossy = lossy_after_reset;
             producing = 1'b0;
+            producer_parity = 1'b0;
             repeat (3) @(negedge clk);
             rst_n = 1'b1;
           end
@@ -515,11 +568,15 @@ module tb_slv_stream_out;
     run_frame(1'b1);
     check_counts("frame after a stopped one", 0, 0);
 
-    // Line 0 in mid-line restarts the stream, the frame in flight is late
+    // Line 0 in mid-line restarts the stream. Without a take the frame in
+    // flight keeps its parity, so its later rows may still fill their slots.
     run_frame(1'b0, HEIGHT / 2, WIDTH / 3);
     check_counts("frame cut by line 0", 0, 0);
     run_frame(1'b1);
-    check_counts("frame after the restart", WIDTH * HEIGHT, WIDTH * HEIGHT);
+    check_counts("frame after the restart", WIDTH * HEIGHT / 2, WIDTH * HEIGHT);
+    if (relocks != 1) begin
+      fail($sformatf("%0d relocks after the cut frame", relocks));
+    end
     run_frame(1'b1);
     check_counts("second frame after the restart", 0, 0);
 
@@ -536,6 +593,49 @@ module tb_slv_stream_out;
     frame_eye_running = 1'b1;
     run_frame(1'b1);
     check_counts("frame after that", 0, 0);
+
+    // Beats left over from slots that passed before line 0 must not shift
+    // the next frame. The first slot of line 0 comes with its strobe.
+    relocks = 0;
+    pass_line = HEIGHT / 2;
+    pass_col = WIDTH / 2;
+    pass_count = 2;
+    run_frame(1'b1);
+    check_counts("produced frame with two slots passed over", 0, 0);
+    pass_line = -1;
+    run_frame(1'b1);
+    check_counts("frame after the passed-over slots", 1, 2);
+    run_frame(1'b0);
+    check_counts("second frame after the passed-over slots", 0, 0);
+
+    frame_eye_running = 1'b0;
+    pass_line = HEIGHT - 1;
+    pass_col = 0;
+    pass_count = 2;
+    run_frame(1'b1);
+    check_counts("stopped frame with two slots passed over", 0, 0);
+    pass_line = -1;
+    frame_eye_running = 1'b1;
+    run_frame(1'b1);
+    check_counts("first produced frame after them", 1, 2);
+    run_frame(1'b1);
+    check_counts("second produced frame after them", 0, 0);
+    if (relocks != 2) begin
+      fail($sformatf("%0d relocks after slots passed over, expected 2", relocks));
+    end
+
+    // A core reset with a display that raises TREADY for one cycle per slot
+    // until it sees line 0, then the frame from the take of the reset frame
+    lossy_after_reset = 1'b1;
+    run_frame(1'b1, -1, -1, HEIGHT / 2);
+    lossy_after_reset = 1'b0;
+    check_counts("reset with slots passing", 0, 0);
+    run_frame(1'b1);
+    check_counts("frame after slots passed before line 0", 0, 2);
+    run_frame(1'b1);
+    check_counts("frame after that one", 0, 0);
+    $display("tb_slv_stream_out: %0d slots passed over by the display, %0d relocks", slots_lost,
+             relocks);
 
     if (overruns != 0) begin
       fail($sformatf("%0d lines overran", overruns));
