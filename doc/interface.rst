@@ -260,7 +260,7 @@ The global registers are listed in the following table. Registers marked S are s
      - 0
      - Section 5.2
 
-Writes honour ``apb_pstrb`` byte by byte. A write to a read-only register or an access to an unmapped offset completes with ``apb_pslverr`` high and changes nothing. Bits not listed read as zero and ignore writes.
+Writes honour ``apb_pstrb`` byte by byte, and ``apb_paddr[1:0]`` is ignored. A write to a read-only register or an access to an unmapped offset completes with ``apb_pslverr`` high and changes nothing. Bits not listed read as zero and ignore writes. A write to COMMIT with bit 0 clear, or with byte lane 0 disabled, does nothing and is never held.
 
 5.2 Layer Entry
 ---------------
@@ -306,7 +306,7 @@ FORMAT is 0 for RGBA8, 1 for RGBA8 with sRGB-encoded colour, 2 for RGB10A2, and 
 5.3 Interrupts
 --------------
 
-The IRQ_STATUS bits are set by the events in the following table, one pulse per event, and cleared by writing one. ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+The IRQ_STATUS bits are set by the events in the following table and cleared by writing one. An event in the same cycle as the clearing write keeps its bit set. ``irq`` is registered and is high, one pclk cycle later, while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 
 .. list-table::
    :header-rows: 1
@@ -420,7 +420,7 @@ A take requests the committed copy through the four-phase handshake, captures it
 Takes occur at these times:
 
 - At the take point of every frame while ENABLE is high (section 8.2).
-- At once when the core leaves reset with ENABLE high, and at once when ENABLE rises while the engine is stopped.
+- At once when the core leaves reset with ENABLE high, and at once when ENABLE rises while the engine is stopped. After a discarded take, ENABLE must be seen low before another immediate take.
 
 At an immediate take, the display size and V_TOTAL apply at once. At the take point of a running engine, a new V_TOTAL applies from the next line 0, because the lines before it still belong to the old timing.
 
@@ -432,7 +432,7 @@ At an immediate take, the display size and V_TOTAL apply at once. At the take po
 
 The display timing input strobes every line start with the line index, so the core knows its place in the frame at the first strobe after a reset. Lines 0 to H - 1 are active and lines H to V_TOTAL - 1 are blanking. A line of the display lasts N_L core cycles (measured by the core between strobes, for the model the display's own line length).
 
-Slice k covers rows 32 k to 32 k + 31, k = 0 to H / 32 - 1. Its boundary is the core cycle LEAD_CYCLES cycles after the start of line (32 k - LEAD_LINES) mod V_TOTAL. Slice 0's boundary therefore falls in the previous frame's blanking. LEAD_LINES must be at least 1 and less than V_TOTAL - H.
+Slice k covers rows 32 k to 32 k + 31, k = 0 to H / 32 - 1. Its boundary is the core cycle LEAD_CYCLES cycles after the start of line (32 k - LEAD_LINES) mod V_TOTAL. Slice 0's boundary therefore falls in the previous frame's blanking. LEAD_LINES must be at least 1 and less than V_TOTAL - H, and LEAD_CYCLES must be less than the length of 32 lines.
 
 8.2 Take Point and Frame Start
 ------------------------------
@@ -448,7 +448,7 @@ After an immediate take (section 7.3), the engine produces the frame that begins
 8.3 Pose Window
 ---------------
 
-``pose_ready`` is high only in the POSE_WINDOW cycles that end at each boundary: the cycles b - POSE_WINDOW to b - 1 for a boundary at cycle b. Each handshake in the window overwrites the pending pose. At the boundary the newest pending pose becomes the slice pose. A pose offered after the window has closed waits for the next window. If no handshake came in the window, the previous slice pose is held, LATE_POSES is incremented and LATE_POSE is raised. Before the first pose after a core reset, the slice pose is the identity.
+``pose_ready`` is high only in the POSE_WINDOW cycles that end at each boundary: the cycles b - POSE_WINDOW to b - 1 for a boundary at cycle b. Each handshake in the window overwrites the pending pose. At the boundary the newest pending pose becomes the slice pose. A pose offered after the window has closed waits for the next window. If no handshake came in the window, the previous slice pose is held, LATE_POSES is incremented and LATE_POSE is raised. Before the first pose after a core reset, the slice pose is the identity. The window opens only for slices of a frame that the engine produces, so nothing is counted as a late pose while the engine is stopped or skips a frame.
 
 The time from the latched handshake to the first pixel slot of its slice is at most POSE_WINDOW plus the lead, and does not depend on the number of layers. Software keeps that sum within 5,000 cycles.
 
