@@ -13,6 +13,7 @@
 #   SYN_DONT_USE cell patterns that are barred
 #   SYN_THREADS  threads
 #   SYN_PATHS    endpoints listed in the slack report
+#   SYN_PIN_ENDPOINTS  endpoints read for the slack with pin loads alone
 #   SYN_FIGURES  figures of the layout estimate (may be empty)
 
 proc env_or {name default} {
@@ -28,6 +29,7 @@ set list     $env(SYN_LIST)
 set sdc      $env(SYN_SDC)
 set threads  [env_or SYN_THREADS 4]
 set paths    [env_or SYN_PATHS 40]
+set pin_endpoints [env_or SYN_PIN_ENDPOINTS 5000]
 
 # -----------------------------------------------------------------------------
 # Libraries
@@ -174,20 +176,53 @@ foreach pin $endpoints {
   }
 }
 
-set channel [open $out/units.txt w]
-puts $channel "# unit worst_slack failing_endpoints endpoint"
-foreach unit [lsort [array names unit_slack]] {
-  puts $channel [format "%s %.1f %d %s" $unit $unit_slack($unit) $unit_count($unit) \
-    [get_full_name $unit_pin($unit)]]
+# The same with pin loads alone, from the worst endpoints of that timing.
+# Wires estimated from the die area are far too long inside a unit of a large
+# flat design, so the two slacks bound the routed one from both sides.
+report_checks -no_wires -path_count $pin_endpoints -format end > $out/endpoints_pins.txt
+array set unit_pin_slack {}
+array set unit_pin_end {}
+set pin_floor 1e30
+set channel [open $out/endpoints_pins.txt]
+foreach line [split [read $channel] "\n"] {
+  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> name slack]} {
+    continue
+  }
+  set pin_floor $slack
+  set unit [unit_of $name]
+  if {![info exists unit_pin_slack($unit)]} {
+    set unit_pin_slack($unit) $slack
+    set unit_pin_end($unit) $name
+  }
 }
 close $channel
 
-# Worst path of each unit, then the worst endpoints of the design
+set channel [open $out/units.txt w]
+puts $channel "# unit wire_slack pin_slack failing_endpoints endpoint pin_endpoint"
+foreach unit [lsort [array names unit_slack]] {
+  if {[info exists unit_pin_slack($unit)]} {
+    set pin_slack [format "%.1f" $unit_pin_slack($unit)]
+    set pin_end $unit_pin_end($unit)
+  } else {
+    set pin_slack [format ">%.1f" $pin_floor]
+    set pin_end "-"
+  }
+  puts $channel [format "%s %.1f %s %d %s %s" $unit $unit_slack($unit) $pin_slack \
+    $unit_count($unit) [get_full_name $unit_pin($unit)] $pin_end]
+}
+close $channel
+
+# Worst path of each unit both ways, then the worst endpoints of the design
 report_checks -path_count $paths -format end > $out/endpoints.txt
 set channel [open $out/unit_paths.txt w]
 close $channel
 foreach unit [lsort [array names unit_slack]] {
   report_checks -to $unit_pin($unit) >> $out/unit_paths.txt
+}
+set channel [open $out/unit_paths_pins.txt w]
+close $channel
+foreach unit [lsort [array names unit_pin_end]] {
+  report_checks -no_wires -to $unit_pin_end($unit) >> $out/unit_paths_pins.txt
 }
 report_estimate > $out/estimate.txt
 

@@ -20,7 +20,7 @@ problems=()
 [ "$status" -eq 0 ] || problems+=("exit status $status")
 grep -q '^ERROR: ' "$log" && problems+=("errors in the log")
 grep -q 'SDC-00[0-9]' "$log" && problems+=("constraints not read")
-for report in netlist.v results.txt cells.txt area.txt clocks.txt units.txt endpoints.txt unit_paths.txt; do
+for report in netlist.v results.txt cells.txt area.txt clocks.txt units.txt endpoints.txt endpoints_pins.txt unit_paths.txt unit_paths_pins.txt; do
   [ -s "$folder/$report" ] || problems+=("no $report")
 done
 result=$(grep -m1 '^Note: \[FLOW-040\]' "$log")

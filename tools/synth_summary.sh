@@ -28,11 +28,11 @@ table=$folder/summary.txt
 units=$folder/slv_top/units.txt
 if [ -s "$units" ]; then
   echo
-  echo "Units of slv_top with negative slack (ideal clocks):"
-  awk '!/^#/ && $2 < 0 { printf "  %-40s %10s ps %7d endpoints  worst at %s\n", $1, $2, $3, $4 }' "$units" \
-    | sort -t' ' -k2 -g | tee "$folder/failing_units.txt"
+  echo "Units of slv_top with negative slack, timed with wires from the die area and with pin loads alone:"
+  awk '!/^#/ && ($2 < 0 || $3 < 0) { printf "  %-40s %10s %10s ps %7d endpoints  worst at %s\n", $1, $2, $3, $4, $5 }' "$units" \
+    | sort -k2 -g | tee "$folder/failing_units.txt"
   [ -s "$folder/failing_units.txt" ] || echo "  none"
-  echo "Worst path of every unit: $folder/slv_top/unit_paths.txt"
+  echo "Worst path of every unit: $folder/slv_top/unit_paths.txt and unit_paths_pins.txt"
 fi
 
 exit $failed
