@@ -8,7 +8,9 @@ SHELL        := /bin/bash
 BUILD        := build
 NPROC        ?= $(shell nproc)
 TEST_LIST    := dv/tests.list
-TEST_TIMEOUT ?= 180
+TEST_TIMEOUT  ?= 180
+# Known failures get a shorter limit, so that hung ones cannot stretch the run
+KNOWN_TIMEOUT ?= 60
 
 RTL_LIST   := rtl/slv_rtl.f
 CHECK_LIST := rtl/slv_check.f
@@ -84,7 +86,7 @@ unit:
 	@$(MAKE) --no-print-directory test-$(UNIT)
 
 $(BUILD)/test/%/result: FORCE
-	@dv/run_test.sh $* $(@D) $(TEST_TIMEOUT) $(call test_field,$*,5) \
+	@dv/run_test.sh $* $(@D) $(if $(filter yes,$(call test_field,$*,5)),$(KNOWN_TIMEOUT),$(TEST_TIMEOUT)) $(call test_field,$*,5) \
 	  $(call SIM_RUN,$(subst $(comma), ,$(call test_field,$*,3)),$(call test_field,$*,2),$(call test_field,$*,4),$(call test_field,$*,6,99))
 
 comma := ,
