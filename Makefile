@@ -142,6 +142,35 @@ elab-lib:
 	@$(call ELAB_RUN,$(BUILD)/elab/slv_fifo_ram,$(RTL_LIST),slv_fifo,DEPTH=64)
 
 # -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
+# One proof per task of a .sby file in formal/, all run in parallel. A proof
+# passes only on a PASS, so a failure, an error or an undecided result fails
+# the target. Yosys's ABC needs a short TMPDIR.
+FORMAL_TASKS   := slv_fetch_tag.prove slv_fifo.flops slv_fifo.flops_pow2 slv_fifo.ram \
+                  slv_handshake.prove slv_rr_arbiter.three slv_rr_arbiter.nine
+FORMAL_TIMEOUT ?= 600
+
+.PHONY: formal
+formal:
+	@rm -rf $(BUILD)/formal/proofs
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(FORMAL_TASKS:%=$(BUILD)/formal/proofs/%/result) || true
+	@cat $(FORMAL_TASKS:%=$(BUILD)/formal/proofs/%/result) 2>/dev/null || true
+	@passed=$$(cat $(FORMAL_TASKS:%=$(BUILD)/formal/proofs/%/result) 2>/dev/null | grep -c ' PASS '); \
+	  echo "$$passed of $(words $(FORMAL_TASKS)) proofs passed"; \
+	  test $$passed -eq $(words $(FORMAL_TASKS))
+
+$(BUILD)/formal/proofs/%/result: FORCE
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@start=$$(date +%s); \
+	  (cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(@D)/run \
+	    $(basename $*).sby $(patsubst .%,%,$(suffix $*))) >$(@D)/sby.log 2>&1; \
+	  status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  result=$$(grep -o -m1 -E 'DONE \([A-Z]+' $(@D)/sby.log | cut -c7-); \
+	  [ $$status -eq 0 ] && [ "$$result" = PASS ] || result="$${result:-ERROR} (exit $$status)"; \
+	  printf '%-24s %s %ss, log in %s\n' $* "$$result" $$seconds $(@D)/sby.log >$@
+
+# -----------------------------------------------------------------------------
 # Formatting
 # -----------------------------------------------------------------------------
 format:
