@@ -25,7 +25,6 @@ module slv_stream_out_props
   // ---------------------------------------------------------------------------
   // Design under proof
   // ---------------------------------------------------------------------------
-  logic                    out_fetch_ready;
   logic      [TDATA_W-1:0] axis_tdata;
   logic                    axis_tvalid;
   logic                    axis_tuser;
@@ -33,6 +32,7 @@ module slv_stream_out_props
 
   // Outputs outside the proof
   /* verilator lint_off UNUSEDSIGNAL */
+  logic                    out_fetch_ready;
   slv_slot_t               out_raygen_slot;
   logic                    out_event_underflow;
   /* verilator lint_on UNUSEDSIGNAL */
