@@ -1,0 +1,356 @@
+=====================================
+Silvester-LCE Formal Proofs
+=====================================
+
+1. Method
+=========
+
+Each proof has a harness module in ``formal/`` that is the top of the proof. The harness instantiates the unit, leaves its inputs free except for the assumptions stated in section 4, and keeps its own shadow state written from the architecture and the interface specification. The properties are immediate assertions evaluated in every cycle, because the proof front end accepts no sequence operators. Internal signals are read through hierarchical references. Most properties are also written as concurrent SVA in the unit's bound checker, so the simulator checks them on every test. Section 6 lists those that are not yet. The invariants of section 3.1 serve the proof alone.
+
+The proofs are unbounded. The tag pipeline is proved by k-induction at depth 2, closed by the invariants listed with its properties. The other proofs use property-directed reachability (PDR), which needs no invariants. Every harness holds its reset in the first cycle and starts from arbitrary values in every register that has no reset.
+
+``make formal`` runs every proof in parallel and prints one line for each. A proof passes only on a PASS, so a failure, an error, a timeout or an undecided result fails the target. Logs and traces are written below ``build/formal/proofs``.
+
+2. Proofs
+=========
+
+The proofs, their sizes and their results are listed in the following table. Run times were measured on 8 cores with all proofs running at once, and the whole target took 1 minute 37 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Module
+     - Size
+     - Engine
+     - Kind
+     - Result
+     - Time
+   * - slv_fetch_tag.prove
+     - slv_fetch_tag with slv_fetch_fill
+     - SLICE_LINES = 4, line addresses 0 to 7, at most 1,020 pending pixel uses
+     - smtbmc, bitwuzla
+     - Full, k-induction at depth 2
+     - PASS
+     - 97 s
+   * - slv_fifo.flops
+     - slv_fifo, register storage
+     - DEPTH = 3, WIDTH = 4
+     - abc pdr
+     - Full
+     - PASS
+     - 7 s
+   * - slv_fifo.flops_pow2
+     - slv_fifo, register storage
+     - DEPTH = 4, WIDTH = 4
+     - abc pdr
+     - Full
+     - PASS
+     - 13 s
+   * - slv_fifo.ram
+     - slv_fifo, RAM storage and head queue
+     - DEPTH = 5, RAM_MIN_DEPTH = 4, WIDTH = 4
+     - abc pdr
+     - Full
+     - PASS
+     - 23 s
+   * - slv_handshake.prove
+     - slv_handshake_req and slv_handshake_ack on two clocks
+     - STAGES = 2, clock half periods of 1 or 2 base cycles, answer within 2 base cycles
+     - abc pdr
+     - Full
+     - PASS
+     - 91 s
+   * - slv_rr_arbiter.three
+     - slv_rr_arbiter
+     - N = 3
+     - abc pdr
+     - Full
+     - PASS
+     - 5 s
+   * - slv_rr_arbiter.nine
+     - slv_rr_arbiter
+     - N = 9, the size of the read arbiter
+     - abc pdr
+     - Full
+     - PASS
+     - 9 s
+   * - slv_stream_out.prove
+     - slv_stream_out with slv_pixel_buffer
+     - MAX_WIDTH = 4, every input free
+     - abc pdr
+     - Full
+     - PASS
+     - 15 s
+
+The tag pipeline is proved at 4 lines, below the smallest shipped slice of 16. The pipeline has the same structure at every size, and 4 lines already let a lookup, a hit on a pending line, an allocation and a release meet on one line in one cycle. At 4 lines the order queue of the fill unit uses register storage, while at 16 and more it uses the RAM variant, which ``slv_fifo.ram`` proves on its own.
+
+3. Properties
+=============
+
+3.1 Tag Pipeline
+----------------
+
+The harness follows every allocation, release, error release and invalidation at the ports and keeps a queue of the fills in flight, a tag and valid bit for each line, the lookups in the three pipeline stages and the pixel uses that each line still owes. The properties are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - a_alloc_free
+     - A line is allocated only while it owes no pixel use and has no fill in flight
+   * - a_alloc_unique
+     - An allocated line address is held by no valid line
+   * - a_tags_unique
+     - No two valid lines hold the same tag
+   * - a_alloc_looked_up
+     - An allocation is made only for the lookup in stage 2, with its line address
+   * - a_count_exact
+     - Each pending count equals the uses reported by the results less the drops
+   * - a_count_floor
+     - A drop never finds a count of zero, so a count never wraps below zero
+   * - a_release_queued
+     - A release comes only while a fill is in flight
+   * - a_release_order
+     - Fills are released in the order in which they were allocated
+   * - a_released_count
+     - The release count at the port equals the number of releases
+   * - a_fills_idle
+     - The idle output is high exactly when no fill is in flight
+   * - a_result_once
+     - Every lookup gives exactly one result, three stages after issue
+   * - a_result_fields
+     - A result carries the pixels and entry of its own lookup
+   * - a_result_slot
+     - A result names a line that exists
+   * - a_result_line
+     - A result names the line that holds the looked-up address
+   * - a_result_wait_named
+     - A result that waits names the fill number of a fill in flight for its own line, or the fill released in the previous cycle
+   * - a_result_ready
+     - A result that does not wait names a line with no fill in flight
+
+The invariants that close the induction are listed in the following table. Each one is also checked as a property.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Statement
+   * - i_stage_s1, i_stage_s2
+     - The stage registers hold the lookups that the harness issued
+   * - i_valid, i_used, i_line_tag
+     - Valid bits and tags equal those of the shadow lines
+   * - i_line_match
+     - The compare result held in stage 2 equals a fresh compare against the valid lines
+   * - i_inflight, i_alloc_count
+     - The in-flight bits and the allocation count match the shadow queue
+   * - i_entry_number, i_entry_distinct
+     - Each queued fill holds its fill number, and no line is queued twice
+   * - i_entry_order, i_order_count, i_order_pointers
+     - The order queue of the fill unit holds the shadow queue
+   * - i_victim
+     - A preselected victim owes no pixel use and has no fill in flight
+   * - i_outstanding, i_outstanding_limit
+     - The pixel uses issued and not dropped equal those in the stages and lines
+   * - i_queue_room
+     - No more fills are in flight than there are lines
+
+3.2 FIFO
+--------
+
+One push, chosen freely by the solver, is followed to its pop with the number of entries ahead of it. Because any push can be the one followed, the properties in the following table show that nothing is lost or duplicated and that order is kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - a_count
+     - The count equals pushes less pops
+   * - a_full
+     - Full is high exactly at DEPTH entries
+   * - a_empty_none
+     - Empty is high whenever no entry is held
+   * - a_empty_exact
+     - With register storage, empty is high exactly when no entry is held
+   * - a_order
+     - The followed entry leaves with its own data when every entry ahead of it has left
+   * - a_watched_inside
+     - The followed entry stays inside the FIFO until it leaves
+   * - a_head_shown
+     - With RAM storage, entries are held back from the head for at most 2 cycles
+
+3.3 Four-Phase Crossing
+-----------------------
+
+The two clocks are derived from a base clock. Each toggles on base edges chosen by the solver, and at least once every 2 base cycles, so the clocks run at any ratio up to 2 with any phase. Each domain reset is asserted on any base edge and released on its own clock. As in the configuration crossing, each half is also held in reset by a synchronizer that the other domain's reset clears at once. The properties are listed in the following table, with bounds in base cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - a_request_after_release
+     - The request rises only while the acknowledge is low
+   * - a_reset_idle
+     - While either domain reset is asserted, request, acknowledge and hold are low
+   * - a_ack_bound
+     - Outside reset a request is acknowledged within 18 base cycles
+   * - a_settle_req, a_settle_ack
+     - After 66 base cycles out of reset without a start, both halves are idle
+
+The bounds follow from the clock bound, the synchronizer depth and the answer bound. A level crosses in at most 3 periods of the receiving clock, so the acknowledge needs one crossing, the answer wait and one more period, and a full handshake needs one more crossing for each of its other three edges.
+
+3.4 Round-Robin Arbiter
+-----------------------
+
+Each requester has a counter of the grants that other requesters take while it requests without being served. The properties are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - a_grant_onehot
+     - At most one grant is high
+   * - a_grant_requested
+     - A grant goes only to a requester
+   * - a_grant_given
+     - A grant is given whenever any requester asks
+   * - a_wait_bound
+     - A requester that keeps asking is served before N - 1 other grants have been taken
+
+3.5 Stream Output
+-----------------
+
+Every input of the stream output is free, including the display strobes and the configuration. The properties are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - a_beat_held
+     - A beat offered and not taken is offered again in the next cycle with the same TDATA, TUSER and TLAST
+   * - a_reset_quiet
+     - TVALID is low while the reset is asserted
+   * - a_padding
+     - The TDATA bits above the pixel are zero
+
+4. Assumptions
+==============
+
+The assumptions of each harness model the unit's parent and are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assumption
+   * - slv_fetch_tag
+     - The issue stage advances only while the tag stage does not stall
+   * - slv_fetch_tag
+     - Invalidation comes only with no lookup issued or in the stages and no fill in flight
+   * - slv_fetch_tag
+     - A lookup is issued only while fewer than 1,017 pixel uses are pending, which models the room of the quad ring and the latency FIFO
+   * - slv_fetch_tag
+     - Fill beats come only while a fill is in flight, with a free error flag
+   * - slv_fetch_tag
+     - A drop names a line that owes a pixel use and has no fill in flight, and the four drops of one sample name different lines
+   * - slv_fetch_tag
+     - Line addresses take values 0 to 7, and the request port of the fill unit is free
+   * - slv_fifo
+     - No push while full and no pop while empty
+   * - slv_handshake
+     - The answer comes within 2 base cycles of the acknowledging half starting to hold
+   * - slv_rr_arbiter
+     - An accept comes only with a grant
+
+5. What the Proofs Leave Out
+============================
+
+The proofs leave out what the following table lists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Left out
+   * - slv_fetch_tag
+     - Slices of 16 lines and more, the request port of the fill unit, the bank data and the zero marks of errored lines
+   * - slv_fetch_tag
+     - Progress of a stalled lookup, which needs the whole texel fetch
+   * - slv_fifo
+     - Depths above 5 and data wider than 4 bits, where the logic is the same
+   * - slv_handshake
+     - Clock ratios above 2, metastability, and reset pulses shorter than a base cycle
+   * - slv_stream_out
+     - One transfer per slot in raster order, which needs a display model, and the pixel data against the blend input
+   * - all
+     - The units that hold them, except where section 4 models the parent
+
+6. Findings and Checker Coverage
+================================
+
+Without the cross reset of section 3.3, a reset of the requesting half alone breaks the four-phase order. The acknowledging half can answer the withdrawn request before it sees the request fall, and the requester, already idle, can raise a new request while that stale acknowledge is still high, and then take it as its own. The proof finds this in a trace of 47 steps. The configuration crossing avoids it by holding both halves in reset while either domain reset is asserted, so every instance of the pair must keep that structure.
+
+The properties without a concurrent counterpart in a bound checker are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checker that should hold it
+   * - a_tags_unique, a_alloc_unique, a_count_exact, a_result_wait_named, a_result_ready, a_result_line
+     - slv_fetch_tag_check
+   * - a_alloc_looked_up, a_released_count, a_fills_idle, a_result_once, a_result_fields, a_result_slot
+     - slv_fetch_tag_check
+   * - a_count, a_order, a_watched_inside
+     - slv_fifo_check
+   * - a_reset_idle, a_ack_bound, a_settle_req, a_settle_ack
+     - slv_cfg_cdc_check
+   * - a_wait_bound
+     - slv_rr_arbiter_check
+   * - a_reset_quiet
+     - slv_stream_out_check
+
+7. Proof Sensitivity
+====================
+
+Each proof was also run with a fault planted in a copy of the RTL, or with a bound tighter than the one derived, and every such run failed. The faults are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Fault
+     - First failing property
+   * - slv_fetch_tag
+     - Victim preselection ignores the lines hit in the same cycle
+     - a_alloc_free, step 9
+   * - slv_fetch_tag
+     - No bypass from stage 2 to stage 1
+     - i_line_match, step 4
+   * - slv_fetch_tag
+     - Fill number one lower than the allocation count
+     - i_entry_number, step 4
+   * - slv_fetch_tag
+     - Drops leave the count unchanged
+     - a_count_exact, step 9
+   * - slv_fifo
+     - Read pointer wraps at a power of two (DEPTH = 3)
+     - a_order, step 7
+   * - slv_handshake
+     - No cross reset
+     - a_request_after_release, step 47
+   * - slv_handshake
+     - Acknowledge bound 3 base cycles shorter
+     - a_ack_bound, step 59
+   * - slv_rr_arbiter
+     - Wait bound of N - 2 grants
+     - a_wait_bound, step 4
+   * - slv_stream_out
+     - Beat on the port dropped at a flush
+     - a_beat_held, step 6
