@@ -203,11 +203,36 @@ module slv_binner
   // ---------------------------------------------------------------------------
   // Layers this eye sees
   // ---------------------------------------------------------------------------
-  logic [MAX_LAYERS-1:0] visible;
+  logic [  MAX_LAYERS-1:0] visible;
+
+  // Requests of the cylinder work on the shared table and grid ports
+  logic                    cylinder_table_request;
+  logic [     LAYER_W-1:0] cylinder_table_layer;
+  logic                    cylinder_grid_request;
+  logic [GRID_POINT_W-1:0] cylinder_grid_point;
+  logic                    cell_grid_read;
 
   for (genvar layer = 0; layer < MAX_LAYERS; layer++) begin : g_visible
     assign visible[layer] = cdc_eye_active.layer[layer].enable &&
                             cdc_eye_active.layer[layer].eye_mask[EYE];
+  end
+
+  logic  [LAYER_LIMIT-1:0] visible_cylinders;
+  fp32_t [LAYER_LIMIT-1:0] layer_radius;
+  fp32_t [LAYER_LIMIT-1:0] layer_angle;
+  fp32_t [LAYER_LIMIT-1:0] layer_aspect;
+
+  for (genvar layer = 0; layer < LAYER_LIMIT; layer++) begin : g_cylinder_size
+    assign layer_radius[layer] = cdc_eye_active.layer[layer].size_a;
+    assign layer_angle[layer]  = cdc_eye_active.layer[layer].size_b;
+    assign layer_aspect[layer] = cdc_eye_active.layer[layer].size_c;
+  end
+
+  always_comb begin
+    visible_cylinders = '0;
+    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+      visible_cylinders[layer] = visible[layer] && cdc_eye_active.layer[layer].cylinder;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -239,9 +264,9 @@ module slv_binner
   assign table_read = (|remaining_q) && !read_pending_q && (!phase_active_q || (phase_q == 2'd2));
   assign latch = read_pending_q;
 
-  assign binner_table_read = table_read;
+  assign binner_table_read = table_read || cylinder_table_request;
   assign binner_table_bank = bank_q;
-  assign binner_table_layer = next_layer;
+  assign binner_table_layer = table_read ? next_layer : cylinder_table_layer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,7 +290,7 @@ module slv_binner
       read_pending_q <= table_read;
       if (table_read) begin
         remaining_q[SLOT_W'(next_layer)] <= 1'b0;
-        read_layer_q            <= next_layer;
+        read_layer_q                     <= next_layer;
       end
       if (latch) begin
         phase_active_q <= 1'b1;
@@ -396,7 +421,7 @@ module slv_binner
     if (!rst_n) begin
       point_read_q <= 1'b0;
     end else begin
-      point_read_q <= binner_grid_read;
+      point_read_q <= cell_grid_read;
     end
   end
 
@@ -516,8 +541,11 @@ module slv_binner
   assign record_read = step_issue;
   assign record_read_slot = SLOT_W'(step_slot_q);
 
-  assign binner_grid_read = (state_q == CELL_FIRST_POINT) || (state_q == CELL_POINT);
-  assign binner_grid_point = (state_q == CELL_FIRST_POINT) ? '0 :
+  // Cell corners go first, the cylinder work takes the other cycles
+  assign cell_grid_read = (state_q == CELL_FIRST_POINT) || (state_q == CELL_POINT);
+  assign binner_grid_read = cell_grid_read || cylinder_grid_request;
+  assign binner_grid_point = !cell_grid_read ? cylinder_grid_point :
+                             (state_q == CELL_FIRST_POINT) ? '0 :
                              GRID_POINT_W'(cell_q) + GRID_POINT_W'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -554,8 +582,9 @@ module slv_binner
           wait_q  <= 4'(FP_TO_FIXED_LATENCY + 1);
         end
         CELL_BOX: begin
-          wait_q <= wait_q - 4'd1;
-          if (wait_q == 4'd0) begin
+          if (wait_q != 4'd0) begin
+            wait_q <= wait_q - 4'd1;
+          end else if (arc_ready) begin
             state_q      <= CELL_TEST;
             step_slot_q  <= '0;
             step_cover_q <= 1'b0;
@@ -600,6 +629,49 @@ module slv_binner
   end
 
   // ---------------------------------------------------------------------------
+  // Cylinders seen from inside, by the reach of the corner rays
+  // ---------------------------------------------------------------------------
+  logic [CELL_W+1:0] points_ready;
+  logic              any_cylinder_q;
+  logic              arc_ready;
+  logic              arc_listed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_cylinder_q <= 1'b0;
+    end else if (slice_start) begin
+      any_cylinder_q <= |visible_cylinders;
+    end
+  end
+
+  assign arc_ready = !any_cylinder_q || (points_ready >= {1'b0, cell_q} + (CELL_W + 2)'(2));
+
+  slv_binner_cylinder u_cylinder (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .layer_radius (layer_radius),
+      .layer_angle  (layer_angle),
+      .layer_aspect (layer_aspect),
+      .frame_start  (frame_eye_frame_start),
+      .slice_start  (slice_start),
+      .cylinders    (visible_cylinders),
+      .last_cell    (CELL_W'((cdc_eye_active.general.width >> $clog2(CELL_SIZE)) - COORD_W'(1))),
+      .cells_done   (binner_raygen_bank_listed[bank_q]),
+      .table_request(cylinder_table_request),
+      .table_layer  (cylinder_table_layer),
+      .table_grant  (!table_read),
+      .table_bound  (table_binner_entry.bound),
+      .grid_request (cylinder_grid_request),
+      .grid_point   (cylinder_grid_point),
+      .grid_grant   (!cell_grid_read),
+      .grid_corner  (grid_binner_corner),
+      .points_ready (points_ready),
+      .query_cell   (cell_q),
+      .query_layer  (record_read_data.layer),
+      .query_listed (arc_listed)
+  );
+
+  // ---------------------------------------------------------------------------
   // Per-cell tests
   // ---------------------------------------------------------------------------
   logic step_valid_q;
@@ -616,16 +688,17 @@ module slv_binner
   end
 
   slv_binner_test u_test (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (step_valid_q),
-      .in_cover (step_cover_late_q),
-      .in_record(record_read_data),
-      .in_box   (cell_box_q),
-      .out_valid(test_valid),
-      .out_cover(test_cover),
-      .out_layer(test_layer),
-      .out_pass (test_pass)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (step_valid_q),
+      .in_cover     (step_cover_late_q),
+      .in_record    (record_read_data),
+      .in_arc_listed(arc_listed),
+      .in_box       (cell_box_q),
+      .out_valid    (test_valid),
+      .out_cover    (test_cover),
+      .out_layer    (test_layer),
+      .out_pass     (test_pass)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

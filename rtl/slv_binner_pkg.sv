@@ -64,6 +64,18 @@ package slv_binner_pkg;
     edge_t [EDGES-1:0]  edge_line;
   } layer_record_t;
 
+  // Where one corner ray meets a cylinder seen from inside, against the arc
+  // grown by the margin
+  typedef struct packed {
+    logic eye_inside;
+    logic right;
+    logic left;
+    logic back_right;
+    logic back_left;
+    logic above;
+    logic below;
+  } arc_flags_t;
+
   // Lane jobs of a cell before they are written
   localparam int unsigned KEEP_LIMIT = 4;
 

@@ -9,11 +9,14 @@ module slv_binner_test
     input logic clk,
     input logic rst_n,
 
-    // Cover asks whether the whole box is edge_inside, otherwise whether any of it is
+    // Cover asks whether the whole box is inside, otherwise whether any of it is
     input logic          in_valid,
     input logic          in_cover,
     input layer_record_t in_record,
     input box_t          in_box,
+
+    // Range test of a cylinder, which decides for its record
+    input logic in_arc_listed,
 
     output logic               out_valid,
     output logic               out_cover,
@@ -29,6 +32,7 @@ module slv_binner_test
   // ---------------------------------------------------------------------------
   logic          valid_s0;
   logic          cover_s0;
+  logic          arc_listed_s0;
   layer_record_t record_s0;
   box_t          box_s0;
 
@@ -42,9 +46,10 @@ module slv_binner_test
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      cover_s0  <= in_cover;
-      record_s0 <= in_record;
-      box_s0    <= in_box;
+      cover_s0      <= in_cover;
+      arc_listed_s0 <= in_arc_listed;
+      record_s0     <= in_record;
+      box_s0        <= in_box;
     end
   end
 
@@ -57,6 +62,7 @@ module slv_binner_test
   logic                        cover_s1;
   logic     [LAYER_W-1:0]      layer_s1;
   logic                        always_s1;
+  logic                        arc_listed_s1;
   logic                        never_s1;
   logic                        opaque_s1;
   logic                        bound_apart_s1;
@@ -91,6 +97,7 @@ module slv_binner_test
       cover_s1       <= cover_s0;
       layer_s1       <= record_s0.layer;
       always_s1      <= record_s0.always_listed;
+      arc_listed_s1  <= arc_listed_s0;
       never_s1       <= record_s0.never_listed;
       opaque_s1      <= record_s0.opaque;
       bound_apart_s1 <= bound_apart;
@@ -130,7 +137,7 @@ module slv_binner_test
       if (cover_s1) begin
         out_pass <= opaque_s1 && !never_s1 && (&edge_inside);
       end else begin
-        out_pass <= always_s1 || (!never_s1 && !bound_apart_s1 && (&edge_inside));
+        out_pass <= always_s1 ? arc_listed_s1 : (!never_s1 && !bound_apart_s1 && (&edge_inside));
       end
     end
   end

@@ -146,6 +146,7 @@ module tb_binner #(
   bit          enabled      [LAYERS];
   bit          opaque       [LAYERS];
   bit          cylinder     [LAYERS];
+  real         aspect       [LAYERS];
 
   // Barrel-distorted tangents, about 90 degrees across
   task automatic make_grid(real strength);
@@ -207,6 +208,7 @@ module tb_binner #(
       enabled[layer]  = 1'b0;
       opaque[layer]   = 1'b0;
       cylinder[layer] = 1'b0;
+      aspect[layer]   = 1.0;
     end
   endtask
 
@@ -221,7 +223,7 @@ module tb_binner #(
       cfg.layer[layer].use_alpha = !opaque[layer];
       cfg.layer[layer].size_a    = to_fp(size_w[layer]);
       cfg.layer[layer].size_b    = to_fp(size_h[layer]);
-      cfg.layer[layer].size_c    = to_fp(1.0);
+      cfg.layer[layer].size_c    = to_fp(aspect[layer]);
     end
     // Entries beyond the build are ignored by the binner
     for (int layer = BUILD_LAYERS; layer < LAYERS; layer++) enabled[layer] = 1'b0;
@@ -256,6 +258,119 @@ module tb_binner #(
   // Reference geometry
   // ---------------------------------------------------------------------------
   // Tangent-plane hit of ray (tx, ty, -1) on a quad, in front of the near plane
+  // Ray (tx, ty, -1) in the cylinder's layer space: eye e and direction d
+  function automatic void cylinder_ray(int layer, real tx, real ty, output real e[3],
+                                       output real d[3]);
+    for (int k = 0; k < 3; k++) begin
+      d[k] = axis[layer][k][0] * tx + axis[layer][k][1] * ty - axis[layer][k][2];
+      e[k] = -(axis[layer][k][0] * axis[layer][3][0] + axis[layer][k][1] * axis[layer][3][1] +
+               axis[layer][k][2] * axis[layer][3][2]);
+    end
+  endfunction
+
+  function automatic bit eye_inside(int layer);
+    real e[3];
+    real d[3];
+    cylinder_ray(layer, 0.0, 0.0, e, d);
+    return e[0] * e[0] + e[2] * e[2] < size_w[layer] * size_w[layer];
+  endfunction
+
+  // Angle about the arc centre and height where the ray meets the far side
+  function automatic void cylinder_far(int layer, real tx, real ty, output real angle,
+                                       output real height);
+    real e [3];
+    real d [3];
+    real a;
+    real b;
+    real c;
+    real t;
+    cylinder_ray(layer, tx, ty, e, d);
+    a = d[0] * d[0] + d[2] * d[2];
+    b = e[0] * d[0] + e[2] * d[2];
+    c = e[0] * e[0] + e[2] * e[2] - size_w[layer] * size_w[layer];
+    t = (-b + $sqrt(b * b - a * c)) / a;
+    angle = $atan2(e[0] + t * d[0], -(e[2] + t * d[2]));
+    height = e[1] + t * d[1];
+  endfunction
+
+  // The first root in front that lands inside the arc and its height
+  function automatic bit cylinder_hit(int layer, real tx, real ty);
+    real e[3];
+    real d[3];
+    real a;
+    real b;
+    real c;
+    real disc;
+    real half_height;
+    cylinder_ray(layer, tx, ty, e, d);
+    a = d[0] * d[0] + d[2] * d[2];
+    b = e[0] * d[0] + e[2] * d[2];
+    c = e[0] * e[0] + e[2] * e[2] - size_w[layer] * size_w[layer];
+    disc = b * b - a * c;
+    if (a == 0.0 || disc < 0.0) return 1'b0;
+    half_height = size_w[layer] * size_h[layer] / aspect[layer] / 2.0;
+    for (int root = 0; root < 2; root++) begin
+      real t;
+      real angle;
+      real height;
+      t = (root == 0) ? (-b - $sqrt(disc)) / a : (-b + $sqrt(disc)) / a;
+      if (t <= 0.0) continue;
+      angle  = $atan2(e[0] + t * d[0], -(e[2] + t * d[2]));
+      height = e[1] + t * d[1];
+      if (angle >= -size_h[layer] / 2.0 && angle <= size_h[layer] / 2.0 &&
+          height >= -half_height && height <= half_height) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Seen from inside: the corner rays' angle and height ranges, grown by
+  // twice the margin, miss the arc
+  function automatic bit cylinder_apart(int layer, real corner_x[4], real corner_y[4]);
+    real angle[4];
+    real height[4];
+    real low;
+    real high;
+    real height_low;
+    real height_high;
+    real half_height;
+    real limit;
+    if (!eye_inside(layer)) return 1'b0;
+    for (int k = 0; k < 4; k++) cylinder_far(layer, corner_x[k], corner_y[k], angle[k], height[k]);
+    low = angle[0];
+    high = angle[0];
+    height_low = height[0];
+    height_high = height[0];
+    for (int k = 1; k < 4; k++) begin
+      if (angle[k] < low) low = angle[k];
+      if (angle[k] > high) high = angle[k];
+      if (height[k] < height_low) height_low = height[k];
+      if (height[k] > height_high) height_high = height[k];
+    end
+    half_height = size_w[layer] * size_h[layer] / aspect[layer] / 2.0;
+    limit = size_h[layer] / 2.0 + 2.0 * MARGIN;
+    if (height_low > half_height + 2.0 * MARGIN || height_high < -half_height - 2.0 * MARGIN) begin
+      return 1'b1;
+    end
+    if (high - low <= 3.14159265358979) begin
+      return (low > limit) || (high < -limit);
+    end
+    // Range through the back of the arc: the smallest positive angle up to the
+    // largest negative one
+    begin
+      real positive_low;
+      real negative_high;
+      positive_low  = 10.0;
+      negative_high = -10.0;
+      for (int k = 0; k < 4; k++) begin
+        if (angle[k] >= 0.0 && angle[k] < positive_low) positive_low = angle[k];
+        if (angle[k] < 0.0 && angle[k] > negative_high) negative_high = angle[k];
+      end
+      return (positive_low > limit) && (negative_high < -limit);
+    end
+  endfunction
+
   function automatic bit quad_hit(int layer, real tx, real ty);
     real d[3];
     real n[3];
@@ -417,6 +532,31 @@ module tb_binner #(
     return gap;
   endfunction
 
+  // Every corner of the box inside the projected polygon, either winding
+  function automatic bit box_inside(real x0, real x1, real y0, real y1);
+    real box_x[4];
+    real box_y[4];
+    bit positive;
+    bit negative;
+    if (polygon_size < 3) return 1'b0;
+    box_x = '{x0, x1, x1, x0};
+    box_y = '{y0, y0, y1, y1};
+    positive = 1'b0;
+    negative = 1'b0;
+    for (int v = 0; v < polygon_size; v++) begin
+      int w;
+      w = (v + 1) % polygon_size;
+      for (int k = 0; k < 4; k++) begin
+        real winding;
+        winding = (polygon_x[w] - polygon_x[v]) * (box_y[k] - polygon_y[v]) -
+                (polygon_y[w] - polygon_y[v]) * (box_x[k] - polygon_x[v]);
+        if (winding > 0.0) positive = 1'b1;
+        if (winding <= 0.0) negative = 1'b1;
+      end
+    end
+    return !(positive && negative);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Cell check
   // ---------------------------------------------------------------------------
@@ -433,6 +573,7 @@ module tb_binner #(
     bit must[LAYERS];
     bit mustnot[LAYERS];
     bit covers[LAYERS];
+    bit covers_sure[LAYERS];
     bit kept[LAYERS];
     int kept_count;
     int kept_lowest;
@@ -472,9 +613,28 @@ module tb_binner #(
       must[layer] = 1'b0;
       mustnot[layer] = !enabled[layer];
       covers[layer] = 1'b0;
+      covers_sure[layer] = 1'b0;
       if (!enabled[layer]) continue;
       if (cylinder[layer]) begin
-        must[layer] = 1'b1;
+        for (int r = 0; r < 32 && !must[layer]; r++) begin
+          for (int c = 0; c < 32; c++) begin
+            real a;
+            real b;
+            a = (real'(c) + 0.5) / 32.0;
+            b = (real'(r) + 0.5) / 32.0;
+            if (cylinder_hit(
+                    layer,
+                    (1 - a) * (1 - b) * corner_x[0] + a * (1 - b) * corner_x[1] +
+                                    (1 - a) * b * corner_x[2] + a * b * corner_x[3],
+                    (1 - a) * (1 - b) * corner_y[0] + a * (1 - b) * corner_y[1] +
+                                    (1 - a) * b * corner_y[2] + a * b * corner_y[3]
+                )) begin
+              must[layer] = 1'b1;
+              break;
+            end
+          end
+        end
+        mustnot[layer] = cylinder_apart(layer, corner_x, corner_y);
         continue;
       end
       // Every pixel centre of the cell
@@ -498,11 +658,12 @@ module tb_binner #(
       end
       project_quad(layer);
       mustnot[layer] = polygon_gap(x0, x1, y0, y1) > 2.0 * MARGIN;
+      // Culling: the corner box grown by the margin inside the projection, so
+      // possible with no margin and sure with twice the margin
       if (opaque[layer]) begin
-        covers[layer] = 1'b1;
-        for (int k = 0; k < 4; k++) begin
-          if (!quad_hit(layer, corner_x[k], corner_y[k])) covers[layer] = 1'b0;
-        end
+        covers[layer] = box_inside(x0, x1, y0, y1);
+        covers_sure[layer] =
+            box_inside(x0 - 2.0 * MARGIN, x1 + 2.0 * MARGIN, y0 - 2.0 * MARGIN, y1 + 2.0 * MARGIN);
       end
       if (must[layer] && mustnot[layer]) begin
         $error("model: layer %0d both hit and apart in cell %0d", layer, cell_index);
@@ -537,9 +698,12 @@ module tb_binner #(
     possible   = 0;
     for (int layer = 0; layer < LAYERS; layer++) begin
       bit culled;
+      bit culled_sure;
       culled = 1'b0;
+      culled_sure = 1'b0;
       for (int above = layer + 1; above < LAYERS; above++) begin
         if (kept[above] && covers[above]) culled = 1'b1;
+        if (kept[above] && covers_sure[above]) culled_sure = 1'b1;
       end
       if (must[layer]) must_total++;
       if (mustnot[layer] && enabled[layer]) mustnot_total++;
@@ -560,7 +724,7 @@ module tb_binner #(
         end
       end
       if (must[layer] && !culled) must_count++;
-      if (!mustnot[layer] && !culled) possible++;
+      if (!mustnot[layer] && !culled_sure) possible++;
     end
     if (dropped > 0 && kept_count != 4) begin
       $error("cell %0d: %0d drops with %0d kept", cell_index, dropped, kept_count);
@@ -714,7 +878,7 @@ module tb_binner #(
   // ---------------------------------------------------------------------------
   // Scenes
   // ---------------------------------------------------------------------------
-  task automatic random_scene(int count, int opaque_percent);
+  task automatic random_scene(int count, int opaque_percent, int cylinder_percent = 0);
     clear_layers();
     for (int layer = 0; layer < count; layer++) begin
       real distance;
@@ -723,10 +887,20 @@ module tb_binner #(
       distance = random_real(0.3, 4.0);
       yaw = random_real(-1.2, 1.2);
       pitch = random_real(-0.8, 0.8);
-      place_layer(layer, random_real(-3.1, 3.1), random_real(-1.4, 1.4), random_real(-3.1, 3.1),
-                  distance * $sin(yaw) * $cos(pitch), distance * $sin(pitch), -distance * $cos(yaw
-                  ) * $cos(pitch), random_real(0.05, 1.5), random_real(0.05, 1.5), $urandom_range(99
-                  ) < opaque_percent);
+      if ($urandom_range(99) < cylinder_percent) begin
+        // Around the eye or off to one side, any arc up to nearly a full turn
+        distance = random_real(0.0, 3.0);
+        place_layer(layer, random_real(-3.1, 3.1), random_real(-0.3, 0.3), random_real(-0.3, 0.3),
+                    distance * $sin(yaw) * $cos(pitch), distance * $sin(pitch), -distance * $cos(yaw
+                    ) * $cos(pitch), random_real(0.5, 3.0), random_real(0.3, 6.2), 1'b0);
+        cylinder[layer] = 1'b1;
+        aspect[layer]   = random_real(0.5, 6.0);
+      end else begin
+        place_layer(layer, random_real(-3.1, 3.1), random_real(-1.4, 1.4), random_real(-3.1, 3.1),
+                    distance * $sin(yaw) * $cos(pitch), distance * $sin(pitch), -distance * $cos(yaw
+                    ) * $cos(pitch), random_real(0.05, 1.5), random_real(0.05, 1.5), $urandom_range(
+                    99) < opaque_percent);
+      end
     end
   endtask
 
@@ -761,6 +935,12 @@ module tb_binner #(
       run_frame();
     end
 
+    // Random cylinders among the quads
+    for (int scene = 0; scene < 4; scene++) begin
+      random_scene(4 + $urandom_range(8), 20, 50);
+      run_frame();
+    end
+
     // Horizon-crossing floor quad below four real layers: no false drop above the horizon
     clear_layers();
     place_layer(0, 0.0, -1.5707963, 0.0, 0.0, -1.6, -20.0, 20.0, 42.0, 1'b0);
@@ -776,6 +956,21 @@ module tb_binner #(
     run_frame();
     $display("floor and rotated quads: %0d cells with at most four possible layers, %0d drops",
              tight_cells, drop_events);
+
+    // A 200 degree cylinder seen from near its axis, behind four real layers:
+    // cells it does not reach must not list it
+    clear_layers();
+    place_layer(0, 2.27, 0.0, 0.0, 0.1, 0.05, -0.1, 2.0, 3.49, 1'b0);
+    cylinder[0] = 1'b1;
+    aspect[0]   = 2.0 * 3.49 / 1.5;
+    for (int layer = 1; layer < 5; layer++) begin
+      place_layer(layer, 0.0, 0.0, 0.0, 0.0, 0.0, -1.0 - 0.2 * layer, 8.0, 8.0, 1'b0);
+    end
+    drop_events = 0;
+    tight_cells = 0;
+    run_frame();
+    $display("wide cylinder: %0d cells with at most four possible layers, %0d drops", tight_cells,
+             drop_events);
 
     // A fifth overlapping layer drops exactly the lowest
     clear_layers();

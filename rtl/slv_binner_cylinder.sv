@@ -1,0 +1,265 @@
+// =============================================================================
+// slv_binner_cylinder.sv : corner rays against cylinders, ahead of the cells
+// =============================================================================
+
+module slv_binner_cylinder
+  import slv_pkg::*;
+  import slv_binner_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    // Radius, central angle and aspect ratio of every layer
+    input fp32_t [LAYER_LIMIT-1:0] layer_radius,
+    input fp32_t [LAYER_LIMIT-1:0] layer_angle,
+    input fp32_t [LAYER_LIMIT-1:0] layer_aspect,
+    input logic                    frame_start,
+
+    // Slice to work on, and the cylinders this eye sees in it
+    input logic                   slice_start,
+    input logic [LAYER_LIMIT-1:0] cylinders,
+    input logic [     CELL_W-1:0] last_cell,
+    input logic [       CELL_W:0] cells_done,
+
+    // Transform table, shared, data on the cycle after a granted read
+    output logic                     table_request,
+    output logic       [LAYER_W-1:0] table_layer,
+    input  logic                     table_grant,
+    input  slv_mat34_t               table_bound,
+
+    // Grid, shared the same way
+    output logic                        grid_request,
+    output logic     [GRID_POINT_W-1:0] grid_point,
+    input  logic                        grid_grant,
+    input  slv_ray_t [             1:0] grid_corner,
+
+    // Cell c needs points c and c + 1
+    output logic [ CELL_W+1:0] points_ready,
+    input  logic [ CELL_W-1:0] query_cell,
+    input  logic [LAYER_W-1:0] query_layer,
+    output logic               query_listed
+);
+
+  // Flags of eight points are kept, so the work runs up to six cells ahead
+  localparam int unsigned RING = 8;
+  localparam int unsigned RING_W = $clog2(RING);
+
+  typedef struct packed {
+    logic               epoch;
+    logic [RING_W-1:0]  slot;
+    logic [LAYER_W-1:0] layer;
+    logic               row;
+    logic               point_last;
+  } arc_tag_t;
+
+  typedef enum logic [1:0] {
+    ARC_IDLE,
+    ARC_POINT,
+    ARC_WAIT,
+    ARC_LAYERS
+  } arc_state_e;
+
+  arc_state_e                   state_q;
+  logic                         epoch_q;
+  logic       [LAYER_LIMIT-1:0] cylinders_q;
+  logic       [LAYER_LIMIT-1:0] remaining_q;
+  logic       [       CELL_W:0] point_q;
+  logic       [       CELL_W:0] last_point_q;
+  slv_ray_t   [            1:0] tangent_q;
+  logic                         read_pending_q;
+  logic                         second_row_q;
+  logic       [    LAYER_W-1:0] read_layer_q;
+  slv_mat34_t                   bound_q;
+  logic                         last_layer_q;
+  logic       [    LAYER_W-1:0] next_layer;
+  logic                         point_free;
+
+  always_comb begin
+    next_layer = '0;
+    for (int layer = LAYER_LIMIT - 1; layer >= 0; layer--) begin
+      if (remaining_q[layer]) next_layer = LAYER_W'(layer);
+    end
+  end
+
+  // Point p reuses the slot of point p - 4, which cell p - 4 has finished with
+  assign point_free = point_q < cells_done + (CELL_W + 1)'(RING);
+
+  assign grid_request  = (state_q == ARC_POINT) && point_free;
+  assign grid_point    = GRID_POINT_W'(point_q);
+  assign table_request = (state_q == ARC_LAYERS) && (|remaining_q) && !read_pending_q;
+  assign table_layer   = next_layer;
+
+  // ---------------------------------------------------------------------------
+  // Point and layer sequence
+  // ---------------------------------------------------------------------------
+  logic point_done;
+
+  assign point_done = (state_q == ARC_LAYERS) && !(|remaining_q) && !read_pending_q &&
+                      !second_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= ARC_IDLE;
+      epoch_q        <= 1'b0;
+      cylinders_q    <= '0;
+      remaining_q    <= '0;
+      point_q        <= '0;
+      last_point_q   <= '0;
+      read_pending_q <= 1'b0;
+      second_row_q   <= 1'b0;
+      read_layer_q   <= '0;
+      last_layer_q   <= 1'b0;
+    end else if (frame_start || slice_start) begin
+      state_q        <= (slice_start && (|cylinders)) ? ARC_POINT : ARC_IDLE;
+      epoch_q        <= !epoch_q;
+      cylinders_q    <= cylinders;
+      remaining_q    <= '0;
+      point_q        <= '0;
+      last_point_q   <= {1'b0, last_cell} + (CELL_W + 1)'(1);
+      read_pending_q <= 1'b0;
+      second_row_q   <= 1'b0;
+    end else begin
+      read_pending_q <= table_request && table_grant;
+      second_row_q   <= read_pending_q;
+      if (table_request && table_grant) begin
+        remaining_q[next_layer] <= 1'b0;
+        read_layer_q            <= next_layer;
+        last_layer_q            <= (remaining_q & ~(LAYER_LIMIT'(1) << next_layer)) == '0;
+      end
+      unique case (state_q)
+        ARC_IDLE: ;
+        ARC_POINT: begin
+          if (grid_request && grid_grant) begin
+            state_q <= ARC_WAIT;
+          end
+        end
+        ARC_WAIT: begin
+          state_q     <= ARC_LAYERS;
+          remaining_q <= cylinders_q;
+        end
+        ARC_LAYERS: begin
+          if (point_done) begin
+            point_q <= point_q + (CELL_W + 1)'(1);
+            state_q <= (point_q == last_point_q) ? ARC_IDLE : ARC_POINT;
+          end
+        end
+        default:  state_q <= ARC_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ARC_WAIT) begin
+      tangent_q <= grid_corner;
+    end
+    if (read_pending_q) begin
+      bound_q <= table_bound;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Corner rays: row k with the fresh entry, then row k + 1 with the held one
+  // ---------------------------------------------------------------------------
+  logic       eval_valid;
+  slv_mat34_t eval_bound;
+  slv_ray_t   eval_tangent;
+  arc_tag_t   eval_tag;
+
+  assign eval_valid   = read_pending_q || second_row_q;
+  assign eval_bound   = read_pending_q ? table_bound : bound_q;
+  assign eval_tangent = read_pending_q ? tangent_q[0] : tangent_q[1];
+
+  always_comb begin
+    eval_tag            = '0;
+    eval_tag.epoch      = epoch_q;
+    eval_tag.slot       = RING_W'(point_q);
+    eval_tag.layer      = read_layer_q;
+    eval_tag.row        = second_row_q;
+    eval_tag.point_last = second_row_q && last_layer_q;
+  end
+
+  logic       arc_valid;
+  arc_tag_t   arc_tag;
+  arc_flags_t arc_flags;
+
+  slv_binner_arc #(
+      .TAG_W($bits(arc_tag_t))
+  ) u_arc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (eval_valid),
+      .in_tangent   (eval_tangent),
+      .in_bound     (eval_bound),
+      .in_radius    (layer_radius[read_layer_q]),
+      .in_half_angle(halve(layer_angle[read_layer_q])),
+      .in_aspect    (layer_aspect[read_layer_q]),
+      .in_tag       (eval_tag),
+      .out_valid    (arc_valid),
+      .out_tag      (arc_tag),
+      .out_flags    (arc_flags)
+  );
+
+  function automatic fp32_t halve(fp32_t value);
+    if (value[30:23] <= 8'd1) return FP32_ZERO;
+    return {value[31], value[30:23] - 8'd1, value[22:0]};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Flags by point slot, layer and row
+  // ---------------------------------------------------------------------------
+  arc_flags_t [RING-1:0][LAYER_LIMIT-1:0][1:0] flags_q;
+  logic                                        arc_current;
+
+  assign arc_current = arc_valid && (arc_tag.epoch == epoch_q);
+
+  always_ff @(posedge clk) begin
+    if (arc_current) begin
+      flags_q[arc_tag.slot][arc_tag.layer][arc_tag.row] <= arc_flags;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      points_ready <= '0;
+    end else if (frame_start || slice_start) begin
+      points_ready <= '0;
+    end else if (arc_current && arc_tag.point_last) begin
+      points_ready <= points_ready + (CELL_W + 2)'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Range test of one cell against one cylinder
+  // ---------------------------------------------------------------------------
+  // Angles wrap at the back of the arc, so a cell whose corners straddle it
+  // overlaps the arc only through a corner inside it.
+  arc_flags_t [3:0] corner;
+  logic             straddle;
+  logic             angle_overlap;
+  logic             height_overlap;
+  logic       [3:0] inside_arc;
+
+  always_comb begin
+    corner[0] = flags_q[RING_W'(query_cell)][query_layer][0];
+    corner[1] = flags_q[RING_W'(query_cell)][query_layer][1];
+    corner[2] = flags_q[RING_W'(query_cell+CELL_W'(1))][query_layer][0];
+    corner[3] = flags_q[RING_W'(query_cell+CELL_W'(1))][query_layer][1];
+    for (int index = 0; index < 4; index++) begin
+      inside_arc[index] = !corner[index].right && !corner[index].left;
+    end
+    straddle = (corner[0].back_right || corner[1].back_right || corner[2].back_right ||
+                corner[3].back_right) &&
+               (corner[0].back_left || corner[1].back_left || corner[2].back_left ||
+                corner[3].back_left);
+    if (straddle) begin
+      angle_overlap = |inside_arc;
+    end else begin
+      angle_overlap = !(corner[0].right && corner[1].right && corner[2].right && corner[3].right) &&
+                      !(corner[0].left && corner[1].left && corner[2].left && corner[3].left);
+    end
+    height_overlap = !(corner[0].above && corner[1].above && corner[2].above && corner[3].above) &&
+                     !(corner[0].below && corner[1].below && corner[2].below && corner[3].below);
+    // The eye outside the radius is not tested here, so such a cylinder is listed
+    query_listed = !corner[0].eye_inside || (angle_overlap && height_overlap);
+  end
+
+endmodule
