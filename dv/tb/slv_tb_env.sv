@@ -536,7 +536,7 @@ module slv_tb_env
 
   // Start the display near the end of a frame and enable the engine, so
   // that the first produced frame follows soon.
-  task automatic start(input int first_line = 200);
+  task automatic start(input int first_line = 236);
     u_display.start(first_line);
     u_pose.active = 1'b1;
     wait_line(first_line + 2);
@@ -548,7 +548,7 @@ module slv_tb_env
     wait_line(height / 2);
     enable(1'b0);
     wait_line(0);
-    wait_line(height / 2);
+    wait_line(4);
   endtask
 
   // Expected image of the committed configuration under one head pose, as

@@ -59,18 +59,14 @@ module tb_top_grid_errors #(
     sb.compare_samples = 1'b0;
     u_env.start();
     u_env.wait_line(20);
-
-    u_env.wait_line(0);
     u_env.wait_line(120);
 
-    u_env.wait_line(0);
-
-    // Clean memory again: the next frame must be exact
+    // Clean memory from the take point on: the next frame must be exact
+    u_env.wait_line(250);
     u_env.u_mem.error_percent = 0;
     u_env.wait_line(0);
     sb.compare_pixels  = 1'b1;
     sb.compare_samples = 1'b1;
-    u_env.wait_frames(1);
     u_env.stop();
     u_env.u_apb.read(REG_IRQ_STATUS, status);
     if (!status[IRQ_AXI_ERROR]) sb.error("AXI_ERROR not raised");

@@ -42,9 +42,9 @@ module tb_top_late_pose #(
     u_env.wait_frames(1);
 
     // Three late windows, each answered just after it closes
-    u_env.wait_line(40);
+    u_env.wait_line(8);
     u_env.u_pose.late_windows = 3;
-    u_env.wait_line(200);
+    u_env.wait_line(110);
     if (u_env.u_pose.late_windows != 0) sb.error("the pose source saw fewer windows than asked");
     u_env.u_apb.read(REG_IRQ_STATUS, status);
     if (!status[IRQ_LATE_POSE]) sb.error("LATE_POSE not raised");

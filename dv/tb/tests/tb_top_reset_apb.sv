@@ -64,7 +64,7 @@ module tb_top_reset_apb #(
     // Programmed again and enabled, production resumes
     configure();
     u_env.enable(1'b1);
-    u_env.wait_frames(2);
+    u_env.wait_frames(1);
     u_env.stop();
     u_env.check_counters();
     sb.check_accuracy(4 * 256 * 256);

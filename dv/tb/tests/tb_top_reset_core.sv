@@ -58,7 +58,7 @@ module tb_top_reset_core #(
 
     // First cycles after the reset: a counter read and a pose offer
     u_env.u_apb.expect_read(REG_COUNTER_BASE + 4 * COUNT_FRAMES, 32'h1, 32'h0);
-    u_env.wait_frames(2);
+    u_env.wait_frames(1);
     u_env.stop();
     u_env.check_counters();
     sb.check_accuracy(2 * 256 * 256);

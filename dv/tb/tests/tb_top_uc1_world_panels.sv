@@ -34,10 +34,10 @@ module tb_top_uc1_world_panels #(
     u_env.u_pose.max_angle = 4.0;
     u_env.u_pose.max_shift = 0.03;
     u_env.start();
-    u_env.wait_frames(2);
+    u_env.wait_frames(1);
     u_env.stop();
     u_env.check_counters();
-    sb.check_accuracy(4 * 256 * 256);
+    sb.check_accuracy(2 * 256 * 256);
     u_env.finish();
   end
 

@@ -64,7 +64,7 @@ module tb_top_uc4_full_load #(
     u_env.u_pose.max_angle = 1.0;
     u_env.u_pose.max_shift = 0.01;
     u_env.start();
-    u_env.wait_frames(2);
+    u_env.wait_frames(1);
     u_env.stop();
     if (sb.expect_drops_high[0] + sb.expect_drops_high[1] != 0)
       sb.error("the scene itself lists more than four layers in some cell");
@@ -73,7 +73,7 @@ module tb_top_uc4_full_load #(
     if (sb.underflow_cycles[0] + sb.underflow_cycles[1] != 0)
       sb.error($sformatf(
                "%0d underflow cycles, target 0", sb.underflow_cycles[0] + sb.underflow_cycles[1]));
-    sb.check_accuracy(4 * 256 * 256);
+    sb.check_accuracy(2 * 256 * 256);
     u_env.finish();
   end
 

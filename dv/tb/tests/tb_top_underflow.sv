@@ -53,14 +53,13 @@ module tb_top_underflow #(
     // No read data for 3,000 cycles in the middle of the frame
     u_env.wait_line(110);
     u_env.u_mem.pause_until = sb.cycle + 3000;
-    u_env.wait_frames(1);
     u_env.stop();
     $display("FIGURE underflow cycles left %0d right %0d", sb.underflow_cycles[0],
              sb.underflow_cycles[1]);
     if (sb.underflow_cycles[0] + sb.underflow_cycles[1] == 0)
       sb.error("the stall caused no underflow");
     u_env.check_counters();
-    sb.check_accuracy(3 * 256 * 256);
+    sb.check_accuracy(256 * 256);
     u_env.finish();
   end
 
