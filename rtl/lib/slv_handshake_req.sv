@@ -26,7 +26,9 @@ module slv_handshake_req #(
   logic       ack_sync;
 
   // The synchronizer starts high, so after a reset no request is raised until
-  // the other side's acknowledge has been seen low.
+  // the other side's acknowledge has been seen low. A reset of this half must
+  // also hold the acknowledging half in reset, because otherwise that half can
+  // answer the withdrawn request late and the answer is taken for the next one.
   slv_sync_bit #(
       .STAGES     (STAGES),
       .RESET_VALUE(1'b1)
