@@ -26,6 +26,7 @@ module slv_stream_out_check
     input logic [COORD_W-1:0] write_row,
     input logic [COORD_W-1:0] write_col,
     input logic [        1:0] queue_count,
+    input logic [        2:0] stale_count,
     input logic               fetch_valid,
     input logic [TDATA_W-1:0] axis_tdata,
     input logic               axis_tvalid,
@@ -159,6 +160,12 @@ module slv_stream_out_check
       restart |=> (BEAT_COUNT_W'(queue_count) + BEAT_COUNT_W'(fetch_valid) <= BEAT_COUNT_W'(1)))
   else $error("%m: beats from before line 0 kept past the restart");
 
+  // Beats of earlier slots are always among those held
+  a_stale_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stale_count <= BEAT_COUNT_W'(queue_count) + BEAT_COUNT_W'(fetch_valid))
+  else $error("%m: %0d stale beats counted, %0d held", stale_count, queue_count + fetch_valid);
+
   a_tvalid_known :
   assert property (@(posedge clk) rst_n |-> !$isunknown(axis_tvalid))
   else $error("%m: TVALID unknown");
@@ -205,6 +212,7 @@ bind slv_stream_out slv_stream_out_check u_stream_out_check (
     .write_row          (blend_out_tag.row),
     .write_col          (blend_out_tag.col),
     .queue_count        (queue_count),
+    .stale_count        (stale_count),
     .fetch_valid        (fetch_valid),
     .axis_tdata         (axis_tdata),
     .axis_tvalid        (axis_tvalid),
