@@ -83,10 +83,11 @@ module slv_binner_cylinder
   // Point p reuses the slot of point p - 4, which cell p - 4 has finished with
   assign point_free = point_q < cells_done + (CELL_W + 1)'(RING);
 
-  assign grid_request  = (state_q == ARC_POINT) && point_free;
-  assign grid_point    = GRID_POINT_W'(point_q);
-  assign table_request = (state_q == ARC_LAYERS) && (|remaining_q) && !read_pending_q;
-  assign table_layer   = next_layer;
+  assign grid_request = (state_q == ARC_POINT) && point_free;
+  assign grid_point = GRID_POINT_W'(point_q);
+  assign table_request = ((state_q == ARC_WAIT) || (state_q == ARC_LAYERS)) && (|remaining_q) &&
+                         !read_pending_q;
+  assign table_layer = next_layer;
 
   // ---------------------------------------------------------------------------
   // Point and layer sequence
@@ -129,12 +130,12 @@ module slv_binner_cylinder
         ARC_IDLE: ;
         ARC_POINT: begin
           if (grid_request && grid_grant) begin
-            state_q <= ARC_WAIT;
+            state_q     <= ARC_WAIT;
+            remaining_q <= cylinders_q;
           end
         end
         ARC_WAIT: begin
-          state_q     <= ARC_LAYERS;
-          remaining_q <= cylinders_q;
+          state_q <= ARC_LAYERS;
         end
         ARC_LAYERS: begin
           if (point_done) begin

@@ -798,6 +798,7 @@ module tb_binner #(
   // One frame through the binner, lists read as a ray generator would
   // ---------------------------------------------------------------------------
   int unsigned first_cell_latency = 0;
+  int unsigned cylinder_first_cell = 0;
   int unsigned worst_first_cell = 0;
   int unsigned worst_cell_cycles = 0;
   int unsigned drop_events = 0;
@@ -972,6 +973,21 @@ module tb_binner #(
     $display("wide cylinder: %0d cells with at most four possible layers, %0d drops", tight_cells,
              drop_events);
 
+    // Sixteen cylinders: the first cell waits for the corner rays of all of them
+    begin
+      int unsigned quad_worst;
+      quad_worst = worst_first_cell;
+      worst_first_cell = 0;
+      clear_layers();
+      for (int layer = 0; layer < 16; layer++) begin
+        place_layer(layer, 0.4 * layer, 0.0, 0.0, 0.05, 0.0, -0.05, 1.0 + 0.1 * layer, 2.0, 1'b0);
+        cylinder[layer] = 1'b1;
+      end
+      run_frame();
+      cylinder_first_cell = worst_first_cell;
+      worst_first_cell = quad_worst;
+    end
+
     // A fifth overlapping layer drops exactly the lowest
     clear_layers();
     for (int layer = 2; layer < 7; layer++) begin
@@ -1031,6 +1047,11 @@ module tb_binner #(
              mustnot_total, drops_total);
     $display("first cell listed %0d cycles after the transforms (worst), worst cell %0d cycles",
              worst_first_cell, worst_cell_cycles);
+    $display("first cell with sixteen cylinders listed after %0d cycles", cylinder_first_cell);
+    if (cylinder_first_cell > 200) begin
+      $error("first cell with sixteen cylinders took %0d cycles, limit 200", cylinder_first_cell);
+      errors++;
+    end
     if (worst_first_cell > 200) begin
       $error("first cell took %0d cycles, limit 200", worst_first_cell);
       errors++;
