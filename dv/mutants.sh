@@ -105,7 +105,12 @@ run_row() {
   mkdir -p "$copy"
   git -C "$root" archive HEAD | tar -x -C "$copy"
 
-  local status
+  # A line that has moved is found again by its text, if that text is unique
+  local status matches
+  if [ "$(sed -n "${line}p" "$copy/$file" | sed -e 's/^\s*//')" != "$old" ]; then
+    matches=$(sed -e 's/^\s*//' "$copy/$file" | grep -n -x -F -- "$old" | cut -d: -f1)
+    [ "$(wc -w <<<"$matches")" -eq 1 ] && line=$matches
+  fi
   if [ "$(sed -n "${line}p" "$copy/$file" | sed -e 's/^\s*//')" != "$old" ]; then
     status="line gone"
   else
