@@ -146,7 +146,7 @@ Each test runs in its own folder ``build/test/<name>/``, where its log is kept a
    * - old, new
      - Text of the line before and after the fault, without indentation
 
-``make mutants`` applies each fault to its own copy of the repository under ``build/mutants/<id>/`` and runs its test there. A row is reported as caught, survived, no build, or line gone (the line no longer holds the old text). The target is not part of continuous integration yet.
+``make mutants`` applies each fault to its own copy of the repository under ``build/mutants/<id>/`` and runs its test there. A line that has moved is found again by its text where that text occurs once in the file. A row is reported as caught, survived, no build, or line gone (no line holds the old text). The target is not part of continuous integration yet.
 
 5. Lint Waivers
 ===============
