@@ -515,6 +515,18 @@ module slv_tb_env
     return layer;
   endfunction
 
+  // A world-locked cylinder with its own texture
+  function automatic tb_layer_t cylinder(input tb_pose_t pose, input real radius,
+                                         input real central_angle, input real aspect, input int w0,
+                                         input int h0, input int seed, input int format = FMT_RGBA8,
+                                         input bit use_alpha = 1'b0, input bit straight = 1'b0);
+    tb_layer_t layer;
+    layer = quad(pose, radius, central_angle, w0, h0, seed, format, use_alpha, straight);
+    layer.cylinder = 1'b1;
+    layer.size_c = aspect;
+    return layer;
+  endfunction
+
   task automatic commit();
     u_apb.write(REG_COMMIT, 32'h1);
   endtask
