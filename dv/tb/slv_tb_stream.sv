@@ -70,7 +70,7 @@ module slv_tb_stream
         head.cycle = sb.cycle;
         head.underflow = 1'b0;
         head.refilled = 1'b0;
-        if (!lost) pending.push_back(head);
+        pending.push_back(head);
       end
 
       // The head slot is served, or marked as underflow
