@@ -211,6 +211,10 @@ module slv_binner
   logic                    cylinder_grid_request;
   logic [GRID_POINT_W-1:0] cylinder_grid_point;
   logic                    cell_grid_read;
+  logic [      CELL_W+1:0] points_ready;
+  logic                    any_cylinder_q;
+  logic                    arc_ready;
+  logic                    arc_listed;
 
   for (genvar layer = 0; layer < MAX_LAYERS; layer++) begin : g_visible
     assign visible[layer] = cdc_eye_active.layer[layer].enable &&
@@ -633,10 +637,6 @@ module slv_binner
   // ---------------------------------------------------------------------------
   // Cylinders seen from inside, by the reach of the corner rays
   // ---------------------------------------------------------------------------
-  logic [CELL_W+1:0] points_ready;
-  logic              any_cylinder_q;
-  logic              arc_ready;
-  logic              arc_listed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
