@@ -24,6 +24,9 @@ slv_cfg_take.sv
 slv_cfg_counters.sv
 slv_cfg_cdc.sv
 slv_frame_ctrl.sv
+slv_setup_seed.sv
+slv_setup_program.sv
+slv_setup_operand.sv
 slv_setup.sv
 slv_grid_ring.sv
 slv_grid_fetch.sv
@@ -41,6 +44,8 @@ slv_raygen_pkg.sv
 slv_raygen_interp.sv
 slv_raygen_walk.sv
 slv_raygen.sv
+slv_lane_pipe.sv
+slv_lane_level.sv
 slv_lane.sv
 slv_fetch_gather.sv
 slv_fetch_tag.sv
