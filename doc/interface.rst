@@ -505,14 +505,14 @@ The display is divided into cells of 32 x 32 pixels. For each slice, eye, cell a
 
 For a quad, the layer's rectangle is transformed into eye space, clipped against the near plane z = -2^-10, and projected to the tangent plane. The cell's region is the axis-aligned bounding box of its four corner tangent pairs, grown by the margin m = 2^-10 on every side. The layer is listed when the projected polygon and the grown box overlap. Because every pixel ray of the cell is a convex combination of its corner rays, a quad that any pixel centre of the cell hits in front of the near plane is always listed.
 
-A cylinder is listed when the eye is outside its radius and its bounding box, projected in the same way, overlaps the grown box. Seen from inside the radius, a cylinder is listed when the range of angle and height that the cell's corner rays reach, grown by the margin, overlaps the arc and its height.
+A cylinder whose radius does not contain the eye is listed in every cell. Seen from inside the radius, a cylinder is listed when the range of angle and height that the cell's corner rays reach, grown by the margin, overlaps the arc and its height. For this test the margin is m radians of angle and m metres of height.
 
 A test checks listings in two ways. A layer that the reference finds hit by any pixel centre of the cell must be listed or dropped. A layer whose separation from the cell's ungrown box exceeds 2 m must not be listed. Cases between the two are not checked.
 
 10.2 Culling, Keeping and Drops
 -------------------------------
 
-An opaque quad is a quad layer with USE_ALPHA clear. When every corner ray of a cell hits an opaque quad inside its rectangle in front of the near plane, by at least the margin, every listed layer of lower priority is culled in that cell. Culled layers are not drops.
+An opaque quad is a quad layer with USE_ALPHA clear. When the cell's box of corner tangent pairs, grown by the margin m, lies inside the opaque quad's clipped projection, every listed layer of lower priority is culled in that cell. Culled layers are not drops.
 
 The remaining layers are kept in priority order, highest index first, up to four per cell. Each layer beyond the fourth is dropped, counted once per cell and slice in its eye's drop counter, and raises that eye's DROP event. The dropped layers are always the lowest in priority. Kept layers are blended in index order, lowest index at the back.
 
