@@ -10,7 +10,7 @@ NPROC        ?= $(shell nproc)
 TEST_LIST    := dv/tests.list
 TEST_TIMEOUT  ?= 180
 # Known failures get a shorter limit, so that hung ones cannot stretch the run
-KNOWN_TIMEOUT ?= 60
+KNOWN_TIMEOUT ?= 30
 
 RTL_LIST   := rtl/slv_rtl.f
 CHECK_LIST := rtl/slv_check.f

@@ -99,7 +99,7 @@ A test is registered by one line of ``dv/tests.list``. Lines that start with ``#
 4.2 Results
 -----------
 
-Each test runs in its own folder ``build/test/<name>/``, where its log is kept as ``sim.log``. The tests run in parallel, one per core. A test fails when the simulator exits with a non-zero status, when it runs longer than the wall-clock limit (``TEST_TIMEOUT``, 180 s by default, or ``KNOWN_TIMEOUT``, 60 s, for a known failure), when its log holds a line starting with ``FAIL``, or when its log holds no line starting with ``PASS``. The result of each test is one of the statuses in the following table.
+Each test runs in its own folder ``build/test/<name>/``, where its log is kept as ``sim.log``. The tests run in parallel, one per core. A test fails when the simulator exits with a non-zero status, when it runs longer than the wall-clock limit (``TEST_TIMEOUT``, 180 s by default, or ``KNOWN_TIMEOUT``, 30 s, for a known failure), when its log holds a line starting with ``FAIL``, or when its log holds no line starting with ``PASS``. The result of each test is one of the statuses in the following table.
 
 .. list-table::
    :header-rows: 1
