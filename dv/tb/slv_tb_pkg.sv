@@ -14,6 +14,7 @@ package slv_tb_pkg;
   localparam real NEAR_PLANE = 1.0 / 1024.0;
   localparam real EDGE_SLACK = 1.0 / 128.0;
   localparam real LEVEL_SLACK = 1.0 / 8.0;
+  localparam int ALTERNATIVE_LAYERS = 4;
   localparam int REG_WORDS = 'h1400 / 4;
   localparam int T_TAKE = 3000;
   localparam bit [255:0] UNWRITTEN_BEAT = {8{32'hDEAD_BEEF}};
@@ -531,10 +532,11 @@ package slv_tb_pkg;
     int                     eye;
     int                     row;
     int                     width;
-    logic            [29:0] pixel    [];
-    logic            [29:0] alt_pixel[];
-    bit                     ambiguous[];
-    tb_lane_expect_t        lane     [];
+    logic            [29:0] pixel       [];
+    logic            [29:0] alt_pixel   [];
+    int                     alternatives[];
+    bit                     ambiguous   [];
+    tb_lane_expect_t        lane        [];
 
     function new(input int frame_number, input int eye_index, input int top_row,
                  input int display_width);
@@ -543,7 +545,8 @@ package slv_tb_pkg;
       row = top_row;
       width = display_width;
       pixel = new[2 * display_width];
-      alt_pixel = new[2 * display_width];
+      alt_pixel = new[2 * display_width * (1 << ALTERNATIVE_LAYERS)];
+      alternatives = new[2 * display_width];
       ambiguous = new[2 * display_width];
       lane = new[2 * display_width * LAYER_LIMIT];
     endfunction
@@ -1045,7 +1048,7 @@ package slv_tb_pkg;
       tb_mat_t m[LAYER_LIMIT];
       bit keep[LAYER_LIMIT];
       tb_hit_t hit[4];
-      real lambda[4], rx, ry, colour[3], alt_colour[3], rgba[4], alt_rgba[4];
+      real lambda[4], rx, ry, colour[3], rgba[4], alt_rgba[4];
       bit has_length[4];
       int c, r, index, level;
       tb_lane_expect_t wanted;
@@ -1131,34 +1134,42 @@ package slv_tb_pkg;
         end
       end
 
-      // Blend back to front over the background
+      // Blend back to front over the background. Each layer that may take
+      // either of two values does so on its own, so every combination of
+      // them is an accepted result.
       for (int p = 0; p < 2 * cfg.width; p++) begin
+        int either[$];
         c = p % cfg.width;
         r = top_row + p / cfg.width;
-        for (int k = 0; k < 3; k++) begin
-          colour[k] = cfg.background[10*k+:10] / 1023.0;
-          alt_colour[k] = colour[k];
-        end
-        result.ambiguous[p] = 0;
+        either.delete();
         for (int n = 0; n < LAYER_LIMIT; n++) begin
-          wanted = result.lane[p*LAYER_LIMIT+n];
-          if (!wanted.listed) continue;
-          colour[0] = wanted.red + (1.0 - wanted.alpha) * colour[0];
-          colour[1] = wanted.green + (1.0 - wanted.alpha) * colour[1];
-          colour[2] = wanted.blue + (1.0 - wanted.alpha) * colour[2];
-          if (wanted.alt_valid) begin
-            result.ambiguous[p] = 1;
-            alt_colour[0] = wanted.alt_red + (1.0 - wanted.alt_alpha) * alt_colour[0];
-            alt_colour[1] = wanted.alt_green + (1.0 - wanted.alt_alpha) * alt_colour[1];
-            alt_colour[2] = wanted.alt_blue + (1.0 - wanted.alt_alpha) * alt_colour[2];
-          end else begin
-            alt_colour[0] = wanted.red + (1.0 - wanted.alpha) * alt_colour[0];
-            alt_colour[1] = wanted.green + (1.0 - wanted.alpha) * alt_colour[1];
-            alt_colour[2] = wanted.blue + (1.0 - wanted.alpha) * alt_colour[2];
-          end
+          if (result.lane[p*LAYER_LIMIT+n].listed && result.lane[p*LAYER_LIMIT+n].alt_valid
+              && either.size() < ALTERNATIVE_LAYERS)
+            either.push_back(n);
         end
-        result.pixel[p] = dither(c, r, colour);
-        result.alt_pixel[p] = dither(c, r, alt_colour);
+        result.ambiguous[p] = (either.size() != 0);
+        result.alternatives[p] = 1 << either.size();
+        for (int choice = 0; choice < (1 << either.size()); choice++) begin
+          for (int k = 0; k < 3; k++) colour[k] = cfg.background[10*k+:10] / 1023.0;
+          for (int n = 0; n < LAYER_LIMIT; n++) begin
+            bit other;
+            wanted = result.lane[p*LAYER_LIMIT+n];
+            if (!wanted.listed) continue;
+            other = 0;
+            foreach (either[k]) if (either[k] == n && choice[k]) other = 1;
+            if (other) begin
+              colour[0] = wanted.alt_red + (1.0 - wanted.alt_alpha) * colour[0];
+              colour[1] = wanted.alt_green + (1.0 - wanted.alt_alpha) * colour[1];
+              colour[2] = wanted.alt_blue + (1.0 - wanted.alt_alpha) * colour[2];
+            end else begin
+              colour[0] = wanted.red + (1.0 - wanted.alpha) * colour[0];
+              colour[1] = wanted.green + (1.0 - wanted.alpha) * colour[1];
+              colour[2] = wanted.blue + (1.0 - wanted.alpha) * colour[2];
+            end
+          end
+          result.alt_pixel[p*(1<<ALTERNATIVE_LAYERS)+choice] = dither(c, r, colour);
+          if (choice == 0) result.pixel[p] = result.alt_pixel[p*(1<<ALTERNATIVE_LAYERS)];
+        end
       end
       return result;
     endfunction

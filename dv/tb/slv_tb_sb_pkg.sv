@@ -91,6 +91,7 @@ package slv_tb_sb_pkg;
     real                   largest_texel_error;
     bit                    compare_pixels;
     bit                    compare_samples;
+    int                    details_printed;
     int                    largest_pose_latency;
     int                    largest_lead;
     int                    smallest_lead;
@@ -125,6 +126,7 @@ package slv_tb_sb_pkg;
       largest_texel_error = 0.0;
       compare_pixels = 1;
       compare_samples = 1;
+      details_printed = 0;
       clear_latency();
       produced_slots  = 0;
       produced_cycles = 0;
@@ -454,6 +456,7 @@ package slv_tb_sb_pkg;
       logic           [29:0] background;
       int                    index;
       int nominal, alternate, best;
+      int closest;
       longint key;
       mode = mode_of(frame);
       if (mode == MODE_IGNORE) return;
@@ -524,8 +527,15 @@ package slv_tb_sb_pkg;
       if (!compare_pixels) return;
 
       nominal = channel_error(data[29:0], rp.pixel[index]);
-      alternate = channel_error(data[29:0], rp.alt_pixel[index]);
-      best = (alternate < nominal) ? alternate : nominal;
+      closest = 0;
+      best = nominal;
+      for (int k = 1; k < rp.alternatives[index]; k++) begin
+        alternate = channel_error(data[29:0], rp.alt_pixel[index*(1<<ALTERNATIVE_LAYERS)+k]);
+        if (alternate < best) begin
+          best = alternate;
+          closest = k;
+        end
+      end
       pixels_checked++;
       if (rp.ambiguous[index]) pixels_ambiguous++;
       if (best <= 1) pixels_within_one++;
@@ -539,9 +549,21 @@ package slv_tb_sb_pkg;
               row,
               data[29:0],
               rp.pixel[index],
-              rp.alt_pixel[index],
+              rp.alt_pixel[index*(1<<ALTERNATIVE_LAYERS)+closest],
               best
               ));
+      if (best > 3 && details_printed < 6) begin
+        details_printed++;
+        for (int n = 0; n < LAYER_LIMIT; n++) begin
+          tb_lane_expect_t w;
+          w = rp.lane[index*LAYER_LIMIT+n];
+          if (!w.listed) continue;
+          $display(
+              "DETAIL   layer %0d: inside %0d edge %0d lod %0.4f level %0d rgba %0.4f %0.4f %0.4f %0.4f, other %0d rgba %0.4f %0.4f %0.4f %0.4f",
+              n, w.in_rect, w.near_edge, w.lambda, w.level, w.red, w.green, w.blue, w.alpha,
+              w.alt_valid, w.alt_red, w.alt_green, w.alt_blue, w.alt_alpha);
+        end
+      end
     endfunction
 
     // -------------------------------------------------------------------------
