@@ -43,7 +43,9 @@ The parts of the testbench are listed in the following table. All of them sit in
      - Harness
      - Clocks, resets, the block, the models, scene helpers, counter checks, verdict
 
-The core clock runs 3.4 times faster than the APB clock. Only cycle counts matter, so the time unit is left at the default. The display of most tests is 256 x 256 with 288 slots per line, which gives about 349 core cycles per line, and 276 lines per frame. LEAD_LINES is 11, LEAD_CYCLES is 600 and POSE_WINDOW is 500, so the pose-to-pixel bound is about 3,740 cycles and the blanking meets the specification's minimum with 274 lines. The display starts near the end of a frame, so the first produced frame follows about 22,000 cycles after the engine is enabled.
+The core clock runs 3.4 times faster than the APB clock. Only cycle counts matter, so the time unit is left at the default. The display of most tests is 256 x 256 with 288 slots per line, which gives about 349 core cycles per line, and 276 lines per frame. LEAD_LINES is 11, LEAD_CYCLES is 600 and POSE_WINDOW is 500, so the pose-to-pixel bound is about 3,740 cycles and the blanking meets the specification's minimum with 274 lines. The display starts 40 lines before the end of a frame, so the first produced frame follows about 14,000 cycles after the engine is enabled, and a test stops the engine in the middle of its last produced frame.
+
+The line-start strobe and the TREADY of the line's first slot come in the same cycle. The plusarg ``+slot_delay=N`` moves every slot N cycles after its strobe, for a display whose pipe starts later.
 
 Tests drive and sample every task-driven signal on the falling clock edge, one time unit after the edge. This gives the same order of events in the simulator and in Verilator, which resumes waiting tasks after the block's own clock edge.
 
@@ -97,11 +99,13 @@ Where the specification lets a result vary, the model gives every allowed result
    * - Case
      - Rule
    * - LOD within 1/8 of an integer
-     - Either neighbouring level is accepted for that layer and pixel
+     - Either neighbouring level is accepted for that layer and pixel, independently for each such layer of the pixel (up to four)
    * - Hit within 1/128 texel of a layer edge
      - The layer may count as hit or missed for that pixel
    * - Layer separation from a cell between zero and 2 m
      - The listing may go either way, so the expected drops are a range
+   * - Grid rows whose read failed
+     - Rays are unknown, so tests that fail grid reads pause the pixel and sample checks for that frame
    * - Opaque cover within 2% of the rectangle's edge at a cell corner
      - Culling may go either way, so the lowest expected drop count is zero
    * - Slot after an underflow
@@ -219,9 +223,17 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - The frame completes, later frames show the background, production resumes
      - R14, R15
    * - top_axi_errors
-     - SLVERR and DECERR on 5% of reads for a frame, three stray beats
+     - SLVERR and DECERR on 5% of texel reads for a frame, three stray beats
      - AXI_ERRORS and PROTOCOL_ERRORS counted, AXI_ERROR and PROTOCOL_ERROR raised, the next frame exact
      - R16
+   * - top_grid_errors
+     - SLVERR and DECERR on 30% of grid reads for a frame
+     - AXI_ERRORS counts each failed read once, no hang, the next frame exact
+     - R16
+   * - top_cylinders
+     - A wall of 6.2 radians turned so that its seam faces a viewer off its axis, and a drum seen from outside its radius
+     - Cylinder intersection, seam wrap of the u derivative, level selection within 1/8 of a boundary
+     - Use case 3
    * - top_regs, top_regs_layers4
      - Register map at 16 and at 4 layers
      - Reset values, implemented bits, byte strobes, PSLVERR on read-only and unmapped offsets, W1C interrupt status, ``irq``, counter reads during a core reset, accesses in the first cycle after each reset
