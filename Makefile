@@ -149,7 +149,7 @@ elab-lib:
 # the target. Yosys's ABC needs a short TMPDIR.
 FORMAL_TASKS   := slv_fetch_tag.prove slv_fifo.flops slv_fifo.flops_pow2 slv_fifo.ram \
                   slv_handshake.prove slv_rr_arbiter.three slv_rr_arbiter.nine \
-                  slv_stream_out.prove
+                  slv_stream_out.prove slv_stream_out.order
 FORMAL_TIMEOUT ?= 600
 
 .PHONY: formal

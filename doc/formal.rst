@@ -14,7 +14,7 @@ The proofs are unbounded. The tag pipeline is proved by k-induction at depth 2, 
 2. Proofs
 =========
 
-The proofs, their sizes and their results are listed in the following table. Run times were measured on 8 cores with all proofs running at once, and the whole target took 1 minute 37 seconds.
+The proofs, their sizes and their results are listed in the following table. Run times were measured on 8 cores with all proofs running at once, and the whole target took 3 minutes 22 seconds. On fewer cores the proofs share them, and the target takes longer.
 
 .. list-table::
    :header-rows: 1
@@ -32,56 +32,63 @@ The proofs, their sizes and their results are listed in the following table. Run
      - smtbmc, bitwuzla
      - Full, k-induction at depth 2
      - PASS
-     - 97 s
+     - 156 s
    * - slv_fifo.flops
      - slv_fifo, register storage
      - DEPTH = 3, WIDTH = 4
      - abc pdr
      - Full
      - PASS
-     - 7 s
+     - 6 s
    * - slv_fifo.flops_pow2
      - slv_fifo, register storage
      - DEPTH = 4, WIDTH = 4
      - abc pdr
      - Full
      - PASS
-     - 13 s
+     - 9 s
    * - slv_fifo.ram
      - slv_fifo, RAM storage and head queue
      - DEPTH = 5, RAM_MIN_DEPTH = 4, WIDTH = 4
      - abc pdr
      - Full
      - PASS
-     - 23 s
+     - 13 s
    * - slv_handshake.prove
      - slv_handshake_req and slv_handshake_ack on two clocks
      - STAGES = 2, clock half periods of 1 or 2 base cycles, answer within 2 base cycles
      - abc pdr
      - Full
      - PASS
-     - 91 s
+     - 71 s
    * - slv_rr_arbiter.three
      - slv_rr_arbiter
      - N = 3
      - abc pdr
      - Full
      - PASS
-     - 5 s
+     - 3 s
    * - slv_rr_arbiter.nine
      - slv_rr_arbiter
      - N = 9, the size of the read arbiter
      - abc pdr
      - Full
      - PASS
-     - 9 s
+     - 7 s
    * - slv_stream_out.prove
      - slv_stream_out with slv_pixel_buffer
      - MAX_WIDTH = 4, every input free
      - abc pdr
      - Full
      - PASS
-     - 15 s
+     - 10 s
+   * - slv_stream_out.order
+     - slv_stream_out with slv_pixel_buffer
+     - 2 x 2 display, 3 lines a frame, MAX_WIDTH = 2
+     - abc pdr
+     - Full
+     - PASS
+     - 198 s
 
 The tag pipeline is proved at 4 lines, below the smallest shipped slice of 16. The pipeline has the same structure at every size, and 4 lines already let a lookup, a hit on a pending line, an allocation and a release meet on one line in one cycle. At 4 lines the order queue of the fill unit uses register storage, while at 16 and more it uses the RAM variant, which ``slv_fifo.ram`` proves on its own.
 
@@ -142,8 +149,8 @@ The invariants that close the induction are listed in the following table. Each 
      - The stage registers hold the lookups that the harness issued
    * - i_valid, i_used, i_line_tag
      - Valid bits and tags equal those of the shadow lines
-   * - i_line_match
-     - The compare result held in stage 2 equals a fresh compare against the valid lines
+   * - i_line_match, i_match_idle
+     - The compare result held in stage 2 equals a fresh compare against the valid lines, and is empty with no lookup there
    * - i_inflight, i_alloc_count
      - The in-flight bits and the allocation count match the shadow queue
    * - i_entry_number, i_entry_distinct
@@ -225,7 +232,7 @@ Each requester has a counter of the grants that other requesters take while it r
 3.5 Stream Output
 -----------------
 
-Every input of the stream output is free, including the display strobes and the configuration. The properties are listed in the following table.
+In ``slv_stream_out.prove`` every input of the stream output is free, including the display strobes and the configuration. The properties are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -238,6 +245,22 @@ Every input of the stream output is free, including the display strobes and the 
      - TVALID is low while the reset is asserted
    * - a_padding
      - The TDATA bits above the pixel are zero
+
+In ``slv_stream_out.order`` the harness models the display, frame control and the pixel producer. The display starts its lines in order and offers each slot of an active line by raising TREADY until the transfer. Frame control takes once in each vertical blanking, which flips the frame parity and counts the frame. The producer offers the frame's pixels in quad order at the fetch head, and each released pixel leaves the blend one cycle later with data that encodes its frame count, row and column. Because the display offers each slot exactly once, the properties in the following table show that every slot receives exactly one pixel in raster order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - a_slot_served
+     - TREADY is never held for 3 cycles without a transfer
+   * - a_slot_user
+     - A transfer carries TUSER exactly in slot (0, 0)
+   * - a_slot_last
+     - A transfer carries TLAST exactly in the last slot of a line
+   * - a_slot_pixel
+     - A transfer carries the background, or the pixel of its own slot and frame while the frame is produced
 
 4. Assumptions
 ==============
@@ -265,6 +288,10 @@ The assumptions of each harness model the unit's parent and are listed in the fo
      - No push while full and no pop while empty
    * - slv_handshake
      - The answer comes within 2 base cycles of the acknowledging half starting to hold
+   * - slv_stream_out.order
+     - A line starts only after every slot of the line before has been taken, and line 0 only after a take
+   * - slv_stream_out.order
+     - The display runs on through a core reset, and the checks start at the first line 0 after it
    * - slv_rr_arbiter
      - An accept comes only with a grant
 
@@ -287,7 +314,7 @@ The proofs leave out what the following table lists.
    * - slv_handshake
      - Clock ratios above 2, metastability, and reset pulses shorter than a base cycle
    * - slv_stream_out
-     - One transfer per slot in raster order, which needs a display model, and the pixel data against the blend input
+     - Displays larger than 2 x 2, lines of fixed length that start whether or not their slots were taken, configuration changes, and a take missed in a blanking
    * - all
      - The units that hold them, except where section 4 models the parent
 
@@ -296,7 +323,7 @@ The proofs leave out what the following table lists.
 
 Without the cross reset of section 3.3, a reset of the requesting half alone breaks the four-phase order. The acknowledging half can answer the withdrawn request before it sees the request fall, and the requester, already idle, can raise a new request while that stale acknowledge is still high, and then take it as its own. The proof finds this in a trace of 47 steps. The configuration crossing avoids it by holding both halves in reset while either domain reset is asserted, so every instance of the pair must keep that structure.
 
-The properties without a concurrent counterpart in a bound checker are listed in the following table.
+The properties without a concurrent counterpart in a bound checker are listed in the following table. The slot properties a_slot_user, a_slot_last and a_slot_pixel need the display's position, so the display pipe sink of the top-level testbench checks them in simulation instead.
 
 .. list-table::
    :header-rows: 1
@@ -313,7 +340,7 @@ The properties without a concurrent counterpart in a bound checker are listed in
      - slv_cfg_cdc_check
    * - a_wait_bound
      - slv_rr_arbiter_check
-   * - a_reset_quiet
+   * - a_reset_quiet, a_slot_served
      - slv_stream_out_check
 
 7. Proof Sensitivity
@@ -354,3 +381,6 @@ Each proof was also run with a fault planted in a copy of the RTL, or with a bou
    * - slv_stream_out
      - Beat on the port dropped at a flush
      - a_beat_held, step 6
+   * - slv_pixel_buffer
+     - A pixel counted present one column before it is written
+     - a_slot_pixel, step 5

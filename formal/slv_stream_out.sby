@@ -1,9 +1,10 @@
 # =============================================================================
-# slv_stream_out.sby : proof of the stream output port rules
+# slv_stream_out.sby : proofs of the stream output port rules and order
 # =============================================================================
 
 [tasks]
 prove
+order
 
 [options]
 mode prove
@@ -12,8 +13,9 @@ mode prove
 abc pdr
 
 [script]
-read_slang slv_pkg.sv slv_ram_1r1w.sv slv_pixel_buffer.sv slv_stream_out.sv slv_stream_out_props.sv --top slv_stream_out_props
-prep -top slv_stream_out_props
+prove: read_slang slv_pkg.sv slv_ram_1r1w.sv slv_pixel_buffer.sv slv_stream_out.sv slv_stream_out_props.sv --top slv_stream_out_props
+order: read_slang slv_pkg.sv slv_ram_1r1w.sv slv_pixel_buffer.sv slv_stream_out.sv slv_stream_order_props.sv --top slv_stream_order_props
+prep
 memory_map
 
 [files]
@@ -21,4 +23,5 @@ memory_map
 ../rtl/lib/slv_ram_1r1w.sv
 ../rtl/slv_pixel_buffer.sv
 ../rtl/slv_stream_out.sv
-slv_stream_out_props.sv
+prove: slv_stream_out_props.sv
+order: slv_stream_order_props.sv
