@@ -5,7 +5,7 @@ Silvester-LCE Formal Proofs
 1. Method
 =========
 
-Each proof has a harness module in ``formal/`` that is the top of the proof. The harness instantiates the unit, leaves its inputs free except for the assumptions stated in section 4, and keeps its own shadow state written from the architecture and the interface specification. The properties are immediate assertions evaluated in every cycle, because the proof front end accepts no sequence operators. Internal signals are read through hierarchical references. Most properties are also written as concurrent SVA in the unit's bound checker, so the simulator checks them on every test. Section 6 lists those that are not yet. The invariants of section 3.1 serve the proof alone.
+Each proof has a harness module in ``formal/`` that is the top of the proof. The harness instantiates the unit, leaves its inputs free except for the assumptions stated in section 4, and keeps its own shadow state written from the architecture and the interface specification. The proofs run in SymbiYosys on Yosys's SystemVerilog reader, which accepts no sequence operators, so the properties are immediate assertions evaluated in every cycle. Internal signals are read through hierarchical references. Most properties are also written as concurrent SVA in the unit's bound checker, so the simulator checks them on every test. Section 6 lists those that are not yet. The invariants of section 3.1 serve the proof alone.
 
 The proofs are unbounded. The tag pipeline is proved by k-induction at depth 2, closed by the invariants listed with its properties. The other proofs use property-directed reachability (PDR), which needs no invariants. Every harness holds its reset in the first cycle and starts from arbitrary values in every register that has no reset.
 
