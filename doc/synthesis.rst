@@ -1,0 +1,291 @@
+==============================
+Silvester-LCE Synthesis Timing
+==============================
+
+1. Flow
+=======
+
+The block is synthesized flat at the default build (MAX_LAYERS 16, LANES_PER_EYE 4, CACHE_KIB 32, MAX_WIDTH 1920) against the ASAP7 slow-corner libraries, with the constraints of ``syn/slv_top.sdc``. Every unit is also synthesized alone at its own default parameters, with ``syn/slv_unit.sdc``, so a failing unit is found without the 40 minutes that the whole block takes. ``make synth`` runs all of them and writes ``build/synth/summary.txt``, ``make synth-top`` and ``make synth-<unit>`` run one. The targets run outside CI. The tool behind each step and its version are listed in ``tools/README.rst``.
+
+A run fails when synthesis stops with an error, when a line of the constraints is not executed, or when a report is missing. Each run folder holds the netlist and the reports in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``results.txt``, ``cells.txt``, ``area.txt``
+     - Cell count, registers, area and cell usage
+   * - ``clocks.txt``
+     - Worst setup slack of each clock over register and macro pins and output ports
+   * - ``units.txt``
+     - Worst slack of every unit instance, timed with wires and with pin loads alone
+   * - ``unit_paths.txt``, ``unit_paths_pins.txt``
+     - The worst path of every unit instance, in both timings
+   * - ``endpoints.txt``, ``endpoints_pins.txt``
+     - The worst endpoints of the design
+   * - ``estimate.txt``
+     - The latest paths and the largest operators behind the estimated slack
+
+A unit instance is the first instance named ``u_*`` below the top, or below an eye (``g_eye[1].u_eye.g_lane[2].u_lane``).
+
+2. Slack Figures
+================
+
+Three slacks are reported, and they differ in how wires are counted. The estimated slack comes from a rough placement whose wire and clock-tree figures are fitted to the router, and it is the figure that synthesis sizes the cells for. The wire slack times the netlist with ideal clocks and with wires whose length follows the area of the whole design, so it is pessimistic inside a large design. The pin slack leaves wires out, so it is optimistic. The routed slack lies between the last two.
+
+Synthesis trades spare time for area, so the estimated slack of a unit that meets the clock is small by design. A unit whose wire slack is negative has no margin for layout, and its worst path is the one to cut first. Buffer trees are built in synthesis for nets that reach eight or more register or macro pins, so the reports do not count such a net as one unbuffered load.
+
+3. Libraries and Macros
+=======================
+
+The libraries are those of the open flow's ASAP7 platform at the slow corner, as listed in the following table. The cells that the platform bars for layout (``*x1p*_ASAP7*``, ``*xp*_ASAP7*``, ``SDF*`` and ``ICG*``) are barred in synthesis too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Library
+     - Files
+   * - Standard cells, regular threshold, SS corner
+     - ``asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_211120`` (INVBUF ``_220122``), ``asap7sc7p5t_SEQ_RVT_SS_nldm_220123``
+   * - Register file macros
+     - ``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46`` (Liberty and LEF)
+   * - Technology and cell LEF
+     - ``asap7_tech_1x_201209``, ``asap7sc7p5t_28_R_1x_220121a``
+
+RAMs above 4,096 bits are built from the 1R1W register file macros, because synthesis, like the open flow, builds arrays from flip-flops only up to that size. The define ``SLV_SYNTH_MACROS`` selects the tiled body of ``rtl/lib/slv_ram_macro_1r1w.sv`` inside the RAM wrapper, and simulation keeps the behavioural array. For each RAM the macro kind with the least total area is chosen. Rows of macros are selected by the upper address bits, and the read row is registered with the read so that the output holds while ``rd_en`` is low, as in the behavioural model. Addresses past the depth read as zero and are never written. Every macro is written with its mask all ones. No one-port RAM is used, so the fakeram macros are not needed.
+
+The RAMs that map to macros at the default build are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits
+     - Instances
+     - Macros each
+   * - Setup register files
+     - 512 x 32
+     - 3
+     - 4 x ``fakeregfile_128x64``
+   * - Transform table
+     - 32 x 384
+     - 10
+     - 9 x ``fakeregfile_32x46``
+   * - Binner cell lists
+     - 128 x 57
+     - 2
+     - 1 x ``fakeregfile_128x64``
+   * - Binner layer records
+     - 16 x 466
+     - 2
+     - 11 x ``fakeregfile_32x46``
+   * - Texel cache banks
+     - 128 x 128
+     - 32
+     - 2 x ``fakeregfile_128x64``
+   * - Texel fetch skid FIFO
+     - 256 x 406
+     - 2
+     - 14 x ``fakeregfile_128x64``
+   * - Latency FIFO
+     - 512 x 326
+     - 2
+     - 24 x ``fakeregfile_128x64``
+   * - Pixel buffer
+     - 5,760 x 30
+     - 2
+     - 45 x ``fakeregfile_128x64``
+
+The macro models in ``syn/models/`` are written from the Liberty pins: a write at ``wclk`` under ``wen_in`` and the mask, and a read at ``rclk`` under ``ren_in`` that holds its data otherwise. The test ``tb_slv_ram_macro`` checks the tiled RAM against a word model at the sizes above.
+
+4. Constraints of a Unit
+========================
+
+A unit built alone has the clocks of the block. Its ports sit between two units, so each input arrives at a quarter of the period and each output is due a quarter of the period before the edge, and both hold for 5% of the period. Outputs drive 1 fF. In a unit with both clocks, the ports to and from the register file and the APB reset belong to ``pclk``. Setup uncertainty is 50 ps and hold uncertainty is 20 ps.
+
+5. Results
+==========
+
+The results at 2,350 ps are given in the following table, as measured by ``make synth``. The first row is the whole block, and the other rows are the units built alone. The estimated slack is that of the layout estimate, and the wire and pin slacks are the worst over all endpoints of the design in the two timings of section 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Cells
+     - Area (um2)
+     - Estimated slack (ps)
+     - Wire slack, clk (ps)
+     - Wire slack, pclk (ps)
+     - Pin slack (ps)
+   * - ``slv_top``
+     - 2,280,964
+     - 437,269
+     - 43
+     - -590
+     - 3620
+     - 220
+   * - ``slv_setup``
+     - 18,984
+     - 5,660
+     - 8
+     - -118
+     - no clock
+     - 231
+   * - ``slv_frame_ctrl``
+     - 3,420
+     - 557
+     - 140
+     - 68
+     - no clock
+     - 262
+   * - ``slv_lane``
+     - 139,898
+     - 24,417
+     - 0
+     - -427
+     - no clock
+     - 42
+   * - ``slv_texel_fetch``
+     - 187,924
+     - 46,655
+     - 3
+     - -70
+     - no clock
+     - 462
+   * - ``slv_axi_read``
+     - 1,554
+     - 261
+     - 217
+     - 345
+     - no clock
+     - 362
+   * - ``slv_binner``
+     - 122,847
+     - 19,769
+     - 20
+     - -316
+     - no clock
+     - 206
+   * - ``slv_raygen``
+     - 28,337
+     - 4,190
+     - 1
+     - -276
+     - no clock
+     - 184
+   * - ``slv_filter``
+     - 25,551
+     - 3,370
+     - 30
+     - -80
+     - no clock
+     - 229
+   * - ``slv_blend``
+     - 16,700
+     - 2,503
+     - 10
+     - -87
+     - no clock
+     - 236
+   * - ``slv_stream_out``
+     - 2,394
+     - 12,716
+     - 234
+     - 18
+     - no clock
+     - 396
+   * - ``slv_regs``
+     - 46,611
+     - 8,178
+     - 4312
+     - no clock
+     - 4541
+     - 4549
+   * - ``slv_cfg_cdc``
+     - 57,126
+     - 9,576
+     - 545
+     - 477
+     - 4878
+     - 755
+   * - ``slv_grid_fetch``
+     - 105,978
+     - 16,118
+     - 290
+     - 203
+     - no clock
+     - 498
+
+The block holds 2,280,964 cells, of which 580,112 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block takes about 40 minutes on eight threads, and the lanes' floating-point units make up about a quarter of its gates.
+
+Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. With wires from the die area, the unit instances of the block in the following table have negative slack. Each path named there is the worst of its unit, and the lanes' and binners' paths recur in every instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Wire slack (ps)
+     - Pin slack (ps)
+     - Worst path
+   * - Lane (``g_lane[1]`` of the right eye)
+     - -590
+     - 254
+     - ``sum_s5`` to ``exponent_s6`` and ``round_sig_s6`` of a fused multiply-add: the six-step leading-zero shift of the 64-bit sum, the rounding of the significand and the exponent correction in one stage
+   * - Binner (right eye)
+     - -454
+     - 349
+     - The same stage of the multiply-adds in ``u_prep``
+   * - Ray generator (right eye)
+     - -331
+     - 336
+     - The same stage of the multiply-adds in ``u_interp``
+   * - Filter (``g_filter[0]`` of the left eye)
+     - -229
+     - 283
+     - ``texel_s2`` to ``product_s3``: the alpha select and the 16 x 16 premultiply product in one stage
+   * - Blend (right eye)
+     - -229
+     - 251
+     - ``rest_add`` to ``product_multiply``: the layer factor times the transmittance and colour of the partial result
+   * - Slice setup
+     - -129
+     - 404
+     - ``sum_s5`` to ``round_sig_s6`` of the multiply-add, as in the lane
+
+The routed slack of the filter (section 6) is 252 ps where its wire slack alone is -80 ps, so the wire slack is far too pessimistic for a unit of that size. The lanes, binners and ray generators are the units with the least margin, and all three share the normalizing stage of ``slv_fp_fma``. Splitting that stage in two (leading-zero count and a first shift, then the last shifts, the rounding and the exponent) adds one clock to the multiply-add latency and gives the most margin for layout.
+
+6. Layout of One Unit
+=====================
+
+``make pnr`` synthesizes one unit (``PNR_UNIT``, by default ``slv_axi_read``) and takes it through placement, clock tree and routing in the open flow, from ``syn/config.mk`` and ``syn/slv_unit.sdc``. The routed unit is timed at both corners by ``syn/pnr_report.tcl``, and the target fails on a routing DRC or on negative setup or hold slack at either corner.
+
+The floorplan is sized for 45% utilization, and the flow runs at the slow corner (WC) with both corners timed (WC and BC). The routed units are listed in the following table, where ``slv_axi_read`` is the default of ``make pnr`` and ``slv_filter`` was run with ``PNR_UNIT=slv_filter``. Both routed with no DRC error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout
+     - Area (um2)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+   * - ``slv_axi_read``
+     - 2,730
+     - 341
+     - 673
+     - 35
+     - 906
+     - 24
+   * - ``slv_filter``
+     - 28,731
+     - 3,595
+     - 252
+     - 56
+     - 1,313
+     - 19
+
+The routed netlists were not checked for equivalence with the RTL.
