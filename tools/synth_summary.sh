@@ -3,7 +3,7 @@
 # synth_summary.sh : table of synthesis results and failing units
 # =============================================================================
 # Usage: tools/synth_summary.sh FOLDER DESIGN..
-# Fails if a design has no summary or a unit of the block misses its clock.
+# Fails if a design has no summary. Negative slack is listed, not failed.
 set -u
 
 folder=$1
