@@ -25,6 +25,10 @@ lint_off -rule UNUSEDSIGNAL -file "*slv_eye.sv" -match "*'filter_blend_tag'*"
 // leaves their top bit unread
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_setup.sv" -match "*'read_b_index_s1'*"
 
+// The texel fetch checker takes the whole pixel tag and reads only the fields
+// that its properties name
+lint_off -rule UNUSEDSIGNAL -file "*rtl/check/slv_texel_fetch_check.sv" -match "*'lane_fetch_tag'*"
+
 // -----------------------------------------------------------------------------
 // Unit frames
 // -----------------------------------------------------------------------------
