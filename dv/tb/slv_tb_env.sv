@@ -649,6 +649,8 @@ module slv_tb_env
   task automatic finish();
     sb.report_cover();
     sb.report_pixels();
+    $display("FIGURE slot to transfer at most %0d cycles left, %0d right", u_left.longest_lag,
+             u_right.longest_lag);
     report_bus();
     report_latency();
     if (sb.errors == 0) begin
