@@ -8,8 +8,7 @@ module slv_binner
 #(
     parameter int unsigned EYE = 0,
     parameter int unsigned MAX_LAYERS = 16,
-    parameter int unsigned LANES_PER_EYE = 4,
-    parameter int unsigned MAX_WIDTH = 1920
+    parameter int unsigned LANES_PER_EYE = 4
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -51,10 +50,8 @@ module slv_binner
 
   localparam int unsigned SLOT_W = $clog2(MAX_LAYERS);
   localparam int unsigned SLOT_COUNT_W = $clog2(MAX_LAYERS + 1);
-  localparam int unsigned CELLS_MAX = MAX_WIDTH / CELL_SIZE;
   localparam int unsigned LIST_DEPTH = 2 * (1 << CELL_W);
   localparam int unsigned TEST_LATENCY = 4;
-  localparam int unsigned PACK_LATENCY = 3;
 
   typedef enum logic [3:0] {
     CELL_IDLE,

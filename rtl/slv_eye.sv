@@ -113,8 +113,7 @@ module slv_eye
   slv_binner #(
       .EYE          (EYE),
       .MAX_LAYERS   (MAX_LAYERS),
-      .LANES_PER_EYE(LANES_PER_EYE),
-      .MAX_WIDTH    (MAX_WIDTH)
+      .LANES_PER_EYE(LANES_PER_EYE)
   ) u_binner (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -157,9 +156,7 @@ module slv_eye
   logic                                raygen_eye_frame_done;
 
   slv_raygen #(
-      .EYE          (EYE),
-      .LANES_PER_EYE(LANES_PER_EYE),
-      .MAX_WIDTH    (MAX_WIDTH)
+      .LANES_PER_EYE(LANES_PER_EYE)
   ) u_raygen (
       .clk                       (clk),
       .rst_n                     (rst_n),

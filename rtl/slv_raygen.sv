@@ -6,9 +6,7 @@ module slv_raygen
   import slv_pkg::*;
   import slv_raygen_pkg::*;
 #(
-    parameter int unsigned EYE = 0,
-    parameter int unsigned LANES_PER_EYE = 4,
-    parameter int unsigned MAX_WIDTH = 1920
+    parameter int unsigned LANES_PER_EYE = 4
 ) (
     input logic            clk,
     input logic            rst_n,

@@ -29,26 +29,31 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_setup.sv" -match "*'read_b_index_s1'
 // that its properties name
 lint_off -rule UNUSEDSIGNAL -file "*rtl/check/slv_texel_fetch_check.sv" -match "*'lane_fetch_tag'*"
 
-// -----------------------------------------------------------------------------
-// Unit frames
-// -----------------------------------------------------------------------------
-// A port-only frame reads none of its inputs or parameters. Each pair below is
-// removed when its unit is written.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_frame_ctrl.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_frame_ctrl.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_grid_fetch.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_grid_fetch.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_axi_read.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_axi_read.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_binner.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_binner.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_raygen.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_raygen.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_lane.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_lane.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_texel_fetch.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_texel_fetch.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_blend.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_blend.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_stream_out.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/slv_stream_out.sv"
+// Units take the whole configuration, table entry or pixel tag and read only
+// the fields that concern them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_grid_fetch.sv" -match "*'cdc_grid_global'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_raygen.sv" -match "*'cdc_eye_global'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_stream_out.sv" -match "*'cdc_eye_global'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_stream_out.sv" -match "*'blend_out_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_stream_out.sv" -match "*'fetch_out_head_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_binner.sv" -match "*'read_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_binner.sv" -match "*'table_binner_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_texel_fetch.sv" -match "*'head_payload'*"
+
+// SLVERR and DECERR both set RRESP[1], which alone marks a failed read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_axi_read.sv" -match "*'axi_rresp'*"
+
+// The grid fetch counts the four beats of a line and needs no RLAST, and its
+// line count per row is sized for the widest display
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_grid_fetch.sv" -match "*'axi_grid_beat'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_grid_fetch.sv" -match "*'lines_per_row'*"
+
+// Credits bound the skid and latency FIFOs, so their counts are not read; the
+// skid full flag is read by the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_texel_fetch.sv" -match "*'skid_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_texel_fetch.sv" -match "*'skid_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_texel_fetch.sv" -match "*'latency_count'*"
+
+// Each over step passes on one layer fewer, so the last step's rest is empty
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_blend.sv" -match "*'rest_add'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_blend.sv" -match "*'layer'*"

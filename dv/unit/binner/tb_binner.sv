@@ -51,8 +51,7 @@ module tb_binner #(
   slv_binner #(
       .EYE          (0),
       .MAX_LAYERS   (BUILD_LAYERS),
-      .LANES_PER_EYE(LANES),
-      .MAX_WIDTH    (1920)
+      .LANES_PER_EYE(LANES)
   ) u_dut (
       .clk                       (clk),
       .rst_n                     (rst_n),

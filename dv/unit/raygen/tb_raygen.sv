@@ -47,9 +47,7 @@ module tb_raygen #(
   logic                                            frame_done;
 
   slv_raygen #(
-      .EYE          (0),
-      .LANES_PER_EYE(LANES),
-      .MAX_WIDTH    (1920)
+      .LANES_PER_EYE(LANES)
   ) u_dut (
       .clk                       (clk),
       .rst_n                     (rst_n),
