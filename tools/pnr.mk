@@ -21,3 +21,7 @@ PNR_REPORT = cd $1 && \
                PNR_UNIT=$2 PNR_NETLIST=$(abspath $1/synth/netlist.v) PNR_SDC=$(abspath syn/slv_unit.sdc) \
                OPENROAD_EXE=$(PNR_EXE) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl run >report.log 2>&1 && \
              $(CURDIR)/tools/pnr_check.sh . $2
+
+# $(call PNR_EQUIV,folder,unit)
+PNR_EQUIV = SYN_LIST=$(SYN_LIST) SYN_DEFINES="$(SYN_DEFINES)" SYN_LIBS="$(SYN_LIBS)" \
+            tools/pnr_equiv.sh $1 $2
