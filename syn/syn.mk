@@ -62,3 +62,4 @@ pnr:
 	@$(call PNR_RUN,$(PNR_BUILD),$(PNR_UNIT),$(PNR_BUILD)/synth/netlist.v,syn/slv_unit.sdc) \
 	  || { echo "pnr $(PNR_UNIT): flow failed, log in $(PNR_BUILD)/flow.log"; exit 1; }
 	@$(call PNR_REPORT,$(PNR_BUILD),$(PNR_UNIT))
+	@$(call PNR_EQUIV,$(PNR_BUILD),$(PNR_UNIT))
