@@ -259,7 +259,7 @@ The routed slack of the filter (section 6) is 252 ps where its wire slack alone 
 6. Layout of One Unit
 =====================
 
-``make pnr`` synthesizes one unit (``PNR_UNIT``, by default ``slv_axi_read``) and takes it through placement, clock tree and routing in the open flow, from ``syn/config.mk`` and ``syn/slv_unit.sdc``. The routed unit is timed at both corners by ``syn/pnr_report.tcl``, and the target fails on a routing DRC or on negative setup or hold slack at either corner.
+``make pnr`` synthesizes one unit (``PNR_UNIT``, by default ``slv_axi_read``) and takes it through placement, clock tree and routing in the open flow, from ``syn/config.mk`` and ``syn/slv_unit.sdc``. The routed unit is timed at both corners by ``syn/pnr_report.tcl`` and proved equal to its RTL from a reset held for two clocks. The target fails on a routing DRC, on negative setup or hold slack at either corner, or on a proof that does not pass.
 
 The floorplan is sized for 45% utilization, and the flow runs at the slow corner (WC) with both corners timed (WC and BC). The routed units are listed in the following table, where ``slv_axi_read`` is the default of ``make pnr`` and ``slv_filter`` was run with ``PNR_UNIT=slv_filter``. Both routed with no DRC error.
 
@@ -274,11 +274,11 @@ The floorplan is sized for 45% utilization, and the flow runs at the slow corner
      - Setup BC (ps)
      - Hold BC (ps)
    * - ``slv_axi_read``
-     - 2,730
+     - 2,735
      - 341
-     - 673
-     - 35
-     - 906
+     - 669
+     - 37
+     - 901
      - 24
    * - ``slv_filter``
      - 28,731
@@ -288,4 +288,4 @@ The floorplan is sized for 45% utilization, and the flow runs at the slow corner
      - 1,313
      - 19
 
-The routed netlists were not checked for equivalence with the RTL.
+The routed netlist of ``slv_axi_read`` is proved equal to its RTL.
