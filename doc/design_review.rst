@@ -20,129 +20,129 @@ The plan was reviewed before design work by readers who had only the requirement
      - Four full-width layers per eye at 1920 x 1920 need about 2.4 times the bus, because a 64-line slice cannot hold a 241-line tile row and every tile is fetched three times.
      - High
      - None in the design, because the cache size is the requirements'. The budget states the refetch factor, and the full-load test runs at 256 x 256.
-     - not yet written
+     - top_uc4_full_load reports bus occupancy at 256 x 256; no full-size frame test yet (known issue)
    * - R2
      - A pose port that is always ready and overwritten by each handshake gives up to 82,000 cycles from handshake to pixel.
      - High
      - The port is ready only in a window ending at each boundary, so the bound is the window plus the lead.
-     - not yet written
+     - frame_ctrl (window edges), top_uc2_pose_latency
    * - R3
      - Rounding LOD 0.45 to level 0 gives 1.87 texels per pixel, and four such layers exceed the bus at 256 x 256.
      - High
      - Superseded by S3: the level is rounded up.
-     - not yet written
+     - lane_geometry (level rounded up), top_uc4_full_load (bytes per pixel)
    * - R4
      - With two or three lanes, fixed lane slots put two layers of a cell on one lane and halve the rate.
      - Medium
      - Kept layers are packed into the fewest passes, and a layer keeps its lane only where that adds no pass.
-     - not yet written
+     - binner_lanes2, binner_lanes3, binner_lanes4, top_uc1_lanes2, top_uc1_lanes3
    * - R5
      - A single-cycle tag loop of compare, hit reduction, victim write and stall does not close at 2.35 ns for a 256-line slice.
      - Medium
      - The lookup is pipelined with a bypass, and victims are preselected from registered state.
-     - not yet written
+     - fetch_default (lookups one, two and three clocks after a miss), ``make synth``
    * - R6
      - A floor quad whose horizon crosses a slice, or a wide cylinder seen from near its axis, is listed in cells it does not cover and pushes out a real layer.
      - High
      - Quads are clipped at a near plane, projected and tested with separating axes. Cylinders seen from inside are tested by angle and height range.
-     - not yet written
+     - binner_lanes4 (floor quad, rotated quads, wide cylinder beside four layers)
    * - R7
      - A magnified panel where one line serves many quads: counts that rose per lookup and fell per sample went below zero.
      - High
      - Counts are kept in samples. A lookup adds the quad's pixels using the line, and each leaving sample subtracts one.
-     - not yet written
+     - fetch_default (8 pixels per texel), slv_fetch_tag_check count assertions
    * - R8
      - The first grid rows of a frame were fetched before the take point with the old grid base and width.
      - Medium
      - The first three rows are fetched after the take, and slice 0's binner waits for them.
-     - not yet written
+     - grid_fetch (base and width change), top_grid_change
    * - R9
      - Short blanking puts slice 0's boundary before the take point, so slice 0 uses the old layer table.
      - Medium
      - Slice 0 waits for the take's work, the minimum blanking is specified, and a shorter one raises a timing error.
-     - not yet written
+     - frame_ctrl (minimum blanking and one line below), top_quad_world_min_blank
    * - R10
      - One underflow cycle delays every later pixel by a slot, and the lag never shrinks.
      - High
      - The stream is locked to the display's slots, fills an empty slot with the background, discards late pixels and restarts at every line 0.
-     - not yet written
+     - stream_out_small (whole missing row pair), top_underflow
    * - R11
      - A core reset while software has half-written the pending table reloads a torn configuration, and frame control cannot find its place after the reset.
      - High
      - A committed copy is made in the pclk domain at COMMIT, and the timing port gives the line index.
-     - not yet written
+     - regs_cdc, frame_ctrl (core reset mid-frame), top_reset_core
    * - R12
      - A commit that changes V_TOTAL from 1950 to 280 puts slice 0's boundary on a line the old frame never reaches.
      - Medium
      - A new V_TOTAL applies from the next line 0.
-     - not yet written
+     - frame_ctrl (V_TOTAL 1950 to 280 and back)
    * - R13
      - With two lanes and four layers per cell the engine falls a slice behind, a waiting setup's pose is overwritten and a request is lost.
      - Medium
      - Setup starts when its bank frees with the newest pose, every unserved boundary counts a late slice, and at most one setup waits.
-     - not yet written
+     - frame_ctrl (busy bank, late slices, one waiting setup)
    * - R14
      - ENABLE was shadowed, yet an APB reset was expected to stop the core through it.
      - Low
      - ENABLE crosses as a synchronized level.
-     - not yet written
+     - frame_ctrl (ENABLE falling mid-frame), regs_cdc
    * - R15
      - After a short reset of one side, the other side's old acknowledge is taken as new.
      - Medium
      - Four-phase handshakes, and no new request before the acknowledge has fallen.
-     - not yet written
+     - regs_cdc (resets during reads and takes, access in the first cycle after each reset), lib_handshake, ``make formal`` (slv_handshake)
    * - R16
      - R beats arrive after a core reset for reads issued before it.
      - Low
      - The interconnect shares the core reset. A beat with no read outstanding is discarded and counted.
-     - not yet written
+     - axi_read (stray beats), top_axi_errors
    * - R17
      - Full load needs about 80% of the bus during active lines, and a slice that must pin more lines than it holds limits the run-ahead.
      - Low
      - Stated in the budget.
-     - not yet written
+     - fetch_smallest (rate reported), top_uc4_full_load
    * - S1
      - A small layer stays in the cache across frames, so an image rewritten in memory is never read again.
      - High
      - The caches are invalidated at each take point after the previous frame has drained.
-     - not yet written
+     - fetch_default (memory rewritten at the invalidation)
    * - S2
      - Underflow took two clocks per missing pixel, so a missing row overran its line and shifted later pixels.
      - High
      - After an underflow cycle, each following missing slot gets the background at once, one per clock.
-     - not yet written
+     - stream_out_small (missing row pair at 1.21 clocks per slot), ``make formal`` (slv_stream_out.order)
    * - S3
      - Four layers at 1.4 texels per pixel round to level 0 and need about 150% of the bus with no reuse.
      - High
      - The level is the LOD rounded up, and the LOD bias lets software trade bandwidth for sharpness.
-     - not yet written
+     - lane_geometry, top_lod_clamp
    * - S4
      - After a core reset the display height and V_TOTAL reach the core only at the take, too late for slice 0 of the next frame.
      - Medium
      - After a core reset or a rise of ENABLE the core takes the committed copy at once and applies its timing at once.
-     - not yet written
+     - frame_ctrl (immediate take with the new V_TOTAL at once)
    * - S5
      - An APB reset during a take gives the core a copy with some fields reset, which it then displays.
      - Medium
      - The core keeps its request up until the acknowledge has stayed high for four cycles after the capture, and discards the copy otherwise.
-     - not yet written
+     - regs_cdc (APB reset during a take)
    * - S6
      - At a cylinder's opening one quad hits both the near and the far surface, and the derivative across them picks a tiny level.
      - Medium
      - Derivatives are taken only between pixels on the same surface, with a level per surface.
-     - not yet written
+     - lane_geometry (cylinders with the eye outside, per-surface derivatives)
    * - M1
      - A hit on a line filled long ago carried that fill's sequence number, which the release count lapped, so the FIFO head waited forever.
      - High
      - A hit on a line with no fill in flight carries the current release count, and the sequence numbers span twice the fills possible during a sample's wait.
-     - ``make model`` (fill_order)
+     - ``make model`` (fill_order), ``make formal`` (slv_fetch_tag)
    * - M2
      - The victim chosen from registered state was hit by the allocating stage in the same cycle and then evicted with a sample pending.
      - High
      - The victim register skips a line hit in the same cycle.
-     - ``make model`` (tag_pipeline)
+     - ``make model`` (tag_pipeline), ``make formal`` (slv_fetch_tag), fetch_default
    * - M3
      - A compare-stage hit on the line that the allocating stage evicts in the same cycle counted a sample on the new line.
      - High
      - That hit becomes a miss.
-     - ``make model`` (tag_pipeline)
+     - ``make model`` (tag_pipeline), ``make formal`` (slv_fetch_tag), fetch_default
