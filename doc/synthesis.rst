@@ -288,4 +288,4 @@ The floorplan is sized for 45% utilization, and the flow runs at the slow corner
      - 1,313
      - 19
 
-The routed netlist of ``slv_axi_read`` is proved equal to its RTL.
+The routed netlist of ``slv_axi_read`` is proved equal to its RTL. The proof of ``slv_filter`` ends without an answer after 20 minutes, because the flow does not yet keep the stages of synthesis that guide the proof through the filter's products.
