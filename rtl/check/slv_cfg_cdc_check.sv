@@ -9,6 +9,8 @@ module slv_cfg_cdc_check
     input logic                               rst_n,
     input logic                               pclk,
     input logic                               presetn,
+    input logic                               clk_cross_rst_n,
+    input logic                               pclk_cross_rst_n,
     input logic                               take_req,
     input logic                               take_ack_sync,
     input logic                               take_ack,
@@ -21,12 +23,18 @@ module slv_cfg_cdc_check
     input logic                               fetch_ack_sync,
     input logic [         3:0]                fetch_index,
     input logic                               core_down,
+    input logic                               count_ack,
     input logic                               regs_cdc_count_req,
-    input logic                               cdc_regs_count_ack
+    input logic                               cdc_regs_count_ack,
+    input logic [IRQ_BITS-1:0]                event_req,
+    input logic [IRQ_BITS-1:0]                event_ack
 );
 
   localparam int unsigned HOLD_CYCLES = 4;
   localparam int unsigned STEP_LIMIT = 15;
+  localparam int unsigned SYNC_STAGES = 2;
+  localparam int unsigned ACK_LIMIT = SYNC_STAGES + 2;
+  localparam int unsigned ACK_WAIT_W = $clog2(ACK_LIMIT + 2);
 
   // ---------------------------------------------------------------------------
   // Take handshake
@@ -132,25 +140,122 @@ module slv_cfg_cdc_check
   ))
   else $error("%m: counter acknowledge without a request");
 
+  // ---------------------------------------------------------------------------
+  // Crossing pairs
+  // ---------------------------------------------------------------------------
+  // Each acknowledging half is reset by either domain, and so is the
+  // requesting half of every event pair. The take and counter requesters
+  // withdraw only once they see the other side down, so their requests are
+  // left out. Unknown wires are let through, because a reset held from time
+  // zero reaches the flops at their first edge.
+  logic reset_wires;
+
+  assign reset_wires = |{event_req, event_ack, take_ack, count_ack};
+
+  a_reset_idle :
+  assert property (@(posedge clk) (!rst_n || !presetn) |-> (reset_wires !== 1'b1))
+  else
+    $error(
+        "%m: handshake wires %b %b high during a reset", $sampled(event_req), $sampled(event_ack)
+    );
+
+  a_reset_idle_pclk :
+  assert property (@(posedge pclk) (!rst_n || !presetn) |-> (reset_wires !== 1'b1))
+  else
+    $error(
+        "%m: handshake wires %b %b high during a reset", $sampled(event_req), $sampled(event_ack)
+    );
+
+  // Acknowledging clock cycles spent with the request high and no acknowledge.
+  // A request is answered at once, so the acknowledge follows the
+  // synchronizer, the move to busy and the answer.
+  logic [    IRQ_BITS:0][ACK_WAIT_W-1:0] pclk_wait_q;
+  logic [    IRQ_BITS:0]                 pclk_req;
+  logic [    IRQ_BITS:0]                 pclk_ack;
+  logic [ACK_WAIT_W-1:0]                 count_wait_q;
+
+  assign pclk_req = {take_req, event_req};
+  assign pclk_ack = {take_ack, event_ack};
+
+  for (genvar pair = 0; pair <= IRQ_BITS; pair++) begin : g_pclk_pair
+    always_ff @(posedge pclk or negedge pclk_cross_rst_n) begin
+      if (!pclk_cross_rst_n) begin
+        pclk_wait_q[pair] <= '0;
+      end else if (!pclk_req[pair] || pclk_ack[pair]) begin
+        pclk_wait_q[pair] <= '0;
+      end else if (pclk_wait_q[pair] <= ACK_WAIT_W'(ACK_LIMIT)) begin
+        pclk_wait_q[pair] <= pclk_wait_q[pair] + ACK_WAIT_W'(1);
+      end
+    end
+
+    a_ack_bound :
+    assert property (@(posedge pclk) disable iff (!pclk_cross_rst_n)
+        pclk_wait_q[pair] <= ACK_WAIT_W'(ACK_LIMIT))
+    else $error("%m: request %0d not acknowledged in %0d pclk cycles", pair, ACK_LIMIT);
+  end
+
+  always_ff @(posedge clk or negedge clk_cross_rst_n) begin
+    if (!clk_cross_rst_n) begin
+      count_wait_q <= '0;
+    end else if (!fetch_req || count_ack) begin
+      count_wait_q <= '0;
+    end else if (count_wait_q <= ACK_WAIT_W'(ACK_LIMIT)) begin
+      count_wait_q <= count_wait_q + ACK_WAIT_W'(1);
+    end
+  end
+
+  a_count_ack_bound :
+  assert property (@(posedge clk) disable iff (!clk_cross_rst_n) count_wait_q <= ACK_WAIT_W'(ACK_LIMIT))
+  else $error("%m: counter fetch not acknowledged in %0d cycles", ACK_LIMIT);
+
 endmodule
 
 bind slv_cfg_cdc slv_cfg_cdc_check u_cfg_cdc_check (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .pclk                (pclk),
-    .presetn             (presetn),
-    .take_req            (u_take.core_take_req_q),
-    .take_ack_sync       (u_take.core_ack_sync),
-    .take_ack            (u_take.pclk_take_ack),
-    .apb_alive           (clk_apb_alive),
-    .cdc_regs_take_busy  (cdc_regs_take_busy),
-    .cdc_frame_take_done (cdc_frame_take_done),
+    .clk(clk),
+    .rst_n(rst_n),
+    .pclk(pclk),
+    .presetn(presetn),
+    .clk_cross_rst_n(clk_cross_rst_n),
+    .pclk_cross_rst_n(pclk_cross_rst_n),
+    .take_req(u_take.core_take_req_q),
+    .take_ack_sync(u_take.core_ack_sync),
+    .take_ack(u_take.pclk_take_ack),
+    .apb_alive(clk_apb_alive),
+    .cdc_regs_take_busy(cdc_regs_take_busy),
+    .cdc_frame_take_done(cdc_frame_take_done),
     .cdc_frame_take_valid(cdc_frame_take_valid),
-    .count               (u_counters.count_q),
-    .fetch_req           (u_counters.pclk_fetch_req_q),
-    .fetch_ack_sync      (u_counters.pclk_ack_sync),
-    .fetch_index         (u_counters.pclk_fetch_index_q),
-    .core_down           (u_counters.core_down),
-    .regs_cdc_count_req  (regs_cdc_count_req),
-    .cdc_regs_count_ack  (cdc_regs_count_ack)
+    .count(u_counters.count_q),
+    .fetch_req(u_counters.pclk_fetch_req_q),
+    .fetch_ack_sync(u_counters.pclk_ack_sync),
+    .fetch_index(u_counters.pclk_fetch_index_q),
+    .core_down(u_counters.core_down),
+    .count_ack(u_counters.core_regs_ack),
+    .regs_cdc_count_req(regs_cdc_count_req),
+    .cdc_regs_count_ack(cdc_regs_count_ack),
+    .event_req({
+      g_event[10].u_event_sync.core_regs_req,
+      g_event[9].u_event_sync.core_regs_req,
+      g_event[8].u_event_sync.core_regs_req,
+      g_event[7].u_event_sync.core_regs_req,
+      g_event[6].u_event_sync.core_regs_req,
+      g_event[5].u_event_sync.core_regs_req,
+      g_event[4].u_event_sync.core_regs_req,
+      g_event[3].u_event_sync.core_regs_req,
+      g_event[2].u_event_sync.core_regs_req,
+      g_event[1].u_event_sync.core_regs_req,
+      g_event[0].u_event_sync.core_regs_req
+    }),
+    .event_ack({
+      g_event[10].u_event_sync.regs_core_ack,
+      g_event[9].u_event_sync.regs_core_ack,
+      g_event[8].u_event_sync.regs_core_ack,
+      g_event[7].u_event_sync.regs_core_ack,
+      g_event[6].u_event_sync.regs_core_ack,
+      g_event[5].u_event_sync.regs_core_ack,
+      g_event[4].u_event_sync.regs_core_ack,
+      g_event[3].u_event_sync.regs_core_ack,
+      g_event[2].u_event_sync.regs_core_ack,
+      g_event[1].u_event_sync.regs_core_ack,
+      g_event[0].u_event_sync.regs_core_ack
+    })
 );

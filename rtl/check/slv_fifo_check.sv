@@ -3,6 +3,7 @@
 // =============================================================================
 
 module slv_fifo_check #(
+    parameter int unsigned WIDTH         = 32,
     parameter int unsigned DEPTH         = 4,
     parameter int unsigned RAM_MIN_DEPTH = 16,
     parameter int unsigned COUNT_W       = $clog2(DEPTH + 1)
@@ -10,13 +11,50 @@ module slv_fifo_check #(
     input logic               clk,
     input logic               rst_n,
     input logic               push,
+    input logic [  WIDTH-1:0] push_data,
     input logic               pop,
+    input logic [  WIDTH-1:0] pop_data,
     input logic               full,
     input logic               empty,
     input logic [COUNT_W-1:0] count
 );
 
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam logic [PTR_W-1:0] LAST_SLOT = PTR_W'(DEPTH - 1);
+
+  // ---------------------------------------------------------------------------
+  // Shadow queue
+  // ---------------------------------------------------------------------------
+  logic [WIDTH-1:0] shadow_q       [DEPTH];
+  logic [PTR_W-1:0] shadow_wr_q;
+  logic [PTR_W-1:0] shadow_rd_q;
+  logic [COUNT_W:0] shadow_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_wr_q    <= '0;
+      shadow_rd_q    <= '0;
+      shadow_count_q <= '0;
+    end else begin
+      if (push) begin
+        shadow_wr_q <= (shadow_wr_q == LAST_SLOT) ? '0 : shadow_wr_q + PTR_W'(1);
+      end
+      if (pop) begin
+        shadow_rd_q <= (shadow_rd_q == LAST_SLOT) ? '0 : shadow_rd_q + PTR_W'(1);
+      end
+      shadow_count_q <= shadow_count_q + (COUNT_W + 1)'(push) - (COUNT_W + 1)'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      shadow_q[shadow_wr_q] <= push_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Usage
+  // ---------------------------------------------------------------------------
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push, pop}))
   else $error("%m: push or pop unknown");
@@ -29,7 +67,23 @@ module slv_fifo_check #(
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
   else $error("%m: pop while empty");
 
-  // Occupancy
+  // ---------------------------------------------------------------------------
+  // Order and occupancy
+  // ---------------------------------------------------------------------------
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> (pop_data === shadow_q[shadow_rd_q]))
+  else
+    $error(
+        "%m: popped %h, %h was pushed first", $sampled(pop_data), $sampled(shadow_q[shadow_rd_q])
+    );
+
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) (COUNT_W + 1)'(count) == shadow_count_q)
+  else
+    $error(
+        "%m: count %0d after %0d more pushes than pops", $sampled(count), $sampled(shadow_count_q)
+    );
+
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
   else $error("%m: count %0d above depth", count);
@@ -57,15 +111,18 @@ module slv_fifo_check #(
 endmodule
 
 bind slv_fifo slv_fifo_check #(
+    .WIDTH        (WIDTH),
     .DEPTH        (DEPTH),
     .RAM_MIN_DEPTH(RAM_MIN_DEPTH),
     .COUNT_W      (COUNT_W)
 ) u_fifo_check (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .push (push),
-    .pop  (pop),
-    .full (full),
-    .empty(empty),
-    .count(count)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (push),
+    .push_data(push_data),
+    .pop      (pop),
+    .pop_data (pop_data),
+    .full     (full),
+    .empty    (empty),
+    .count    (count)
 );

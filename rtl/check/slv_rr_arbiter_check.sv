@@ -12,6 +12,8 @@ module slv_rr_arbiter_check #(
     input logic [N-1:0] grant
 );
 
+  localparam int unsigned WAIT_W = $clog2(N + 1);
+
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({request, accept}))
   else $error("%m: request or accept unknown");
@@ -31,6 +33,25 @@ module slv_rr_arbiter_check #(
   a_accept_granted :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> (grant != '0))
   else $error("%m: accept without a grant");
+
+  // Grants taken by others while a requester waits
+  for (genvar requester = 0; requester < N; requester++) begin : g_requester
+    logic [WAIT_W-1:0] passed_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed_q <= '0;
+      end else if (!request[requester] || (accept && grant[requester])) begin
+        passed_q <= '0;
+      end else if (accept && (passed_q != WAIT_W'(N))) begin
+        passed_q <= passed_q + WAIT_W'(1);
+      end
+    end
+
+    a_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) passed_q <= WAIT_W'(N - 1))
+    else $error("%m: requester %0d passed over %0d times", requester, $sampled(passed_q));
+  end
 
 endmodule
 

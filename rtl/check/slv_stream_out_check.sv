@@ -166,6 +166,12 @@ module slv_stream_out_check
       stale_count <= BEAT_COUNT_W'(queue_count) + BEAT_COUNT_W'(fetch_valid))
   else $error("%m: %0d stale beats counted, %0d held", stale_count, queue_count + fetch_valid);
 
+  // Checked in reset, so no disable. An unknown TVALID is let through,
+  // because a reset held from time zero reaches the flops at the first edge.
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> (axis_tvalid !== 1'b1))
+  else $error("%m: TVALID high during reset");
+
   a_tvalid_known :
   assert property (@(posedge clk) rst_n |-> !$isunknown(axis_tvalid))
   else $error("%m: TVALID unknown");
