@@ -254,14 +254,14 @@ Every design meets the clock by the layout estimate, and every design has positi
      - 404
      - ``sum_s5`` to ``round_sig_s6`` of the multiply-add, as in the lane
 
-The routed slack of the filter (section 6) is 252 ps where its wire slack alone is -80 ps, so the wire slack is far too pessimistic for a unit of that size. The lanes, binners and ray generators are the units with the least margin, and all three share the normalizing stage of ``slv_fp_fma``. Splitting that stage in two (leading-zero count and a first shift, then the last shifts, the rounding and the exponent) adds one clock to the multiply-add latency and gives the most margin for layout.
+The wire slack is far too pessimistic. Routed alone (section 6), the filter has 252 ps of setup slack where its wire slack is -80 ps, and the lane, whose wire slack is the worst, has 41 ps (108 ps between registers, on the first partial products of a multiply-add). The lanes are therefore the units with the least margin. They, the binners and the ray generators share the normalizing stage of ``slv_fp_fma``, and splitting that stage in two (leading-zero count and a first shift, then the last shifts, the rounding and the exponent) adds one clock to the multiply-add latency and gives the most margin for layout of the whole block.
 
 6. Layout of One Unit
 =====================
 
 ``make pnr`` synthesizes one unit (``PNR_UNIT``, by default ``slv_axi_read``) and takes it through placement, clock tree and routing in the open flow, from ``syn/config.mk`` and ``syn/slv_unit.sdc``. The routed unit is timed at both corners by ``syn/pnr_report.tcl`` and proved equal to its RTL from a reset held for two clocks. The target fails on a routing DRC, on negative setup or hold slack at either corner, or on a proof that does not pass.
 
-The floorplan is sized for 45% utilization, and the flow runs at the slow corner (WC) with both corners timed (WC and BC). The routed units are listed in the following table, where ``slv_axi_read`` is the default of ``make pnr`` and ``slv_filter`` was run with ``PNR_UNIT=slv_filter``. Both routed with no DRC error.
+The floorplan is sized for 45% utilization, and the flow runs at the slow corner (WC) with both corners timed (WC and BC). The routed units are listed in the following table, where ``slv_axi_read`` is the default of ``make pnr`` and the others were run with ``PNR_UNIT``. The lane has 12,183 ports, which do not fit round a core at 45%, so it was laid out at 25% (``CORE_UTILIZATION=25``). All three routed with no DRC error.
 
 .. list-table::
    :header-rows: 1
@@ -287,5 +287,12 @@ The floorplan is sized for 45% utilization, and the flow runs at the slow corner
      - 56
      - 1,313
      - 19
+   * - ``slv_lane``
+     - 225,917
+     - 30,861
+     - 41
+     - 31
+     - 958
+     - 10
 
 The routed netlist of ``slv_axi_read`` is proved equal to its RTL. The proof of ``slv_filter`` ends without an answer after 20 minutes, because the flow does not yet keep the stages of synthesis that guide the proof through the filter's products.
