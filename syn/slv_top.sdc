@@ -15,7 +15,8 @@ create_clock -name pclk -period $apb_period  [get_ports pclk]
 # four-phase handshakes, whose data is held stable while it is sampled.
 set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
 
-set_clock_uncertainty 50 [all_clocks]
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
 
 # -----------------------------------------------------------------------------
 # Core ports
