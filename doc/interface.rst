@@ -430,7 +430,7 @@ At an immediate take, the display size and V_TOTAL apply at once. At the take po
 8.1 Lines and Slices
 --------------------
 
-The display timing input strobes every line start with the line index, so the core knows its place in the frame at the first strobe after a reset. Lines 0 to H - 1 are active and lines H to V_TOTAL - 1 are blanking. A line of the display lasts N_L core cycles (measured by the core between strobes, for the model the display's own line length).
+The display timing input strobes every line start with the line index, so the core knows its place in the frame at the first strobe after a reset. The strobe of an active line comes no later than the TREADY of the line's first slot, and may come in the same cycle. Lines 0 to H - 1 are active and lines H to V_TOTAL - 1 are blanking. A line of the display lasts N_L core cycles (measured by the core between strobes, for the model the display's own line length).
 
 Slice k covers rows 32 k to 32 k + 31, k = 0 to H / 32 - 1. Its boundary is the core cycle LEAD_CYCLES cycles after the start of line (32 k - LEAD_LINES) mod V_TOTAL. Slice 0's boundary therefore falls in the previous frame's blanking. LEAD_LINES must be at least 1 and less than V_TOTAL - H, and LEAD_CYCLES must be less than the length of 32 lines.
 
@@ -556,7 +556,7 @@ Every read is one 128-byte line, an INCR burst of four 32-byte beats: ARLEN 3, A
 
 The ID names the requester: lanes 0 to 3 of the left eye use IDs 0 to 3, lanes of the right eye use IDs 4 to 7, and the grid fetch uses ID 8. Reads of one ID must return in order, and reads of different IDs may return in any order with their beats interleaved. At most 128 reads are outstanding. Requesters are served round robin.
 
-``axi_rready`` is high whenever the core is out of reset. A read whose response is SLVERR or DECERR on any beat completes with all texels of its line zero, counts once in AXI_ERRORS and raises AXI_ERROR. Such a line is never hit again, so a later sample of it reads memory again. A zero texel is transparent black, which an opaque layer shows as black. An R beat whose ID has no read outstanding is discarded and counted in PROTOCOL_ERRORS.
+``axi_rready`` is registered. It rises at the first clock edge after ``rst_n`` is released and then stays high. A read whose response is SLVERR or DECERR on any beat completes with all texels of its line zero, counts once in AXI_ERRORS and raises AXI_ERROR. Such a line is never hit again, so a later sample of it reads memory again. A zero texel is transparent black, which an opaque layer shows as black. An R beat whose ID has no read outstanding is discarded and counted in PROTOCOL_ERRORS.
 
 13. Output Streams
 ==================
