@@ -109,7 +109,7 @@ The setup owns one FP32 fused multiply-add and a program held in a constant tabl
 5. Clock Crossing
 =================
 
-The take of the configuration, the counter reads and the events cross between ``pclk`` and ``clk`` through four-phase request and acknowledge handshakes. Multi-bit data (the committed copy, a counter index and its value) is held stable by its sender from before the request until the acknowledge, and is sampled once. Each side keeps a synchronized copy of the other side's reset, and both halves of every handshake are held in reset while either reset is asserted. A proof of the pair showed why: with each half reset only by its own domain, the acknowledging side can still answer a request that a reset has withdrawn, and the requester then takes that stale acknowledge as the answer to its next request. Events cross with a handshake rather than a toggle, because a toggle left at one by a reset of one side alone would raise a false event.
+The take of the configuration, the counter reads and the events cross between ``pclk`` and ``clk`` through four-phase request and acknowledge handshakes. Multi-bit data (the committed copy, a counter index and its value) is held stable by its sender from before the request until the acknowledge, and is sampled once. Each side keeps a synchronized copy of the other side's reset. Both halves of an event pair are held in reset while either reset is asserted. In the take and counter pairs the acknowledging half is held in reset by either reset, and the requester withdraws its request when it sees the other side in reset. A proof of the pair showed why this matters: with each half reset only by its own domain, the acknowledging side can still answer a request that a reset has withdrawn, and the requester then takes that stale acknowledge as the answer to its next request. Events cross with a handshake rather than a toggle, because a toggle left at one by a reset of one side alone would raise a false event.
 
 A take is accepted only if the acknowledge stays high for four core cycles after the capture. An APB reset during the capture therefore discards the copy instead of displaying a configuration whose fields were partly reset.
 
