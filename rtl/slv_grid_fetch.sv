@@ -45,9 +45,10 @@ module slv_grid_fetch
   localparam int unsigned GRID_POINTS_PER_LINE = GRID_POINTS_PER_BEAT * BEATS_PER_LINE;
   localparam int unsigned GRID_READS = 8;
   localparam int unsigned POINTS_MAX = MAX_WIDTH / CELL_SIZE + 1;
-  localparam int unsigned WORDS = (POINTS_MAX + GRID_POINTS_PER_BEAT - 1) / GRID_POINTS_PER_BEAT;
-  localparam int unsigned WORD_W = $clog2(WORDS);
   localparam int unsigned LINES_MAX = (POINTS_MAX + GRID_POINTS_PER_LINE - 1) / GRID_POINTS_PER_LINE;
+  // Whole lines are read, so the ring keeps every beat of the last line too
+  localparam int unsigned WORDS = LINES_MAX * BEATS_PER_LINE;
+  localparam int unsigned WORD_W = $clog2(WORDS);
   localparam int unsigned LINE_W = (LINES_MAX > 1) ? $clog2(LINES_MAX) : 1;
   localparam int unsigned LINE_COUNT_W = $clog2(LINES_MAX + 1);
   localparam int unsigned ROW_W = SLICE_W + 1;
