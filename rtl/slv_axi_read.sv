@@ -165,13 +165,13 @@ module slv_axi_read
   end
 
   for (genvar id = 0; id < IDS; id++) begin : g_id
-    logic id_issue;
-    logic id_done;
-
-    assign id_issue = ar_accept && (arid_q == AXI_ID_W'(id));
-    assign id_done  = read_done && (axi_rid == AXI_ID_W'(id));
-
     if (id < REQUESTERS) begin : g_used
+      logic id_issue;
+      logic id_done;
+
+      assign id_issue = ar_accept && (arid_q == AXI_ID_W'(id));
+      assign id_done  = read_done && (axi_rid == AXI_ID_W'(id));
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           id_outstanding_q[id] <= '0;
