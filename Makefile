@@ -8,7 +8,9 @@ SHELL        := /bin/bash
 BUILD        := build
 NPROC        ?= $(shell nproc)
 TEST_LIST    := dv/tests.list
-TEST_TIMEOUT  ?= 180
+# Wall-clock limit per test. Top-level tests take 40 to 130 s of processor
+# time each, and a full parallel run shares the cores among them.
+TEST_TIMEOUT  ?= 900
 # Known failures get a shorter limit, so that hung ones cannot stretch the run
 KNOWN_TIMEOUT ?= 30
 

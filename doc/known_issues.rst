@@ -1,0 +1,39 @@
+=============================
+Silvester-LCE Known Issues
+=============================
+
+1. List
+=======
+
+Every failing test, missed target, open check and missing feature is listed in the following table with its reason. A test named here as a known failure is marked so in ``dv/tests.list``, runs in ``make test`` and does not fail it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Slice setup takes 1,938 cycles at MAX_LAYERS 16 against the 1,400-cycle target (``make test-setup_layers16``)
+     - The binner's eye-from-layer record adds 21 operations per layer and eye to the 36 of the lanes' transform, about 1,914 operations on the one multiply-add. The pose-to-pixel figure stays within 5,000 cycles (3,370 to 3,701 cycles in ``make test-top_quad_world``).
+   * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
+     - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. Full rate is measured at 32 and 64 KiB and with three lanes.
+   * - A cylinder whose radius does not contain the eye is listed in every cell
+     - The projected bounding-volume test of the architecture is not built. The listing is conservative, so no pixel is lost, but such a cylinder takes a place in every cell and can push out a real layer.
+   * - No full-size (1920 x 1920) frame test
+     - Not written. All top-level tests run on 256 x 256 displays.
+   * - CI runs lint, test and elab only
+     - Coverage (``make coverage``), formal proofs (``make formal``) and mutants (``make mutants``) run outside CI, although every unit now runs at the top level. Line and branch coverage has not been measured against the 90% target over the whole suite, and the test plan's cover points are printed per test but not merged.
+   * - Three mutants survive (``make mutants``)
+     - Row 6 (the underflow run begun by a restart at line 0) needs a stream test of missing pixels right after a restart, and the specification does not yet say whether the background given to slot (0, 0) at a restart begins a run. Rows 21 (the AXI read's lane loop one lane longer) and 27 (the pending V_TOTAL flag set at reset) are held equivalent by reasoning but not proved: unused lane requesters are tied off by the top level, and after a core reset the active V_TOTAL is zero, which the flag would load over a zero. Rows 5 and 15 left the table because their line moved or the fault did not build, and rows 31 and 32 were drawn in their place.
+   * - Timing margin of the multiply-add's normalizing stage
+     - Synthesis estimates the block at +43 ps and the routed lane at +41 ps at the slow corner, but the pessimistic wire timing shows -590 ps in ``slv_fp_fma`` (leading-zero shift, rounding and exponent correction in one stage), -229 ps in the filter's premultiply and -229 ps in the blend's factor product (``make synth``). Splitting the normalizing stage changes FP_FMA_LATENCY and every user of the unit.
+   * - Layout and equivalence of the whole block
+     - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The gate-level top-level test and the start from unknown values were not run.
+   * - Tag pipeline proof at four lines
+     - ``make formal`` proves the tag pipeline at four lines. The proof at 16 lines had not finished after 20 minutes.
+   * - Top-level tests take 40 to 130 s each
+     - The testbench's aim is well under a minute per test. The design itself takes about 63% of the time (the eight FP32 lanes most of it), the bound checkers 26% and the reference model 11%.
+   * - Simulator restarts under heavy load
+     - With the machine loaded far beyond its core count, some top-level runs printed a note of the simulator starting anew and then ran past 20 minutes. Runs on a machine with free cores did not show it.
+   * - No top-level test of a V_TOTAL switch, of a two-lane overload with late slices, of COMMIT held during a take or of an APB reset during a take
+     - These are covered by the frame control and register unit tests only (``frame_ctrl``, ``regs_cdc``).

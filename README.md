@@ -1,0 +1,112 @@
+# Silvester-LCE
+
+Silvester-LCE is a dual-eye VR layer compositor in SystemVerilog. It intersects up to 16 quad and cylinder layers per eye along lens-distorted view rays, picks a mip level per 2 x 2 pixel quad, filters bilinearly and blends the layers back to front in linear light into two AXI4-Stream outputs of up to 1920 x 1920 pixels. A new head pose is taken for every slice of 32 rows, a fixed time before the slice is scanned out. The target clock is 425 MHz in ASAP7.
+
+## Block Diagram
+
+```
+            APB4 (pclk)                      pose (valid/ready)   display timing
+                |                                   |                   |
+        +---------------+   take, counters   +----------------+         |
+        | registers and |<------------------>| frame control  |<--------+
+        | layer table   |   (four-phase)     | pose window    |
+        +---------------+                    +----------------+
+                | committed copy                    | slice start, pose
+                v                                   v
+        +---------------+                    +----------------+
+        | configuration |--- active copy --->| slice setup    |  one FP32 multiply-add
+        | crossing      |                    | (fixed program)|
+        +---------------+                    +----------------+
+                                                    | transforms, two banks
+             +--------------------------------------+----------------------+
+             |            eye pipeline (x2)                                 |
+             |  grid ring -> ray generator -> lanes x4 -> texel fetch ->    |
+             |      ^            ^             (plane,    (tags, cache,     |
+             |      |        cell binner        cylinder,  latency FIFO)    |
+             |      |                           LOD)            |           |
+             |      |                          filters x4 <-----+           |
+             |      |                              |                        |
+             |      |                           blend -> pixel buffer ->    |---> AXI4-Stream
+             +------|-------------------------------------------------------+
+                    |                                   ^
+              grid fetch ----------+          line reads | fills
+                                   v                    |
+                             +--------------------------------+
+                             | AXI4 read master, 256-bit,     |<---> DRAM
+                             | 128 reads outstanding          |
+                             +--------------------------------+
+```
+
+## Features
+
+- Quad and cylinder layers after OpenXR geometry, world- or head-locked, premultiplied or straight alpha, RGBA8 (linear or sRGB) and RGB10A2 textures in 4 x 8-texel tiled mip chains.
+- Per-slice head pose through a windowed valid/ready port, FP32 slice setup on one pipelined multiply-add running a generated constant program.
+- Per-eye distortion grids fetched from memory, bilinear ray interpolation, 2 x 2 quad traversal, conservative cell binning with opaque culling, four layers per cell and drop counting.
+- Ray-plane and ray-cylinder intersection lanes in FP32 with per-quad level selection (LOD rounded up, per-layer bias, per-surface derivatives on cylinders).
+- Per-lane texel caches with a pipelined tag stage, pending-sample counts, in-order fill release and a 512-pixel latency FIFO, on one 256-bit AXI4 read master with up to 128 reads outstanding.
+- Bilinear filter with sRGB decode, back-to-front blend in linear light, 4 x 4 ordered dither to 10 bits, and slot-locked AXI4-Stream outputs that fill late slots with the background and count them.
+- APB4 registers with pending, committed and active configuration copies, counters read across the clock crossing, and interrupts.
+
+Cylinders seen from outside their radius are listed in every cell rather than tested, and the other open items are listed in `doc/known_issues.rst`.
+
+## Measured Results
+
+The results in the following table were measured by the make target named in each row, at the default parameters unless stated.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Pixels within 1 LSB of the reference, random tilted quads and poses | at least 99.9% | 100.0%, largest error 1 LSB | `make test-top_uc1_world_panels` |
+| Texel coordinate error at the lane outputs | at most 1/64 texel | 0.0039 texel, no level mismatch | `make test-top_uc1_world_panels` |
+| Pose handshake to first pixel of its slice | at most 5,000 cycles, same for 1 and 16 layers | at most 3,733 cycles; boundary to first pixel 3,235 to 3,236 cycles for both | `make test-top_uc2_pose_latency` |
+| Underflow cycles at full load (16 layers, 256 x 256, latency 100 to 425 cycles, read backpressure) | 0 | 0, at 3.63 bytes per pixel and 15.5% bus occupancy | `make test-top_uc4_full_load` |
+| Slice setup latency at MAX_LAYERS 16 | 1,400 cycles | 1,938 cycles (missed) | `make test-setup_layers16` |
+| Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
+| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +43 ps estimated slack, 2.28 million cells | `make synth` |
+| Routed units, slow and fast corners | no negative slack | slv_axi_read, slv_filter and slv_lane met, no DRC error | `make pnr` |
+
+## Build Parameters
+
+| Parameter | Range | Default |
+| --- | --- | --- |
+| MAX_LAYERS | 4 to 16 | 16 |
+| LANES_PER_EYE | 2 to 4 | 4 |
+| CACHE_KIB | 8 to 64 | 32 |
+| MAX_WIDTH | 256 to 1920 | 1920 |
+
+## Layout
+
+| Folder | Contents |
+| --- | --- |
+| rtl/ | RTL, file lists `slv_rtl.f` (design) and `slv_check.f` (bound checkers) |
+| rtl/lib/, rtl/fp/ | Common library (FIFO, RAM and synchronizer wrappers, arbiter) and FP32 units |
+| rtl/gen/ | Generators of the two constant tables (setup program, sRGB decode) |
+| sw/ | Register header `slv_regs.h` |
+| dv/ | Unit testbenches, top-level testbench and reference model, test list, mutant table |
+| formal/ | Formal proofs |
+| model/ | Protocol models of the texel fill order and tag pipeline |
+| syn/ | Timing constraints and synthesis settings |
+| doc/ | Specification, microarchitecture, design review, test plan, known issues |
+| tools/ | Everything that names the simulator, synthesis, layout and equivalence tools |
+
+## Use
+
+The test command is `make lint test elab`, which `.ci/run` calls. The tools that run each step and their versions are listed in `tools/README.rst`.
+
+| Target | Step |
+| --- | --- |
+| `make lint` | Verilator and slang lint of each shipped build |
+| `make test` | Unit and top-level tests, ends with a line `N passed, M failed` |
+| `make elab` | Whole-design read by synthesis, checks for latches, loops, undriven and multiply driven nets |
+| `make model` | Protocol models of the texel fill order and tag pipeline (outside CI) |
+| `make formal` | Formal proofs (outside CI), described in `doc/formal.rst` |
+| `make coverage`, `make mutants` | Line and branch coverage, planted faults (outside CI) |
+| `make synth`, `make pnr` | Synthesis of the block and each unit, layout of one unit (outside CI), described in `doc/synthesis.rst` |
+
+## Documents
+
+- `doc/interface.rst`: the specification of everything seen at the ports and registers.
+- `doc/architecture.rst`: the microarchitecture.
+- `doc/design_review.rst`: review findings with their fixes and tests.
+- `doc/test_plan.rst`: the top-level testbench and tests.
+- `doc/formal.rst`, `doc/synthesis.rst`, `doc/build.rst`: proofs, synthesis and layout, build flow.
+- `doc/known_issues.rst`: failing tests, missed targets and missing features.
