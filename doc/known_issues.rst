@@ -37,3 +37,5 @@ Every failing test, missed target, open check and missing feature is listed in t
      - With the machine loaded far beyond its core count, some top-level runs printed a note of the simulator starting anew and then ran past 20 minutes. Runs on a machine with free cores did not show it.
    * - No top-level test of a V_TOTAL switch, of a two-lane overload with late slices, of COMMIT held during a take or of an APB reset during a take
      - These are covered by the frame control and register unit tests only (``frame_ctrl``, ``regs_cdc``).
+   * - Level tolerance widens many pixel checks
+     - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
