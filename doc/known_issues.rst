@@ -39,3 +39,5 @@ Every failing test, missed target, open check and missing feature is listed in t
      - These are covered by the frame control and register unit tests only (``frame_ctrl``, ``regs_cdc``).
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
+   * - CI takes about 11 minutes on 8 cores
+     - ``.ci/run`` finished in 668 s on a clean clone (79 tests passed), against an aim of ten minutes. The top-level tests take most of it.
