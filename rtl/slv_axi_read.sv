@@ -242,13 +242,12 @@ module slv_axi_read
     end
   end
 
-  // The grid fetch raises the event of its own errored reads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_error_q    <= 1'b0;
       event_protocol_q <= 1'b0;
     end else begin
-      event_error_q    <= read_done && read_error && (axi_rid != AXI_ID_W'(GRID_REQUESTER));
+      event_error_q    <= read_done && read_error;
       event_protocol_q <= beat_accept && beat_stray;
     end
   end

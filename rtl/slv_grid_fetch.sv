@@ -33,9 +33,7 @@ module slv_grid_fetch
     input  logic     [EYES-1:0]                   binner_grid_read,
     input  logic     [EYES-1:0][     SLICE_W-1:0] binner_grid_slice,
     input  logic     [EYES-1:0][GRID_POINT_W-1:0] binner_grid_point,
-    output slv_ray_t [EYES-1:0][             1:0] grid_binner_corner,
-
-    output logic grid_event_axi_error
+    output slv_ray_t [EYES-1:0][             1:0] grid_binner_corner
 );
 
   // ---------------------------------------------------------------------------
@@ -250,8 +248,6 @@ module slv_grid_fetch
   logic                     beat_last;
   logic                     track_empty;
   logic                     beat_current;
-  logic                     read_error_q;
-  logic                     read_error;
 
   slv_fifo #(
       .WIDTH($bits(read_entry_t)),
@@ -272,24 +268,12 @@ module slv_grid_fetch
 
   assign beat_last    = beat_q == BEAT_W'(BEATS_PER_LINE - 1);
   assign beat_current = axi_grid_beat_valid && !track_empty && (head_entry.epoch == epoch_q);
-  assign read_error   = read_error_q || axi_grid_beat.error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_q       <= '0;
-      read_error_q <= 1'b0;
+      beat_q <= '0;
     end else if (axi_grid_beat_valid) begin
-      beat_q       <= beat_q + BEAT_W'(1);
-      read_error_q <= beat_last ? 1'b0 : read_error;
-    end
-  end
-
-  // One event per errored read, current frame or not
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grid_event_axi_error <= 1'b0;
-    end else begin
-      grid_event_axi_error <= axi_grid_beat_valid && beat_last && read_error;
+      beat_q <= beat_q + BEAT_W'(1);
     end
   end
 

@@ -10,80 +10,80 @@ module slv_top
     parameter int unsigned CACHE_KIB = 32,
     parameter int unsigned MAX_WIDTH = 1920
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   pclk,
-    input  logic                   presetn,
+    input logic clk,
+    input logic rst_n,
+    input logic pclk,
+    input logic presetn,
 
     // APB4 slave (pclk)
-    input  logic [APB_ADDR_W-1:0]  apb_paddr,
-    input  logic                   apb_psel,
-    input  logic                   apb_penable,
-    input  logic                   apb_pwrite,
-    input  logic [APB_DATA_W-1:0]  apb_pwdata,
-    input  logic [3:0]             apb_pstrb,
-    input  logic [2:0]             apb_pprot,
-    output logic [APB_DATA_W-1:0]  apb_prdata,
-    output logic                   apb_pready,
-    output logic                   apb_pslverr,
-    output logic                   irq,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [           3:0] apb_pstrb,
+    input  logic [           2:0] apb_pprot,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+    output logic                  irq,
 
     // Head pose
-    input  logic                   pose_valid,
-    output logic                   pose_ready,
-    input  slv_pose_t              pose_data,
+    input  logic      pose_valid,
+    output logic      pose_ready,
+    input  slv_pose_t pose_data,
 
     // Display timing
-    input  logic                   disp_line_start,
-    input  logic [COORD_W-1:0]     disp_line_index,
+    input logic               disp_line_start,
+    input logic [COORD_W-1:0] disp_line_index,
 
     // AXI4 read master
-    output logic [AXI_ID_W-1:0]    axi_arid,
-    output logic [ADDR_W-1:0]      axi_araddr,
-    output logic [AXI_LEN_W-1:0]   axi_arlen,
-    output logic [2:0]             axi_arsize,
-    output logic [1:0]             axi_arburst,
-    output logic                   axi_arlock,
-    output logic [3:0]             axi_arcache,
-    output logic [2:0]             axi_arprot,
-    output logic [3:0]             axi_arqos,
-    output logic                   axi_arvalid,
-    input  logic                   axi_arready,
-    input  logic [AXI_ID_W-1:0]    axi_rid,
-    input  logic [AXI_DATA_W-1:0]  axi_rdata,
-    input  logic [1:0]             axi_rresp,
-    input  logic                   axi_rlast,
-    input  logic                   axi_rvalid,
-    output logic                   axi_rready,
+    output logic [  AXI_ID_W-1:0] axi_arid,
+    output logic [    ADDR_W-1:0] axi_araddr,
+    output logic [ AXI_LEN_W-1:0] axi_arlen,
+    output logic [           2:0] axi_arsize,
+    output logic [           1:0] axi_arburst,
+    output logic                  axi_arlock,
+    output logic [           3:0] axi_arcache,
+    output logic [           2:0] axi_arprot,
+    output logic [           3:0] axi_arqos,
+    output logic                  axi_arvalid,
+    input  logic                  axi_arready,
+    input  logic [  AXI_ID_W-1:0] axi_rid,
+    input  logic [AXI_DATA_W-1:0] axi_rdata,
+    input  logic [           1:0] axi_rresp,
+    input  logic                  axi_rlast,
+    input  logic                  axi_rvalid,
+    output logic                  axi_rready,
 
     // AXI4-Stream, left eye
-    output logic [TDATA_W-1:0]     left_tdata,
-    output logic                   left_tvalid,
-    input  logic                   left_tready,
-    output logic                   left_tuser,
-    output logic                   left_tlast,
+    output logic [TDATA_W-1:0] left_tdata,
+    output logic               left_tvalid,
+    input  logic               left_tready,
+    output logic               left_tuser,
+    output logic               left_tlast,
 
     // AXI4-Stream, right eye
-    output logic [TDATA_W-1:0]     right_tdata,
-    output logic                   right_tvalid,
-    input  logic                   right_tready,
-    output logic                   right_tuser,
-    output logic                   right_tlast
+    output logic [TDATA_W-1:0] right_tdata,
+    output logic               right_tvalid,
+    input  logic               right_tready,
+    output logic               right_tuser,
+    output logic               right_tlast
 );
 
   // ---------------------------------------------------------------------------
   // Registers and layer table
   // ---------------------------------------------------------------------------
-  slv_cfg_t                regs_cdc_committed;
-  logic                    regs_cdc_enable;
-  logic                    cdc_regs_take_busy;
-  logic                    regs_cdc_count_req;
-  logic [3:0]              regs_cdc_count_index;
-  logic                    cdc_regs_count_ack;
-  logic [COUNTER_W-1:0]    cdc_regs_count_value;
-  logic                    cdc_regs_core_ready;
-  logic                    cdc_regs_running;
-  logic [IRQ_BITS-1:0]     cdc_regs_event;
+  slv_cfg_t                 regs_cdc_committed;
+  logic                     regs_cdc_enable;
+  logic                     cdc_regs_take_busy;
+  logic                     regs_cdc_count_req;
+  logic     [          3:0] regs_cdc_count_index;
+  logic                     cdc_regs_count_ack;
+  logic     [COUNTER_W-1:0] cdc_regs_count_value;
+  logic                     cdc_regs_core_ready;
+  logic                     cdc_regs_running;
+  logic     [ IRQ_BITS-1:0] cdc_regs_event;
 
   slv_regs #(
       .MAX_LAYERS(MAX_LAYERS)
@@ -116,14 +116,14 @@ module slv_top
   // ---------------------------------------------------------------------------
   // Configuration crossing
   // ---------------------------------------------------------------------------
-  logic               cdc_frame_enable;
-  logic               frame_cdc_take_req;
-  logic               cdc_frame_take_done;
-  logic               cdc_frame_take_valid;
-  logic               frame_cdc_running;
-  slv_cfg_t           cdc_core_active;
-  slv_level_table_t   cdc_core_levels;
-  slv_events_t        core_cdc_events;
+  logic             cdc_frame_enable;
+  logic             frame_cdc_take_req;
+  logic             cdc_frame_take_done;
+  logic             cdc_frame_take_valid;
+  logic             frame_cdc_running;
+  slv_cfg_t         cdc_core_active;
+  slv_level_table_t cdc_core_levels;
+  slv_events_t      core_cdc_events;
 
   slv_cfg_cdc #(
       .MAX_LAYERS(MAX_LAYERS)
@@ -155,24 +155,24 @@ module slv_top
   // ---------------------------------------------------------------------------
   // Frame control
   // ---------------------------------------------------------------------------
-  logic                  frame_setup_frame_start;
-  logic                  setup_frame_frame_done;
-  logic                  frame_setup_slice_start;
-  logic [SLICE_W-1:0]    frame_setup_slice_index;
-  logic                  frame_setup_slice_bank;
-  slv_pose_t             frame_setup_slice_pose;
-  logic                  setup_frame_slice_done;
-  logic                  frame_grid_frame_start;
-  logic                  frame_eye_running;
-  logic                  frame_eye_frame_start;
-  logic                  frame_eye_frame_parity;
-  logic                  frame_eye_abandon;
-  logic [EYES-1:0]       eye_frame_slice_done;
-  logic [EYES-1:0]       eye_frame_frame_done;
-  logic                  frame_event_frame;
-  logic                  frame_event_late_pose;
-  logic                  frame_event_late_slice;
-  logic                  frame_event_timing_error;
+  logic                    frame_setup_frame_start;
+  logic                    setup_frame_frame_done;
+  logic                    frame_setup_slice_start;
+  logic      [SLICE_W-1:0] frame_setup_slice_index;
+  logic                    frame_setup_slice_bank;
+  slv_pose_t               frame_setup_slice_pose;
+  logic                    setup_frame_slice_done;
+  logic                    frame_grid_frame_start;
+  logic                    frame_eye_running;
+  logic                    frame_eye_frame_start;
+  logic                    frame_eye_frame_parity;
+  logic                    frame_eye_abandon;
+  logic      [   EYES-1:0] eye_frame_slice_done;
+  logic      [   EYES-1:0] eye_frame_frame_done;
+  logic                    frame_event_frame;
+  logic                    frame_event_late_pose;
+  logic                    frame_event_late_slice;
+  logic                    frame_event_timing_error;
 
   slv_frame_ctrl u_frame_ctrl (
       .clk                     (clk),
@@ -211,15 +211,15 @@ module slv_top
   // ---------------------------------------------------------------------------
   // Slice setup
   // ---------------------------------------------------------------------------
-  logic                      setup_table_write;
-  logic                      setup_table_eye;
-  logic                      setup_table_bank;
-  logic [LAYER_W-1:0]        setup_table_layer;
-  logic [TABLE_WORD_W-1:0]   setup_table_word;
-  fp32_t                     setup_table_data;
-  logic [EYES-1:0]           setup_eye_ready;
-  logic [SLICE_W-1:0]        setup_eye_slice;
-  logic                      setup_eye_bank;
+  logic                     setup_table_write;
+  logic                     setup_table_eye;
+  logic                     setup_table_bank;
+  logic  [     LAYER_W-1:0] setup_table_layer;
+  logic  [TABLE_WORD_W-1:0] setup_table_word;
+  fp32_t                    setup_table_data;
+  logic  [        EYES-1:0] setup_eye_ready;
+  logic  [     SLICE_W-1:0] setup_eye_slice;
+  logic                     setup_eye_bank;
 
   slv_setup #(
       .MAX_LAYERS(MAX_LAYERS)
@@ -248,31 +248,30 @@ module slv_top
   // ---------------------------------------------------------------------------
   // Grid fetch
   // ---------------------------------------------------------------------------
-  logic                                 grid_axi_req_valid;
-  logic                                 axi_grid_req_ready;
-  slv_read_req_t                        grid_axi_req;
-  logic [EYES-1:0][SLICE_W:0]           grid_eye_rows_loaded;
-  logic [EYES-1:0]                      raygen_grid_read;
-  logic [EYES-1:0][SLICE_W-1:0]         raygen_grid_slice;
-  logic [EYES-1:0][GRID_POINT_W-1:0]    raygen_grid_point;
-  slv_ray_t [EYES-1:0][1:0]             grid_raygen_corner;
-  logic [EYES-1:0]                      binner_grid_read;
-  logic [EYES-1:0][SLICE_W-1:0]         binner_grid_slice;
-  logic [EYES-1:0][GRID_POINT_W-1:0]    binner_grid_point;
-  slv_ray_t [EYES-1:0][1:0]             grid_binner_corner;
-  logic [EYES-1:0]                      eye_grid_slice_done;
-  logic                                 grid_event_axi_error;
+  logic                                              grid_axi_req_valid;
+  logic                                              axi_grid_req_ready;
+  slv_read_req_t                                     grid_axi_req;
+  logic           [      EYES-1:0][       SLICE_W:0] grid_eye_rows_loaded;
+  logic           [      EYES-1:0]                   raygen_grid_read;
+  logic           [      EYES-1:0][     SLICE_W-1:0] raygen_grid_slice;
+  logic           [      EYES-1:0][GRID_POINT_W-1:0] raygen_grid_point;
+  slv_ray_t       [      EYES-1:0][             1:0] grid_raygen_corner;
+  logic           [      EYES-1:0]                   binner_grid_read;
+  logic           [      EYES-1:0][     SLICE_W-1:0] binner_grid_slice;
+  logic           [      EYES-1:0][GRID_POINT_W-1:0] binner_grid_point;
+  slv_ray_t       [      EYES-1:0][             1:0] grid_binner_corner;
+  logic           [      EYES-1:0]                   eye_grid_slice_done;
 
   // ---------------------------------------------------------------------------
   // AXI read
   // ---------------------------------------------------------------------------
-  logic [REQUESTERS-1:0]          unit_axi_req_valid;
-  logic [REQUESTERS-1:0]          axi_unit_req_ready;
-  slv_read_req_t [REQUESTERS-1:0] unit_axi_req;
-  logic [REQUESTERS-1:0]          axi_unit_beat_valid;
-  slv_read_beat_t                 axi_unit_beat;
-  logic                           axi_event_error;
-  logic                           axi_event_protocol;
+  logic           [REQUESTERS-1:0]                   unit_axi_req_valid;
+  logic           [REQUESTERS-1:0]                   axi_unit_req_ready;
+  slv_read_req_t  [REQUESTERS-1:0]                   unit_axi_req;
+  logic           [REQUESTERS-1:0]                   axi_unit_beat_valid;
+  slv_read_beat_t                                    axi_unit_beat;
+  logic                                              axi_event_error;
+  logic                                              axi_event_protocol;
 
   slv_grid_fetch #(
       .MAX_WIDTH(MAX_WIDTH)
@@ -295,28 +294,27 @@ module slv_top
       .binner_grid_read      (binner_grid_read),
       .binner_grid_slice     (binner_grid_slice),
       .binner_grid_point     (binner_grid_point),
-      .grid_binner_corner    (grid_binner_corner),
-      .grid_event_axi_error  (grid_event_axi_error)
+      .grid_binner_corner    (grid_binner_corner)
   );
 
   // ---------------------------------------------------------------------------
   // Eye pipelines
   // ---------------------------------------------------------------------------
-  logic [EYES-1:0][LANE_LIMIT-1:0]         fetch_axi_req_valid;
+  logic          [EYES-1:0][LANE_LIMIT-1:0] fetch_axi_req_valid;
   slv_read_req_t [EYES-1:0][LANE_LIMIT-1:0] fetch_axi_req;
-  logic [EYES-1:0][TDATA_W-1:0]            eye_tdata;
-  logic [EYES-1:0]                         eye_tvalid;
-  logic [EYES-1:0]                         eye_tready;
-  logic [EYES-1:0]                         eye_tuser;
-  logic [EYES-1:0]                         eye_tlast;
-  logic [EYES-1:0][3:0]                    eye_event_drops;
-  logic [EYES-1:0]                         eye_event_underflow;
+  logic          [EYES-1:0][   TDATA_W-1:0] eye_tdata;
+  logic          [EYES-1:0]                 eye_tvalid;
+  logic          [EYES-1:0]                 eye_tready;
+  logic          [EYES-1:0]                 eye_tuser;
+  logic          [EYES-1:0]                 eye_tlast;
+  logic          [EYES-1:0][           3:0] eye_event_drops;
+  logic          [EYES-1:0]                 eye_event_underflow;
 
   assign eye_tready = {right_tready, left_tready};
 
   for (genvar eye = 0; eye < EYES; eye++) begin : g_eye
-    logic [LANES_PER_EYE-1:0]            lane_req_valid;
-    slv_read_req_t [LANES_PER_EYE-1:0]   lane_req;
+    logic          [LANES_PER_EYE-1:0] lane_req_valid;
+    slv_read_req_t [LANES_PER_EYE-1:0] lane_req;
 
     slv_eye #(
         .EYE          (eye),
@@ -371,8 +369,8 @@ module slv_top
 
     // Unused lane requesters stay idle
     always_comb begin
-      fetch_axi_req_valid[eye] = '0;
-      fetch_axi_req[eye]       = '0;
+      fetch_axi_req_valid[eye]                    = '0;
+      fetch_axi_req[eye]                          = '0;
       fetch_axi_req_valid[eye][LANES_PER_EYE-1:0] = lane_req_valid;
       fetch_axi_req[eye][LANES_PER_EYE-1:0]       = lane_req;
     end
@@ -432,7 +430,7 @@ module slv_top
     core_cdc_events.late_slice     = frame_event_late_slice;
     core_cdc_events.drops          = eye_event_drops;
     core_cdc_events.underflow      = eye_event_underflow;
-    core_cdc_events.axi_error      = axi_event_error || grid_event_axi_error;
+    core_cdc_events.axi_error      = axi_event_error;
     core_cdc_events.timing_error   = frame_event_timing_error;
     core_cdc_events.protocol_error = axi_event_protocol;
   end

@@ -192,7 +192,7 @@ module tb_axi_read
             error_seen[unit] = want_error;
             beat_of[unit]++;
             if (beat_of[unit] == 4) begin
-              if (want_error && unit != GRID_REQUESTER) error_reads++;
+              if (want_error) error_reads++;
               beat_of[unit]    = 0;
               error_seen[unit] = 1'b0;
               reads_done++;
@@ -410,7 +410,7 @@ module tb_axi_read
     strays_sent     = 0;
     queue_reads(60);
     wait_drained("errors and strays");
-    $display("%0d lane reads with errors, %0d error events, %0d strays, %0d protocol events",
+    $display("%0d reads with errors, %0d error events, %0d strays, %0d protocol events",
              error_reads, error_events, strays_sent, protocol_events);
     if (error_events != error_reads || error_reads == 0) begin
       $error("%0d error events for %0d errored reads", error_events, error_reads);

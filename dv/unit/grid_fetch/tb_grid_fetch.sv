@@ -35,7 +35,6 @@ module tb_grid_fetch;
   logic            [EYES-1:0][     SLICE_W-1:0] binner_slice;
   logic            [EYES-1:0][GRID_POINT_W-1:0] binner_point;
   slv_ray_t        [EYES-1:0][             1:0] binner_corner;
-  logic                                         event_error;
 
   slv_grid_fetch #(
       .MAX_WIDTH(MAX_WIDTH)
@@ -58,15 +57,13 @@ module tb_grid_fetch;
       .binner_grid_read      (binner_read),
       .binner_grid_slice     (binner_slice),
       .binner_grid_point     (binner_point),
-      .grid_binner_corner    (binner_corner),
-      .grid_event_axi_error  (event_error)
+      .grid_binner_corner    (binner_corner)
   );
 
   // ---------------------------------------------------------------------------
   // Memory model
   // ---------------------------------------------------------------------------
   int unsigned errors = 0;
-  int unsigned error_events = 0;
   int unsigned lines_read = 0;
   logic [LINE_ADDR_W-1:0] error_line = '1;
   logic [LINE_ADDR_W-1:0] pending_line[$];
@@ -121,10 +118,6 @@ module tb_grid_fetch;
         beat_valid = 1'b0;
       end
     end
-  end
-
-  always @(posedge clk) begin
-    if (event_error) error_events++;
   end
 
   // ---------------------------------------------------------------------------
@@ -294,19 +287,11 @@ module tb_grid_fetch;
     ready_percent = 30;
     run_frame(256, 256, 33'h0_0003_0010, 33'h0_0004_0020);
 
-    // Clean reads raise no error event
-    if (error_events != 0) begin
-      $error("%0d error events without an errored read", error_events);
-      errors++;
-    end
-
-    // An errored read zeroes its row and raises one event
+    // An errored read zeroes its row; the AXI read unit counts the error
     begin
-      int unsigned events_before;
       int unsigned pitch_lines;
-      events_before = error_events;
       pitch_lines = (1024 / 32 + 1 + 15) / 16;
-      error_line = 33'h0_0005_0000 + 4 * pitch_lines + 1;
+      error_line  = 33'h0_0005_0000 + 4 * pitch_lines + 1;
       start_frame(1024, 256, 33'h0_0005_0000, 33'h0_0006_0000);
       error_row[0] = 4;
       for (int unsigned slice = 0; slice < 8; slice++) begin
@@ -318,10 +303,6 @@ module tb_grid_fetch;
         end
       end
       repeat (100) @(negedge clk);
-      if (error_events - events_before != 1) begin
-        $error("errored read raised %0d events, want 1", error_events - events_before);
-        errors++;
-      end
       error_line = '1;
     end
 
