@@ -929,6 +929,59 @@ package slv_tb_pkg;
       return best;
     endfunction
 
+    // Bound of a cylinder's arc box, clipped to the near plane and projected
+    // to tangents, 0 when the whole box lies behind the near plane
+    function bit cylinder_bound(input slv_tb_cfg cfg, input tb_pose_t head, input int eye,
+                                input int n, output real x0, output real x1, output real y0,
+                                output real y1);
+      tb_mat_t eye_from_layer;
+      real radius, half_angle, half_x, half_y, near_z, far_z, t, px, py;
+      real cx[8], cy[8], cz[8];
+      int count;
+      eye_from_layer = mat_rigid_inverse(layer_from_eye(cfg, head, eye, n));
+      radius = cfg.layer[n].size_a;
+      half_angle = cfg.layer[n].size_b / 2.0;
+      half_x = radius * fmin(half_angle, 1.0);
+      half_y = radius * half_angle / cfg.layer[n].size_c;
+      near_z = -radius;
+      far_z = radius * fmin(half_angle * half_angle / 2.0 - 1.0, 1.0);
+      for (int k = 0; k < 8; k++) begin
+        mat_point(eye_from_layer, k[0] ? half_x : -half_x, k[1] ? half_y : -half_y,
+                  k[2] ? far_z : near_z, cx[k], cy[k], cz[k]);
+      end
+
+      // Corners in front of the near plane, and crossings of the twelve edges
+      count = 0;
+      x0 = 0.0;
+      x1 = 0.0;
+      y0 = 0.0;
+      y1 = 0.0;
+      for (int k = 0; k < 8; k++) begin
+        for (int axis = -1; axis < 3; axis++) begin
+          int other;
+          if (axis < 0) begin
+            if (cz[k] > -NEAR_PLANE) continue;
+            px = cx[k] / -cz[k];
+            py = cy[k] / -cz[k];
+          end else begin
+            other = k ^ (1 << axis);
+            if (other < k || ((cz[k] <= -NEAR_PLANE) == (cz[other] <= -NEAR_PLANE))) continue;
+            t  = (-NEAR_PLANE - cz[k]) / (cz[other] - cz[k]);
+            px = (cx[k] + t * (cx[other] - cx[k])) / NEAR_PLANE;
+            py = (cy[k] + t * (cy[other] - cy[k])) / NEAR_PLANE;
+          end
+          px = fmax(-128.0, fmin(128.0, px));
+          py = fmax(-128.0, fmin(128.0, py));
+          x0 = (count == 0) ? px : fmin(x0, px);
+          x1 = (count == 0) ? px : fmax(x1, px);
+          y0 = (count == 0) ? py : fmin(y0, py);
+          y1 = (count == 0) ? py : fmax(y1, py);
+          count++;
+        end
+      end
+      return count > 0;
+    endfunction
+
     // Listing of one layer in one cell_index: 0 never, 1 always, 2 either
     function int listing(input slv_tb_cfg cfg, input tb_pose_t head, input int eye, input int n,
                          input int i, input int j, input tb_mat_t m);
@@ -952,7 +1005,13 @@ package slv_tb_pkg;
           if (hit.in_rect) return 1;
         end
       end
-      if (cfg.layer[n].cylinder) return 2;
+      // The range test of an eye inside the radius is not modelled, so only
+      // the box test's separation rules a cylinder out
+      if (cfg.layer[n].cylinder) begin
+        if (!cylinder_bound(cfg, head, eye, n, px[0], px[1], py[0], py[1])) return 0;
+        sep = fmax(fmax(px[0] - x1, x0 - px[1]), fmax(py[0] - y1, y0 - py[1]));
+        return (sep > 2.0 * MARGIN) ? 0 : 2;
+      end
       count = project_quad(cfg, head, eye, n, px, py);
       if (count < 3) return 0;
       sep = separation(px, py, count, x0, x1, y0, y1);
