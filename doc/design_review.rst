@@ -45,7 +45,7 @@ The plan was reviewed before design work by readers who had only the requirement
      - A floor quad whose horizon crosses a slice, or a wide cylinder seen from near its axis, is listed in cells it does not cover and pushes out a real layer.
      - High
      - Quads are clipped at a near plane, projected and tested with separating axes. Cylinders seen from inside are tested by angle and height range.
-     - binner_lanes4 (floor quad, rotated quads, wide cylinder beside four layers)
+     - binner_lanes4 (floor quad, rotated quads, wide cylinder beside four layers), top_quad_edge_behind (floor and wall across the eye plane), top_cylinder_outside_stack (drum clear of a stack of four)
    * - R7
      - A magnified panel where one line serves many quads: counts that rose per lookup and fell per sample went below zero.
      - High
@@ -130,7 +130,7 @@ The plan was reviewed before design work by readers who had only the requirement
      - At a cylinder's opening one quad hits both the near and the far surface, and the derivative across them picks a tiny level.
      - Medium
      - Derivatives are taken only between pixels on the same surface, with a level per surface.
-     - lane_geometry (cylinders with the eye outside, per-surface derivatives)
+     - lane_geometry (cylinders with the eye outside, per-surface derivatives), top_uc3_random_cylinders (drums with their openings turned at random)
    * - M1
      - A hit on a line filled long ago carried that fill's sequence number, which the release count lapped, so the FIFO head waited forever.
      - High

@@ -39,6 +39,9 @@ The parts of the testbench are listed in the following table. All of them sit in
    * - slv_tb_lane_probe.sv
      - Lane probe
      - Level and texel position of every lane sample
+   * - tests/tb_geom_image_check.sv
+     - Image check
+     - Layer, level, texel and line of every lane sample inside the layer's own mip chain, samples counted per layer, used by the geometry tests
    * - slv_tb_env.sv
      - Harness
      - Clocks, resets, the block, the models, scene helpers, counter checks, verdict
@@ -103,7 +106,7 @@ Where the specification lets a result vary, the model gives every allowed result
    * - Hit within 1/128 texel of a layer edge
      - The layer may count as hit or missed for that pixel
    * - Layer separation from a cell between zero and 2 m
-     - The listing may go either way, so the expected drops are a range
+     - The listing may go either way, so the expected drops are a range. For a cylinder the model takes the box test's separation alone, because it does not model the range test of an eye inside the radius, so such a cylinder is held unlisted only where its box bound is clear of the cell
    * - Grid rows whose read failed
      - Rays are unknown, so tests that fail grid reads pause the pixel and sample checks for that frame
    * - Opaque cover within 2% of the rectangle's edge at a cell corner
@@ -234,6 +237,18 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - A wall of 6.2 radians turned so that its seam faces a viewer off its axis, and a drum seen from outside its radius
      - Cylinder intersection, seam wrap of the u derivative, level selection within 1/8 of a boundary
      - Use case 3
+   * - top_cylinder_outside_stack
+     - Four translucent quads stacked over the upper left of the view, and a drum of 4 radians seen from 2.5 m low on the right at a higher index
+     - The drum is not listed in the stacked cells, no quad pixel changes, both drop counters exactly zero as the model predicts
+     - Use case 3, use case 4, R6
+   * - top_uc3_random_cylinders, top_uc3_random_cylinders_s2, top_uc3_random_cylinders_s3
+     - Per seed, an opaque wall of just under 2 pi with its seam near straight ahead, a translucent wall of any angle with its seam anywhere, both around a viewer up to 0.55 radii off the axis, and two drums seen from outside with tilted axes, random formats and LOD bias, head turns up to 5 degrees and 4 cm per slice, seeds 1 to 3
+     - Cylinder intersection on both surfaces, seam wrap, level of every lane sample, every sample inside its layer's image, seam crossings and far-side hits printed per layer
+     - Use case 3, S6
+   * - top_quad_edge_behind
+     - Two head-locked quads in the vertical planes through the eye centres, a quad wholly behind the viewer facing it, an opaque floor and a translucent wall that both cross the eye plane
+     - No sample of a quad by the eye that lies in its plane, none of the quad behind, pixels against the model where a quad is clipped at the near plane, every sample inside its layer's image
+     - Quad corner cases, R6
    * - top_regs, top_regs_layers4
      - Register map at 16 and at 4 layers
      - Reset values, implemented bits, byte strobes, PSLVERR on read-only and unmapped offsets, W1C interrupt status, ``irq``, counter reads during a core reset, accesses in the first cycle after each reset
