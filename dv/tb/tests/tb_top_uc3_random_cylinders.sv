@@ -53,8 +53,8 @@ module tb_top_uc3_random_cylinders #(
   // ---------------------------------------------------------------------------
   // Scene
   // ---------------------------------------------------------------------------
-  // Axis tilted up to the given angle, then turned by the yaw, which puts the
-  // seam (layer +z) at the yaw plus pi as seen from the axis
+  // Axis tilted up to the given angle, then turned about y by the yaw. At
+  // yaw 0 the arc is centred straight ahead of the axis, the seam behind.
   function automatic tb_pose_t cylinder_pose(input real yaw, input real max_tilt_degrees,
                                              input real px, input real py, input real pz);
     tb_pose_t pose;
@@ -75,21 +75,26 @@ module tb_top_uc3_random_cylinders #(
                                                 input real yaw, input int seed,
                                                 input bit translucent);
     tb_layer_t layer;
+    tb_pose_t  pose;
     real offset, bearing, height;
+    int w0, h0, format;
     offset = u_env.uniform(0.1, 0.55) * radius;
     bearing = u_env.uniform(0.0, TWO_PI);
     height = u_env.uniform(0.9, 2.4);
+    pose = cylinder_pose(yaw, 8.0, offset * $sin(bearing), u_env.uniform(-0.3, 0.3),
+                         offset * $cos(bearing));
+    w0 = 256 + int'($urandom % 769);
+    h0 = 64 + int'($urandom % 193);
+    format = int'($urandom % 3);
     layer = u_env.cylinder(
-        cylinder_pose(
-            yaw, 8.0, offset * $sin(bearing), u_env.uniform(-0.3, 0.3), offset * $cos(bearing)
-        ),
+        pose,
         radius,
         central_angle,
         radius * central_angle / height,
-        256 + int'($urandom % 769),
-        64 + int'($urandom % 193),
+        w0,
+        h0,
         seed,
-        int'($urandom % 3),
+        format,
         translucent,
         translucent && $urandom % 2
     );
@@ -97,38 +102,34 @@ module tb_top_uc3_random_cylinders #(
     return layer;
   endfunction
 
-  // Drum in front of the viewer, whose axis stays at least 0.4 m outside
-  // its radius
-  function automatic tb_layer_t outside_cylinder(input int seed);
+  // Drum in front of the viewer, whose axis stays at least 0.9 m outside
+  // its radius. Its opening is turned at random, or to within about 57
+  // degrees of the viewer so that the far side shows through it.
+  function automatic tb_layer_t outside_cylinder(input int seed, input bit open_to_viewer);
     tb_layer_t layer;
-    real radius, distance, bearing, central_angle, height;
+    tb_pose_t  pose;
+    real radius, distance, bearing, central_angle, height, yaw;
+    int w0, h0, format;
     radius = u_env.uniform(0.2, 0.6);
     distance = radius + u_env.uniform(0.9, 2.4);
     bearing = u_env.uniform(-25.0, 25.0) * PI / 180.0;
     central_angle = u_env.uniform(1.0, TWO_PI - 0.003);
     height = u_env.uniform(0.4, 1.2);
+    yaw = open_to_viewer ? bearing + u_env.uniform(-1.0, 1.0) : u_env.uniform(0.0, TWO_PI);
+    pose = cylinder_pose(yaw, 25.0, -distance * $sin(bearing), u_env.uniform(-0.3, 0.3),
+                         -distance * $cos(bearing));
+    w0 = 64 + int'($urandom % 449);
+    h0 = 32 + int'($urandom % 161);
+    format = int'($urandom % 3);
     layer = u_env.cylinder(
-        cylinder_pose(
-            u_env.uniform(
-                0.0, TWO_PI
-            ),
-            25.0,
-            -distance * $sin(
-                bearing
-            ),
-            u_env.uniform(
-                -0.3, 0.3
-            ),
-            -distance * $cos(
-                bearing)
-        ),
+        pose,
         radius,
         central_angle,
         radius * central_angle / height,
-        64 + int'($urandom % 449),
-        32 + int'($urandom % 161),
+        w0,
+        h0,
         seed,
-        int'($urandom % 3),
+        format,
         1'b1,
         1'($urandom)
     );
@@ -157,8 +158,7 @@ module tb_top_uc3_random_cylinders #(
           left_hit = sb.model.ray_hit(cfg.layer[slot[n]], m, x, y);
           sb.model.pixel_ray(cfg, 0, c + 1, r, x, y);
           right_hit = sb.model.ray_hit(cfg.layer[slot[n]], m, x, y);
-          if (left_hit.point && right_hit.point && left_hit.surface == right_hit.surface
-              && fabs(
+          if (left_hit.point && right_hit.point && left_hit.surface == right_hit.surface && fabs(
                   left_hit.u - right_hit.u
               ) > cfg.layer[slot[n]].w0 / 2.0)
             seams[n]++;
@@ -206,8 +206,8 @@ module tb_top_uc3_random_cylinders #(
         311,
         1'b1
     );
-    layer[2] = outside_cylinder(312);
-    layer[3] = outside_cylinder(313);
+    layer[2] = outside_cylinder(312, 1'b0);
+    layer[3] = outside_cylinder(313, 1'b1);
     for (int n = 0; n < 4; n++) begin
       slot[n] = n * (MAX_LAYERS / 4) + int'($urandom % (MAX_LAYERS / 4));
       u_env.write_layer(slot[n], layer[n]);
@@ -221,7 +221,7 @@ module tb_top_uc3_random_cylinders #(
     scene_figures(slot, seams, far_side);
     for (int n = 0; n < 4; n++)
     $display(
-        "FIGURE layer %0d in the left eye at rest: %0d seam crossings, %0d of 8192 pixels on the far side",
+        "FIGURE layer %0d in the left eye at rest: %0d seam crossings, %0d of 16384 pixels sampled on the far side",
         slot[n],
         seams[n],
         far_side[n]
