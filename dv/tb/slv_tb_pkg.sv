@@ -982,6 +982,52 @@ package slv_tb_pkg;
       return count > 0;
     endfunction
 
+    // Separation of a cell from a cylinder around the eye, in radians of
+    // angle or metres of height on the far side, or -1 where the eye is
+    // not clearly inside the radius or a corner ray runs along the axis
+    function real cylinder_range_gap(input slv_tb_cfg cfg, input tb_pose_t head, input int eye,
+                                     input int n, input real x[4], input real y[4]);
+      tb_mat_t layer_from;
+      real radius, half_angle, half_height, ox, oy, oz, dx, dy, dz, qa, qb, qc, disc, t;
+      real angle[4], height[4], low, high, gap, best, reach;
+      layer_from = layer_from_eye(cfg, head, eye, n);
+      radius = cfg.layer[n].size_a;
+      half_angle = cfg.layer[n].size_b / 2.0;
+      half_height = radius * half_angle / cfg.layer[n].size_c;
+      mat_point(layer_from, 0.0, 0.0, 0.0, ox, oy, oz);
+      reach = (ox * ox + oz * oz) / (radius * radius);
+      if (reach >= 1.0 - MARGIN - 1.0 / 1048576.0) return -1.0;
+      for (int k = 0; k < 4; k++) begin
+        mat_direction(layer_from, x[k], y[k], -1.0, dx, dy, dz);
+        qa = dx * dx + dz * dz;
+        if (qa == 0.0) return -1.0;
+        qb = ox * dx + oz * dz;
+        qc = ox * ox + oz * oz - radius * radius;
+        disc = qb * qb - qa * qc;
+        t = (-qb + $sqrt(disc)) / qa;
+        angle[k] = $atan2(ox + t * dx, -(oz + t * dz));
+        height[k] = oy + t * dy;
+      end
+
+      // Corner angles unwrapped around the first one
+      low  = angle[0];
+      high = angle[0];
+      for (int k = 1; k < 4; k++) begin
+        while (angle[k] > angle[0] + PI) angle[k] -= 2.0 * PI;
+        while (angle[k] <= angle[0] - PI) angle[k] += 2.0 * PI;
+        low  = fmin(low, angle[k]);
+        high = fmax(high, angle[k]);
+      end
+      best = 4.0 * PI;
+      for (int turn = -1; turn <= 1; turn++) begin
+        gap  = fmax(low + 2.0 * PI * turn - half_angle, -half_angle - high - 2.0 * PI * turn);
+        best = fmin(best, gap);
+      end
+      low  = fmin(fmin(height[0], height[1]), fmin(height[2], height[3]));
+      high = fmax(fmax(height[0], height[1]), fmax(height[2], height[3]));
+      return fmax(best, fmax(low - half_height, -half_height - high));
+    endfunction
+
     // Listing of one layer in one cell_index: 0 never, 1 always, 2 either
     function int listing(input slv_tb_cfg cfg, input tb_pose_t head, input int eye, input int n,
                          input int i, input int j, input tb_mat_t m);
@@ -1005,11 +1051,10 @@ package slv_tb_pkg;
           if (hit.in_rect) return 1;
         end
       end
-      // The range test of an eye inside the radius is not modelled, so only
-      // the box test's separation rules a cylinder out
       if (cfg.layer[n].cylinder) begin
         if (!cylinder_bound(cfg, head, eye, n, px[0], px[1], py[0], py[1])) return 0;
         sep = fmax(fmax(px[0] - x1, x0 - px[1]), fmax(py[0] - y1, y0 - py[1]));
+        sep = fmax(sep, cylinder_range_gap(cfg, head, eye, n, x, y));
         return (sep > 2.0 * MARGIN) ? 0 : 2;
       end
       count = project_quad(cfg, head, eye, n, px, py);
