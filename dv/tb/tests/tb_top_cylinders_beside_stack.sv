@@ -1,8 +1,8 @@
 // =============================================================================
-// tb_top_cylinder_outside_stack.sv : outside cylinder beside a stack of four quads
+// tb_top_cylinders_beside_stack.sv : cylinders beside a stack of four quads
 // =============================================================================
 
-module tb_top_cylinder_outside_stack #(
+module tb_top_cylinders_beside_stack #(
     parameter int MAX_LAYERS    = 16,
     parameter int LANES_PER_EYE = 4,
     parameter int CACHE_KIB     = 32,
@@ -20,7 +20,7 @@ module tb_top_cylinder_outside_stack #(
       .LANES_PER_EYE  (LANES_PER_EYE),
       .CACHE_KIB      (CACHE_KIB),
       .MAX_WIDTH      (MAX_WIDTH),
-      .TEST_NAME      ("cylinder_outside_stack"),
+      .TEST_NAME      ("cylinders_beside_stack"),
       .WATCHDOG_CYCLES(500_000)
   ) u_env ();
 
@@ -50,10 +50,11 @@ module tb_top_cylinder_outside_stack #(
     return total;
   endfunction
 
-  // Four translucent quads over the upper left of the view, and above them
-  // in priority a drum low on the right, seen from 2.5 m with its opening
-  // turned to the side. A cylinder listed where it cannot be seen would
-  // push the lowest quad out of the stacked cells.
+  // Four translucent quads over the upper left of the view. Above them in
+  // priority are a drum low on the right, seen from 2.5 m with its opening
+  // turned to the side, and a wall around the viewer whose arc runs from
+  // about 15 degrees right of ahead to behind. A cylinder listed where it
+  // cannot be seen would push the lowest quad out of the stacked cells.
   initial begin
     tb_layer_t layer;
     tb_pose_t  pose;
@@ -86,6 +87,9 @@ module tb_top_cylinder_outside_stack #(
     );
     layer = u_env.cylinder(pose, 0.3, 4.0, 2.0, 256, 96, 405, FMT_RGBA8_SRGB, 1'b1);
     u_env.write_layer(STACK, layer);
+    pose  = pose_axis_angle(0.0, 1.0, 0.0, -75.0 * PI / 180.0, 0.1, 0.05, 0.1);
+    layer = u_env.cylinder(pose, 2.0, 2.2, 2.75, 512, 128, 406, FMT_RGB10A2, 1'b1);
+    u_env.write_layer(STACK + 1, layer);
     u_env.commit();
     u_env.u_pose.max_angle = 2.0;
     u_env.u_pose.max_shift = 0.02;
@@ -105,7 +109,7 @@ module tb_top_cylinder_outside_stack #(
                  sb.expect_drops_high[e]
                  ));
     end
-    for (int n = 0; n <= STACK; n++) begin
+    for (int n = 0; n <= STACK + 1; n++) begin
       $display("FIGURE layer %0d lane samples %0d", n, samples_of(n));
       if (samples_of(n) == 0) sb.error($sformatf("layer %0d was never sampled", n));
     end
