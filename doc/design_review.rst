@@ -45,7 +45,7 @@ The plan was reviewed before design work by readers who had only the requirement
      - A floor quad whose horizon crosses a slice, or a wide cylinder seen from near its axis, is listed in cells it does not cover and pushes out a real layer.
      - High
      - Quads are clipped at a near plane, projected and tested with separating axes. Cylinders seen from inside are tested by angle and height range.
-     - binner_lanes4 (floor quad, rotated quads, wide cylinder beside four layers), top_quad_edge_behind (floor and wall across the eye plane), top_cylinder_outside_stack (drum clear of a stack of four)
+     - binner_lanes4 (floor quad, rotated quads, wide cylinder beside four layers), top_quad_edge_behind (floor and wall across the eye plane), top_cylinders_beside_stack (drum and wall clear of a stack of four)
    * - R7
      - A magnified panel where one line serves many quads: counts that rose per lookup and fell per sample went below zero.
      - High

@@ -77,7 +77,7 @@ The model computes every output pixel of a produced frame and, for each kept lay
      - Bilinear interpolation of the grid words read back from the memory model
    * - Binning
      - 10
-     - Listing, opaque culling, four kept layers per cell, range of drops
+     - Listing from pixel-centre hits and from the separation of the quad's clipped polygon, the cylinder's clipped box bound and, for an eye inside the radius, its angle and height range, then opaque culling, four kept layers per cell, range of drops
    * - Intersection
      - 9.2, 9.3
      - Plane solve for quads, nearest inside root for cylinders
@@ -106,7 +106,7 @@ Where the specification lets a result vary, the model gives every allowed result
    * - Hit within 1/128 texel of a layer edge
      - The layer may count as hit or missed for that pixel
    * - Layer separation from a cell between zero and 2 m
-     - The listing may go either way, so the expected drops are a range. For a cylinder the model takes the box test's separation alone, because it does not model the range test of an eye inside the radius, so such a cylinder is held unlisted only where its box bound is clear of the cell
+     - The listing may go either way, so the expected drops are a range
    * - Grid rows whose read failed
      - Rays are unknown, so tests that fail grid reads pause the pixel and sample checks for that frame
    * - Opaque cover within 2% of the rectangle's edge at a cell corner
@@ -237,9 +237,9 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - A wall of 6.2 radians turned so that its seam faces a viewer off its axis, and a drum seen from outside its radius
      - Cylinder intersection, seam wrap of the u derivative, level selection within 1/8 of a boundary
      - Use case 3
-   * - top_cylinder_outside_stack
-     - Four translucent quads stacked over the upper left of the view, and a drum of 4 radians seen from 2.5 m low on the right at a higher index
-     - The drum is not listed in the stacked cells, no quad pixel changes, both drop counters exactly zero as the model predicts
+   * - top_cylinders_beside_stack
+     - Four translucent quads stacked over the upper left of the view and, at higher indices, a drum of 4 radians seen from 2.5 m low on the right and a wall of 2.2 radians around the viewer from about 15 degrees right of ahead to behind
+     - Neither cylinder is listed in the stacked cells, no quad pixel changes, both drop counters exactly zero as the model predicts
      - Use case 3, use case 4, R6
    * - top_uc3_random_cylinders, top_uc3_random_cylinders_s2, top_uc3_random_cylinders_s3
      - Per seed, an opaque wall of just under 2 pi with its seam near straight ahead, a translucent wall of any angle with its seam anywhere, both around a viewer up to 0.55 radii off the axis, and two drums seen from outside with tilted axes, random formats and LOD bias, head turns up to 5 degrees and 4 cm per slice, seeds 1 to 3
