@@ -1054,8 +1054,22 @@ package slv_tb_pkg;
       if (cfg.layer[n].cylinder) begin
         if (!cylinder_bound(cfg, head, eye, n, px[0], px[1], py[0], py[1])) return 0;
         sep = fmax(fmax(px[0] - x1, x0 - px[1]), fmax(py[0] - y1, y0 - py[1]));
-        sep = fmax(sep, cylinder_range_gap(cfg, head, eye, n, x, y));
-        return (sep > 2.0 * MARGIN) ? 0 : 2;
+        if (sep > 2.0 * MARGIN) return 0;
+        sep = cylinder_range_gap(cfg, head, eye, n, x, y);
+        if (sep <= 2.0 * MARGIN) return 2;
+
+        // The corner rays' heights do not bound those of the rays between
+        // them, so a near miss of the range test is searched pixel by pixel
+        if (sep < 1.0 / 16.0) begin
+          for (int b = 0; b < 32; b++) begin
+            for (int a = 0; a < 32; a++) begin
+              ray_at(cfg, eye, i, j, (a + 0.5) / 32.0, (b + 0.5) / 32.0, rx, ry);
+              hit = ray_hit(cfg.layer[n], m, rx, ry);
+              if (hit.in_rect) return 1;
+            end
+          end
+        end
+        return 0;
       end
       count = project_quad(cfg, head, eye, n, px, py);
       if (count < 3) return 0;
