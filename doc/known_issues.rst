@@ -19,6 +19,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. Full rate is measured at 32 and 64 KiB and with three lanes.
    * - A cylinder whose radius does not contain the eye is listed in every cell
      - The projected bounding-volume test of the architecture is not built. The listing is conservative, so no pixel is lost, but such a cylinder takes a place in every cell and can push out a real layer.
+   * - ``top_cylinder_rim`` fails: a wall seen from inside and from above its rim loses pixels at the rim
+     - The range test of a cylinder seen from inside takes the heights reached by a cell's four corner rays. Along a row of rays the depth to the far side peaks inside the cell, so a rim seen from above bulges between the corner rays. In the test, cell (5, 6) of the left eye has its corner rays 9 mm above the rim, more than the margin, while pixels (173, 223) to (180, 223) hit the wall 0.1 to 0.3 texel below it. The wall is not listed there and those pixels show the background (0x01004010 where the model gives 0x1293ea6e at (173, 223)). The specification's range test needs a height bound that holds between the corner rays.
    * - No full-size (1920 x 1920) frame test
      - Not written. All top-level tests run on 256 x 256 displays.
    * - CI runs lint, test and elab only

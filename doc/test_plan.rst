@@ -245,6 +245,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Per seed, an opaque wall of just under 2 pi with its seam near straight ahead, a translucent wall of any angle with its seam anywhere, both around a viewer up to 0.55 radii off the axis, and two drums seen from outside with tilted axes, random formats and LOD bias, head turns up to 5 degrees and 4 cm per slice, seeds 1 to 3
      - Cylinder intersection on both surfaces, seam wrap, level of every lane sample, every sample inside its layer's image, seam crossings and far-side hits printed per layer
      - Use case 3, S6
+   * - top_cylinder_rim
+     - A head-locked wall of 3 radians, radius 2 m and height 0.8 m, with the eyes 0.7 m off its axis and 1.972 m above its rim
+     - The wall is listed in cell (5, 6) of the left eye, where its corner rays pass 9 mm above the rim and eight pixel centres of the bottom row hit it
+     - R6, listing of a cylinder seen from inside
    * - top_quad_edge_behind
      - Two head-locked quads in the vertical planes through the eye centres, a quad wholly behind the viewer facing it, an opaque floor and a translucent wall that both cross the eye plane
      - No sample of a quad by the eye that lies in its plane, none of the quad behind, pixels against the model where a quad is clipped at the near plane, every sample inside its layer's image
@@ -321,3 +325,4 @@ The specification leaves the following points open, and the testbench takes the 
 - The lane sample's line address identifies its layer through the texture address ranges.
 - A core reset leaves the stream's position unknown until the next line 0, and no slot is checked before it.
 - The first frame after an immediate take is produced when its slice 0 boundary comes at least 3,600 cycles after the take, and tests enable the engine early enough for that.
+- For an eye inside a cylinder's radius, the heights reached by a cell's corner rays do not bound the heights of the rays between them, because a ray's depth to the far side peaks inside the cell. The model therefore searches every pixel centre of a cell that the range test misses by less than 1/16 radian or metre, and a hit found there must be listed, as the listing rule of the specification requires.
