@@ -5,7 +5,7 @@ Silvester-LCE Design Review
 1. Findings
 ===========
 
-The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, and the protocol models added M1 to M3. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
+The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, the protocol models added M1 to M3, and the top-level geometry tests added V1. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -146,3 +146,8 @@ The plan was reviewed before design work by readers who had only the requirement
      - High
      - That hit becomes a miss.
      - ``make model`` (tag_pipeline), ``make formal`` (slv_fetch_tag), fetch_default
+   * - V1
+     - A wall of radius 2 m seen from 0.7 m off its axis and 1.972 m above its rim: cell (5, 6) of the left eye has its corner rays 9 mm above the rim, so the range test rules the wall out, yet eight pixel centres of the cell's bottom row hit it, because the depth to the far side peaks between the corner rays.
+     - Medium
+     - None yet. The range test needs a height bound that holds between a cell's corner rays.
+     - top_cylinder_rim (known failure)
