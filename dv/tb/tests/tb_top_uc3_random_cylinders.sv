@@ -227,6 +227,7 @@ module tb_top_uc3_random_cylinders #(
         far_side[n]
     );
     if (seams[0] == 0) sb.error("the seam of the wall around the viewer is out of view");
+    if (far_side[3] == 0) sb.error("the far side of the open drum is out of view");
 
     // The head turns up to 5 degrees and moves up to 4 cm between slices
     u_env.u_pose.max_angle = 5.0;
