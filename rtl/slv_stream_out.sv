@@ -349,19 +349,25 @@ module slv_stream_out
   // ---------------------------------------------------------------------------
   beat_t fetched_beat;
 
+  // The frame and line marks reach the port while the queue is empty, so they
+  // are reset with the valid to leave reset with known TUSER and TLAST
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_valid <= 1'b0;
+      fetch_user  <= 1'b0;
+      fetch_last  <= 1'b0;
     end else begin
       fetch_valid <= issue_slot || issue_filler;
+      if (issue_slot || issue_filler) begin
+        fetch_user <= restart || (issue_slot && (issue_row == '0) && (issue_col == '0));
+        fetch_last <= !restart && issue_slot && last_slot_of_row;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue_slot || issue_filler) begin
       fetch_background <= !issue_pixel;
-      fetch_user       <= restart || (issue_slot && (issue_row == '0) && (issue_col == '0));
-      fetch_last       <= !restart && issue_slot && last_slot_of_row;
     end
   end
 
