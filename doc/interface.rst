@@ -505,9 +505,17 @@ The display is divided into cells of 32 x 32 pixels. For each slice, eye, cell a
 
 For a quad, the layer's rectangle is transformed into eye space, clipped against the near plane z = -2^-10, and projected to the tangent plane. The cell's region is the axis-aligned bounding box of its four corner tangent pairs, grown by the margin m = 2^-10 on every side. The layer is listed when the projected polygon and the grown box overlap. Because every pixel ray of the cell is a convex combination of its corner rays, a quad that any pixel centre of the cell hits in front of the near plane is always listed.
 
-A cylinder whose radius does not contain the eye is listed in every cell. Seen from inside the radius, a cylinder is listed when the range of angle and height that the cell's corner rays reach, grown by the margin, overlaps the arc and its height. For this test the margin is m radians of angle and m metres of height.
+A cylinder is first tested by a box that contains its arc. The box is taken in the cylinder's layer space before the scaling S, in metres, with the axis along y and the arc centred on -z. With radius r, half angle α = θ / 2 and aspect ratio a it is
 
-A test checks listings in two ways. A layer that the reference finds hit by any pixel centre of the cell must be listed or dropped. A layer whose separation from the cell's ungrown box exceeds 2 m must not be listed. Cases between the two are not checked.
+    |x| <= r min(α, 1),   -r <= z <= r min(α^2 / 2 - 1, 1),   |y| <= r α / a.
+
+The box is transformed into eye space and clipped against the near plane z = -2^-10. Its region in the tangent plane is the convex hull of the projections (x / -z, y / -z) of the box corners that lie at z <= -2^-10 and of the points where the box's twelve edges cross the near plane, which project to 2^10 (x, y). The cylinder's bound is the axis-aligned bounding box of that region. The box test passes when the bound and the cell's grown box overlap, edges included. A box that lies wholly behind the near plane has no region and fails the test. Tangent values beyond ±128 are clamped, which moves no point across any cell of a display.
+
+The eye is inside the radius when e_x^2 + e_z^2 < (1 - 2^-10) r^2, where e is the eye's position in the same layer space. For an eye inside the radius, the range test is applied as well. It passes when the range of angle and height that the cell's corner rays reach on the far side, grown by the margin, overlaps the arc and its height. For this test the margin is m radians of angle and m metres of height. A cylinder seen from inside the radius is listed when both tests pass. A cylinder seen from outside the radius, or from a point on it or within the band 2^-10 r^2 inside it, is listed when the box test passes.
+
+Both tests are conservative. The box contains the arc, because |sin φ| <= min(α, 1) and cos φ >= 1 - α^2 / 2 for |φ| <= α, and every hit in front of the near plane lies in the clipped box. A cylinder that any pixel centre of the cell hits at z <= -2^-10 in eye space is therefore always listed, as a quad is. A hit between the eye and the near plane, possible only for an eye within 1 mm of the surface, is not guaranteed a listing.
+
+A test checks listings in two ways. A layer that the reference finds hit at z <= -2^-10 by any pixel centre of the cell must be listed or dropped. A layer whose separation from the cell's ungrown box exceeds 2 m must not be listed. For a quad, the separation is the distance between its projected polygon and the box. For a cylinder, it is the larger of the box test's separation, which is the gap between the bound and the box along x or y, and, for an eye inside the radius, the range test's separation in radians or metres. Where e_x^2 + e_z^2 lies within 2^-20 r^2 of the threshold, a test uses the box test's separation alone. Cases between the two checks are not checked.
 
 10.2 Culling, Keeping and Drops
 -------------------------------
