@@ -79,8 +79,11 @@ module slv_binner
   // Slices waiting for their bank and grid rows
   // ---------------------------------------------------------------------------
   // Records still in the pipeline at a frame start belong to no slice, and
-  // are dropped until it has drained.
-  localparam int unsigned FLUSH_CYCLES = 64;
+  // are dropped until it has drained. The wait also covers a full round of
+  // the layer extents, which follow the new layer table.
+  localparam int unsigned EXTENT_ROUND = MAX_LAYERS + EXTENT_LATENCY;
+  localparam int unsigned FLUSH_CYCLES = (PREP_LATENCY > EXTENT_ROUND) ? PREP_LATENCY + 1 :
+      EXTENT_ROUND + 1;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_CYCLES + 1);
 
   logic [FLUSH_W-1:0] flush_q;
@@ -229,6 +232,12 @@ module slv_binner
     assign layer_aspect[layer] = cdc_eye_active.layer[layer].size_c;
   end
 
+  logic [MAX_LAYERS-1:0] layer_cylinder;
+
+  for (genvar layer = 0; layer < MAX_LAYERS; layer++) begin : g_layer_kind
+    assign layer_cylinder[layer] = cdc_eye_active.layer[layer].cylinder;
+  end
+
   always_comb begin
     visible_cylinders = '0;
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
@@ -246,13 +255,14 @@ module slv_binner
   logic                          read_pending_q;
   logic       [     LAYER_W-1:0] read_layer_q;
   logic                          phase_active_q;
-  logic       [             1:0] phase_q;
+  logic       [     PHASE_W-1:0] phase_q;
   slv_mat34_t                    entry_q;
   logic       [     LAYER_W-1:0] entry_layer_q;
   logic       [      SLOT_W-1:0] entry_slot_q;
   logic       [     LAYER_W-1:0] next_layer;
   logic                          table_read;
   logic                          latch;
+  logic                          cylinder_q;
 
   always_comb begin
     next_layer = '0;
@@ -264,7 +274,7 @@ module slv_binner
   // The next layer's entry lands as the current layer enters its last phase
   // The cylinder work goes first, because its pipeline is the longer one
   assign table_read = (|remaining_q) && !read_pending_q && !cylinder_table_request &&
-                      (!phase_active_q || (phase_q == 2'd2));
+                      (!phase_active_q || (phase_q == PHASE_W'(PHASES - 2)));
   assign latch = read_pending_q;
 
   assign binner_table_read = table_read || cylinder_table_request;
@@ -300,32 +310,44 @@ module slv_binner
         phase_q        <= '0;
         load_slot_q    <= load_slot_q + SLOT_W'(1);
       end else if (phase_active_q) begin
-        phase_q <= phase_q + 2'd1;
-        if (phase_q == 2'd3) begin
+        phase_q <= phase_q + PHASE_W'(1);
+        if (phase_q == PHASE_W'(PHASES - 1)) begin
           phase_active_q <= 1'b0;
         end
       end
     end
   end
 
-  // Layer size and kind are taken with the entry, for timing
-  slv_layer_cfg_t read_cfg;
-  fp32_t          half_width_q;
-  fp32_t          half_height_q;
-  logic           opaque_q;
-  logic           cylinder_q;
+  // Layer extents and kind are taken with the entry, for timing
+  extent_t        [MAX_LAYERS-1:0] extent;
+  slv_layer_cfg_t                  read_cfg;
+  extent_t                         extent_q;
+  fp32_t                           near_z_q;
+  logic                            opaque_q;
+
+  slv_binner_extent #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_extent (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .layer_cylinder(layer_cylinder),
+      .layer_size_a  (layer_radius[MAX_LAYERS-1:0]),
+      .layer_size_b  (layer_angle[MAX_LAYERS-1:0]),
+      .layer_size_c  (layer_aspect[MAX_LAYERS-1:0]),
+      .extent        (extent)
+  );
 
   assign read_cfg = cdc_eye_active.layer[read_layer_q];
 
   always_ff @(posedge clk) begin
     if (latch) begin
-      entry_q       <= table_binner_entry.bound;
+      entry_q <= table_binner_entry.bound;
       entry_layer_q <= read_layer_q;
-      entry_slot_q  <= load_slot_q;
-      half_width_q  <= halve(read_cfg.size_a);
-      half_height_q <= halve(read_cfg.size_b);
-      opaque_q      <= !read_cfg.use_alpha;
-      cylinder_q    <= read_cfg.cylinder;
+      entry_slot_q <= load_slot_q;
+      extent_q <= extent[SLOT_W'(read_layer_q)];
+      near_z_q <= read_cfg.cylinder ? {!read_cfg.size_a[31], read_cfg.size_a[30:0]} : FP32_ZERO;
+      opaque_q <= !read_cfg.use_alpha;
+      cylinder_q <= read_cfg.cylinder;
     end
   end
 
@@ -347,29 +369,24 @@ module slv_binner
   slv_binner_prep #(
       .SLOT_W(SLOT_W)
   ) u_prep (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (phase_active_q),
-      .in_phase      (phase_q),
-      .in_origin     (column_origin),
-      .in_axis_x     (column_x),
-      .in_axis_y     (column_y),
-      .in_axis_z     (column_z),
-      .in_half_width (half_width_q),
-      .in_half_height(half_height_q),
-      .in_slot       (entry_slot_q),
-      .in_layer      (entry_layer_q),
-      .in_opaque     (opaque_q),
-      .in_cylinder   (cylinder_q),
-      .record_valid  (record_valid),
-      .record_slot   (record_slot),
-      .record        (record)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (phase_active_q),
+      .in_phase    (phase_q),
+      .in_origin   (column_origin),
+      .in_axis_x   (column_x),
+      .in_axis_y   (column_y),
+      .in_axis_z   (column_z),
+      .in_extent   (extent_q),
+      .in_near_z   (near_z_q),
+      .in_slot     (entry_slot_q),
+      .in_layer    (entry_layer_q),
+      .in_opaque   (opaque_q),
+      .in_cylinder (cylinder_q),
+      .record_valid(record_valid),
+      .record_slot (record_slot),
+      .record      (record)
   );
-
-  function automatic fp32_t halve(fp32_t value);
-    if (value[30:23] <= 8'd1) return FP32_ZERO;
-    return {value[31], value[30:23] - 8'd1, value[22:0]};
-  endfunction
 
   assign record_keep = record_valid && (flush_q == '0);
 

@@ -42,6 +42,7 @@ module slv_binner_arc
   localparam int unsigned LATENCY = T_ANGLE + 1;
 
   localparam fp32_t HALF_PI = 32'h3FC9_0FDB;
+  localparam int unsigned INSIDE_EXP_SHIFT = 10;
 
   function automatic fp32_t negate(fp32_t value);
     return {!value[31], value[30:0]};
@@ -544,13 +545,31 @@ module slv_binner_arc
       .out_data(height_limit_late)
   );
 
-  // The eye is inside where c = |e_xz|^2 - r^2 is negative
+  // The eye is inside where c = |e_xz|^2 - r^2 is below -2^-10 r^2; both
+  // magnitudes are compared as positive FP32 values
+  logic [30:0] radius_squared_offset;
+  logic [30:0] inside_margin;
+  logic        eye_inside;
+
+  slv_binner_align #(
+      .WIDTH  (31),
+      .LATENCY(T_OFFSET - T_EYE)
+  ) u_radius_offset_delay (
+      .clk     (clk),
+      .in_data (radius_squared_late[30:0]),
+      .out_data(radius_squared_offset)
+  );
+
+  assign inside_margin = (radius_squared_offset[30:23] <= 8'(INSIDE_EXP_SHIFT)) ? '0 :
+      {radius_squared_offset[30:23] - 8'(INSIDE_EXP_SHIFT), radius_squared_offset[22:0]};
+  assign eye_inside = quad_c[31] && (quad_c[30:23] != '0) && (quad_c[30:0] > inside_margin);
+
   slv_binner_align #(
       .WIDTH  (1),
       .LATENCY(T_ANGLE - T_OFFSET)
   ) u_inside_delay (
       .clk     (clk),
-      .in_data (quad_c[31] && (quad_c[30:23] != '0)),
+      .in_data (eye_inside),
       .out_data(eye_inside_late)
   );
 

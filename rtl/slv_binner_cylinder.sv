@@ -259,7 +259,7 @@ module slv_binner_cylinder
     end
     height_overlap = !(corner[0].above && corner[1].above && corner[2].above && corner[3].above) &&
                      !(corner[0].below && corner[1].below && corner[2].below && corner[3].below);
-    // The eye outside the radius is not tested here, so such a cylinder is listed
+    // An eye outside the radius, or too close to it, leaves the box test alone to decide
     query_listed = !corner[0].eye_inside || (angle_overlap && height_overlap);
   end
 

@@ -36,6 +36,50 @@ package slv_binner_pkg;
   localparam int unsigned QUAD_EDGES = 4;
   localparam int unsigned EDGES = QUAD_EDGES + 1;
 
+  // ---------------------------------------------------------------------------
+  // Corner phases of a layer record
+  // ---------------------------------------------------------------------------
+  // A quad takes one phase per edge of its rectangle, a cylinder's box one
+  // phase per vertical edge
+  localparam int unsigned PHASES = 4;
+  localparam int unsigned PHASE_W = $clog2(PHASES);
+
+  // ---------------------------------------------------------------------------
+  // Latencies
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PREP_CORNER_LATENCY = 3 * FP_FMA_LATENCY;
+  localparam int unsigned PREP_EDGE_LATENCY = FP_MUL_LATENCY + FP_FMA_LATENCY;
+  localparam int unsigned PREP_PROJECT_LATENCY = FP_RECIP_LATENCY + FP_MUL_LATENCY;
+  localparam int unsigned PREP_CLIP_LATENCY = FP_ADD_LATENCY + FP_RECIP_LATENCY + FP_MUL_LATENCY +
+      FP_FMA_LATENCY;
+  localparam int unsigned PREP_DOT_LATENCY = FP_MUL_LATENCY + 2 * FP_FMA_LATENCY;
+  localparam int unsigned PREP_NEAR_LATENCY = PREP_DOT_LATENCY + FP_ADD_LATENCY;
+  localparam int unsigned PREP_BRANCH_LATENCY =
+      (PREP_CLIP_LATENCY > PREP_EDGE_LATENCY && PREP_CLIP_LATENCY > PREP_PROJECT_LATENCY) ?
+      PREP_CLIP_LATENCY : (PREP_EDGE_LATENCY > PREP_PROJECT_LATENCY) ? PREP_EDGE_LATENCY :
+      PREP_PROJECT_LATENCY;
+  localparam int unsigned PREP_ALIGN_LATENCY =
+      (PREP_CORNER_LATENCY + PREP_BRANCH_LATENCY > PREP_NEAR_LATENCY) ?
+      PREP_CORNER_LATENCY + PREP_BRANCH_LATENCY : PREP_NEAR_LATENCY;
+
+  // Alignment, scaling, fixed point, phase box, record
+  localparam int unsigned PREP_LATENCY = PREP_ALIGN_LATENCY + 1 + FP_TO_FIXED_LATENCY + 2;
+
+  localparam int unsigned EXTENT_LATENCY =
+      (FP_RECIP_LATENCY > FP_FMA_LATENCY) ? FP_RECIP_LATENCY + FP_MUL_LATENCY + 1 :
+      FP_FMA_LATENCY + FP_MUL_LATENCY + 1;
+
+  // ---------------------------------------------------------------------------
+  // Layer extents
+  // ---------------------------------------------------------------------------
+  // Half extents along x and y in the layer's own space, in metres, and the
+  // far face of a cylinder's box; a quad has zero depth
+  typedef struct packed {
+    fp32_t half_x;
+    fp32_t half_y;
+    fp32_t far_z;
+  } extent_t;
+
   typedef logic signed [TANGENT_W-1:0] tangent_t;
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [OFFSET_W-1:0] offset_t;
@@ -55,8 +99,9 @@ package slv_binner_pkg;
   } box_t;
 
   // Everything the per-cell test needs about one layer
+  // A cylinder's record is its box's bound, and the range test also decides
   typedef struct packed {
-    logic               always_listed;
+    logic               cylinder;
     logic               never_listed;
     logic               opaque;
     logic [LAYER_W-1:0] layer;

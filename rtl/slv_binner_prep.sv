@@ -11,15 +11,15 @@ module slv_binner_prep
     input logic clk,
     input logic rst_n,
 
-    // One corner phase of one layer per cycle, phases 0 to 3 in order
+    // One corner phase of one layer per cycle, phases in order
     input logic                    in_valid,
-    input logic      [        1:0] in_phase,
+    input logic      [PHASE_W-1:0] in_phase,
     input slv_vec3_t               in_origin,
     input slv_vec3_t               in_axis_x,
     input slv_vec3_t               in_axis_y,
     input slv_vec3_t               in_axis_z,
-    input fp32_t                   in_half_width,
-    input fp32_t                   in_half_height,
+    input extent_t                 in_extent,
+    input fp32_t                   in_near_z,
     input logic      [ SLOT_W-1:0] in_slot,
     input logic      [LAYER_W-1:0] in_layer,
     input logic                    in_opaque,
@@ -31,25 +31,11 @@ module slv_binner_prep
     output layer_record_t              record
 );
 
-  // ---------------------------------------------------------------------------
-  // Path latencies
-  // ---------------------------------------------------------------------------
-  localparam int unsigned CORNER_LATENCY = 2 * FP_FMA_LATENCY;
-  localparam int unsigned EDGE_LATENCY = FP_MUL_LATENCY + FP_FMA_LATENCY;
-  localparam int unsigned PROJECT_LATENCY = FP_RECIP_LATENCY + FP_MUL_LATENCY;
-  localparam int unsigned CLIP_LATENCY = FP_ADD_LATENCY + FP_RECIP_LATENCY + FP_MUL_LATENCY +
-      FP_FMA_LATENCY;
-  localparam int unsigned FIRST_BRANCH = (EDGE_LATENCY > PROJECT_LATENCY) ?
-      EDGE_LATENCY : PROJECT_LATENCY;
-  localparam int unsigned BRANCH_LATENCY = (FIRST_BRANCH > CLIP_LATENCY) ?
-      FIRST_BRANCH : CLIP_LATENCY;
-  localparam int unsigned DOT_LATENCY = FP_MUL_LATENCY + 2 * FP_FMA_LATENCY;
-  localparam int unsigned NEAR_LATENCY = DOT_LATENCY + FP_ADD_LATENCY;
-  localparam int unsigned ALIGN_LATENCY = (CORNER_LATENCY + BRANCH_LATENCY > NEAR_LATENCY) ?
-      CORNER_LATENCY + BRANCH_LATENCY : NEAR_LATENCY;
+  localparam int unsigned CORNER_LATENCY = PREP_CORNER_LATENCY;
+  localparam int unsigned ALIGN_LATENCY = PREP_ALIGN_LATENCY;
 
   typedef struct packed {
-    logic [1:0]         phase;
+    logic [PHASE_W-1:0] phase;
     logic [SLOT_W-1:0]  slot;
     logic [LAYER_W-1:0] layer;
     logic               opaque;
@@ -65,12 +51,6 @@ module slv_binner_prep
     if (value[30:23] == '0) return FP32_ZERO;
     if (value[30:23] >= 8'(255 - NEAR_EXP_SHIFT)) return {value[31], 8'hFF, 23'b0};
     return {value[31], value[30:23] + 8'(NEAR_EXP_SHIFT), value[22:0]};
-  endfunction
-
-  // Divide by 2, flushing to zero below the normal range
-  function automatic fp32_t halve(fp32_t value);
-    if (value[30:23] <= 8'd1) return FP32_ZERO;
-    return {value[31], value[30:23] - 8'd1, value[22:0]};
   endfunction
 
   // z <= -2^-10
@@ -94,9 +74,12 @@ module slv_binner_prep
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Corners k and k + 1: O + sy hh Y, then + sx hw X
+  // Corner steps of the phase
   // ---------------------------------------------------------------------------
-  // Corner k runs top left, top right, bottom right, bottom left
+  // Quad corner k runs top left, top right, bottom right, bottom left, and
+  // phase k takes corners k and k + 1. Cylinder box vertex k runs (-x, near),
+  // (x, near), (x, far), (-x, far) in the layer's xz plane, and phase k takes
+  // vertex k at the bottom and at the top.
   logic [3:0] sign_x;
   logic [3:0] sign_y;
 
@@ -104,47 +87,87 @@ module slv_binner_prep
   assign sign_y = 4'b1100;
 
   logic  [1:0][1:0] corner_index;
+  logic  [1:0]      ring_index;
   fp32_t [1:0]      step_y;
   fp32_t [1:0]      step_x;
+  fp32_t            step_z;
 
   assign corner_index[0] = in_phase;
   assign corner_index[1] = in_phase + 2'd1;
+  assign ring_index      = in_phase;
 
   for (genvar corner = 0; corner < 2; corner++) begin : g_steps
-    assign step_y[corner] = sign_y[corner_index[corner]] ? negate(in_half_height) : in_half_height;
-    assign step_x[corner] = sign_x[corner_index[corner]] ? negate(in_half_width) : in_half_width;
+    always_comb begin
+      if (in_cylinder) begin
+        step_y[corner] = (corner == 0) ? negate(in_extent.half_y) : in_extent.half_y;
+        step_x[corner] = sign_x[ring_index] ? negate(in_extent.half_x) : in_extent.half_x;
+      end else begin
+        step_y[corner] = sign_y[corner_index[corner]] ? negate(in_extent.half_y) : in_extent.half_y;
+        step_x[corner] = sign_x[corner_index[corner]] ? negate(in_extent.half_x) : in_extent.half_x;
+      end
+    end
   end
 
+  assign step_z = ring_index[1] ? in_extent.far_z : in_near_z;
+
+  // ---------------------------------------------------------------------------
+  // Corners: O + z Z, then + y Y, then + x X
+  // ---------------------------------------------------------------------------
   // Vector views, element [2] is x, [1] is y and [0] is z
   fp32_t [2:0]      origin;
   fp32_t [2:0]      axis_x;
   fp32_t [2:0]      axis_y;
+  fp32_t [2:0]      axis_z;
+  fp32_t [2:0]      base;
   fp32_t [1:0][2:0] partial;
   fp32_t [1:0][2:0] corner_point;
+  fp32_t [2:0]      axis_y_late;
+  fp32_t [1:0]      step_y_late;
   fp32_t [2:0]      axis_x_late;
   fp32_t [1:0]      step_x_late;
 
   assign origin = in_origin;
   assign axis_x = in_axis_x;
   assign axis_y = in_axis_y;
+  assign axis_z = in_axis_z;
 
   slv_binner_align #(
       .WIDTH  (96 + 64),
       .LATENCY(FP_FMA_LATENCY)
+  ) u_axis_y_delay (
+      .clk     (clk),
+      .in_data ({axis_y, step_y}),
+      .out_data({axis_y_late, step_y_late})
+  );
+
+  slv_binner_align #(
+      .WIDTH  (96 + 64),
+      .LATENCY(2 * FP_FMA_LATENCY)
   ) u_axis_x_delay (
       .clk     (clk),
       .in_data ({axis_x, step_x}),
       .out_data({axis_x_late, step_x_late})
   );
 
+  for (genvar axis = 0; axis < 3; axis++) begin : g_base
+    slv_fp_fma u_fma_z (
+        .clk(clk),
+        .en (1'b1),
+        .a  (step_z),
+        .b  (axis_z[axis]),
+        .c  (origin[axis]),
+        .y  (base[axis])
+    );
+  end
+
   for (genvar corner = 0; corner < 2; corner++) begin : g_corner
     for (genvar axis = 0; axis < 3; axis++) begin : g_axis
       slv_fp_fma u_fma_y (
           .clk(clk),
           .en (1'b1),
-          .a  (step_y[corner]),
-          .b  (axis_y[axis]),
-          .c  (origin[axis]),
+          .a  (step_y_late[corner]),
+          .b  (axis_y_late[axis]),
+          .c  (base[axis]),
           .y  (partial[corner][axis])
       );
 
@@ -159,13 +182,34 @@ module slv_binner_prep
     end
   end
 
+  // The previous phase's corners and those of phase 0 close the box's
+  // bottom and top rings
+  logic [PHASE_W-1:0] corner_phase;
+  fp32_t [1:0][2:0] previous_point_q;
+  fp32_t [1:0][2:0] first_point_q;
+
+  slv_binner_align #(
+      .WIDTH  (PHASE_W),
+      .LATENCY(CORNER_LATENCY)
+  ) u_phase_delay (
+      .clk     (clk),
+      .in_data (in_phase),
+      .out_data(corner_phase)
+  );
+
+  always_ff @(posedge clk) begin
+    previous_point_q <= corner_point;
+    if (corner_phase == '0) begin
+      first_point_q <= corner_point;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Edge plane through the eye: N = C_k x C_(k+1)
   // ---------------------------------------------------------------------------
   fp32_t [2:0]      cross_product;
   fp32_t [2:0]      edge_normal;
   fp32_t [1:0][2:0] corner_late;
-
 
   slv_binner_align #(
       .WIDTH  (2 * 96),
@@ -228,128 +272,40 @@ module slv_binner_prep
   );
 
   // ---------------------------------------------------------------------------
-  // Projection of corner k: (x, y) / -z
+  // Projections of both corners, near-plane crossings of three edges
   // ---------------------------------------------------------------------------
-  fp32_t       inverse_depth;
-  fp32_t [1:0] corner_xy_late;
-  fp32_t [1:0] projected;
+  // Crossing 0 is the edge between the phase's corners: quad edge k, or a
+  // vertical edge of the box. Crossings 1 and 2 are the box's bottom and top
+  // ring edges from the previous phase's vertex, and 3 and 4 those on to
+  // vertex 0.
+  localparam int unsigned CROSSINGS = 5;
 
-  slv_fp_recip u_recip (
-      .clk(clk),
-      .en (1'b1),
-      .a  (negate(corner_point[0][0])),
-      .y  (inverse_depth)
-  );
+  fp32_t [          1:0][1:0] projected;
+  fp32_t [CROSSINGS-1:0][1:0] crossing_point;
+  fp32_t [CROSSINGS-1:0][2:0] edge_first;
+  fp32_t [CROSSINGS-1:0][2:0] edge_second;
 
-  slv_binner_align #(
-      .WIDTH  (64),
-      .LATENCY(FP_RECIP_LATENCY)
-  ) u_corner_recip_delay (
-      .clk     (clk),
-      .in_data ({corner_point[0][2], corner_point[0][1]}),
-      .out_data(corner_xy_late)
-  );
+  assign edge_first = {
+    corner_point[1], corner_point[0], previous_point_q[1], previous_point_q[0], corner_point[0]
+  };
+  assign edge_second = {
+    first_point_q[1], first_point_q[0], corner_point[1], corner_point[0], corner_point[1]
+  };
 
-  for (genvar axis = 0; axis < 2; axis++) begin : g_project
-    slv_fp_mul u_mul (
-        .clk(clk),
-        .en (1'b1),
-        .a  (corner_xy_late[axis]),
-        .b  (inverse_depth),
-        .y  (projected[axis])
+  for (genvar corner = 0; corner < 2; corner++) begin : g_project
+    slv_binner_project u_project (
+        .clk    (clk),
+        .point  (corner_point[corner]),
+        .tangent(projected[corner])
     );
   end
 
-  // ---------------------------------------------------------------------------
-  // Where edge k crosses the near plane: C_k + s (C_(k+1) - C_k), with
-  // s = (z_k + 2^-10) / (z_k - z_(k+1)), then scaled by 2^10 onto the tangent plane
-  // ---------------------------------------------------------------------------
-  fp32_t       depth_step;
-  fp32_t       depth_to_near;
-  fp32_t [1:0] edge_step;
-  fp32_t       inverse_step;
-  fp32_t       crossing_fraction;
-  fp32_t [1:0] crossing_point;
-  fp32_t       near_depth_late;
-  fp32_t [1:0] edge_step_late;
-  fp32_t [1:0] crossing_base_late;
-
-  slv_fp_add u_depth_step (
-      .clk(clk),
-      .en (1'b1),
-      .a  (corner_point[0][0]),
-      .b  (negate(corner_point[1][0])),
-      .y  (depth_step)
-  );
-
-  slv_fp_add u_depth_near (
-      .clk(clk),
-      .en (1'b1),
-      .a  (corner_point[0][0]),
-      .b  (NEAR_DISTANCE),
-      .y  (depth_to_near)
-  );
-
-  for (genvar axis = 0; axis < 2; axis++) begin : g_edge_step
-    slv_fp_add u_step (
-        .clk(clk),
-        .en (1'b1),
-        .a  (corner_point[1][2-axis]),
-        .b  (negate(corner_point[0][2-axis])),
-        .y  (edge_step[axis])
-    );
-  end
-
-  slv_fp_recip u_step_recip (
-      .clk(clk),
-      .en (1'b1),
-      .a  (depth_step),
-      .y  (inverse_step)
-  );
-
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(FP_RECIP_LATENCY)
-  ) u_near_depth_delay (
-      .clk     (clk),
-      .in_data (depth_to_near),
-      .out_data(near_depth_late)
-  );
-
-  slv_fp_mul u_fraction (
-      .clk(clk),
-      .en (1'b1),
-      .a  (near_depth_late),
-      .b  (inverse_step),
-      .y  (crossing_fraction)
-  );
-
-  slv_binner_align #(
-      .WIDTH  (64),
-      .LATENCY(FP_RECIP_LATENCY + FP_MUL_LATENCY)
-  ) u_edge_step_delay (
-      .clk     (clk),
-      .in_data (edge_step),
-      .out_data(edge_step_late)
-  );
-
-  slv_binner_align #(
-      .WIDTH  (64),
-      .LATENCY(FP_ADD_LATENCY + FP_RECIP_LATENCY + FP_MUL_LATENCY)
-  ) u_crossing_base_delay (
-      .clk     (clk),
-      .in_data ({corner_point[0][2], corner_point[0][1]}),
-      .out_data(crossing_base_late)
-  );
-
-  for (genvar axis = 0; axis < 2; axis++) begin : g_crossing
-    slv_fp_fma u_point (
-        .clk(clk),
-        .en (1'b1),
-        .a  (crossing_fraction),
-        .b  (edge_step_late[axis]),
-        .c  (crossing_base_late[1-axis]),
-        .y  (crossing_point[axis])
+  for (genvar edge_index = 0; edge_index < CROSSINGS; edge_index++) begin : g_clip
+    slv_binner_clip u_clip (
+        .clk     (clk),
+        .first   (edge_first[edge_index]),
+        .second  (edge_second[edge_index]),
+        .crossing(crossing_point[edge_index])
     );
   end
 
@@ -410,7 +366,7 @@ module slv_binner_prep
 
   slv_binner_align #(
       .WIDTH  (32),
-      .LATENCY(DOT_LATENCY)
+      .LATENCY(PREP_DOT_LATENCY)
   ) u_near_z_delay (
       .clk     (clk),
       .in_data (in_axis_z.z),
@@ -433,21 +389,25 @@ module slv_binner_prep
     fp32_t [1:0] near_xy;
   } input_side_t;
 
+  // Which of the phase's corners, the previous phase's and phase 0's lie in front
   typedef struct packed {
-    logic front_first;
-    logic front_second;
+    logic [1:0] front;
+    logic [1:0] front_previous;
+    logic [1:0] front_first;
   } corner_side_t;
 
-  input_side_t        input_side;
-  input_side_t        input_aligned;
-  corner_side_t       corner_side;
-  corner_side_t       corner_aligned;
-  fp32_t        [2:0] normal_aligned;
-  fp32_t        [1:0] projected_aligned;
-  fp32_t        [1:0] crossing_aligned;
-  logic         [8:0] plane_aligned;
-  fp32_t              near_aligned;
-  logic               aligned_valid;
+  input_side_t                       input_side;
+  input_side_t                       input_aligned;
+  corner_side_t                      corner_side;
+  corner_side_t                      corner_aligned;
+  logic         [          1:0]      front_q;
+  logic         [          1:0]      front_first_q;
+  fp32_t        [          2:0]      normal_aligned;
+  fp32_t        [          1:0][1:0] projected_aligned;
+  fp32_t        [CROSSINGS-1:0][1:0] crossing_aligned;
+  logic         [          8:0]      plane_aligned;
+  fp32_t                             near_aligned;
+  logic                              aligned_valid;
 
   assign input_side.meta.phase    = in_phase;
   assign input_side.meta.slot     = in_slot;
@@ -456,8 +416,16 @@ module slv_binner_prep
   assign input_side.meta.cylinder = in_cylinder;
   assign input_side.near_xy       = {in_axis_z.x, in_axis_z.y};
 
-  assign corner_side.front_first  = in_front(corner_point[0][0]);
-  assign corner_side.front_second = in_front(corner_point[1][0]);
+  always_ff @(posedge clk) begin
+    front_q <= corner_side.front;
+    if (corner_phase == '0) begin
+      front_first_q <= corner_side.front;
+    end
+  end
+
+  assign corner_side.front          = {in_front(corner_point[1][0]), in_front(corner_point[0][0])};
+  assign corner_side.front_previous = front_q;
+  assign corner_side.front_first    = front_first_q;
 
   slv_delay #(
       .WIDTH  ($bits(input_side_t)),
@@ -482,7 +450,7 @@ module slv_binner_prep
 
   slv_binner_align #(
       .WIDTH  (96),
-      .LATENCY(ALIGN_LATENCY - CORNER_LATENCY - EDGE_LATENCY)
+      .LATENCY(ALIGN_LATENCY - CORNER_LATENCY - PREP_EDGE_LATENCY)
   ) u_edge_align (
       .clk     (clk),
       .in_data (edge_normal),
@@ -490,8 +458,8 @@ module slv_binner_prep
   );
 
   slv_binner_align #(
-      .WIDTH  (64),
-      .LATENCY(ALIGN_LATENCY - CORNER_LATENCY - PROJECT_LATENCY)
+      .WIDTH  (128),
+      .LATENCY(ALIGN_LATENCY - CORNER_LATENCY - PREP_PROJECT_LATENCY)
   ) u_project_align (
       .clk     (clk),
       .in_data (projected),
@@ -499,8 +467,8 @@ module slv_binner_prep
   );
 
   slv_binner_align #(
-      .WIDTH  (64),
-      .LATENCY(ALIGN_LATENCY - CORNER_LATENCY - CLIP_LATENCY)
+      .WIDTH  (CROSSINGS * 64),
+      .LATENCY(ALIGN_LATENCY - CORNER_LATENCY - PREP_CLIP_LATENCY)
   ) u_crossing_align (
       .clk     (clk),
       .in_data (crossing_point),
@@ -509,7 +477,7 @@ module slv_binner_prep
 
   slv_binner_align #(
       .WIDTH  (9),
-      .LATENCY(ALIGN_LATENCY - DOT_LATENCY)
+      .LATENCY(ALIGN_LATENCY - PREP_DOT_LATENCY)
   ) u_plane_align (
       .clk     (clk),
       .in_data (plane_offset[31:23]),
@@ -518,7 +486,7 @@ module slv_binner_prep
 
   slv_binner_align #(
       .WIDTH  (32),
-      .LATENCY(ALIGN_LATENCY - NEAR_LATENCY)
+      .LATENCY(ALIGN_LATENCY - PREP_NEAR_LATENCY)
   ) u_near_align (
       .clk     (clk),
       .in_data (near_offset),
@@ -528,18 +496,21 @@ module slv_binner_prep
   // ---------------------------------------------------------------------------
   // Orientation and scaling, interior on the non-positive side
   // ---------------------------------------------------------------------------
-  localparam int unsigned FIXED_VALUES = 10;
+  // Values: edge a, b, c, near a, b, c, the two projected corners, then the
+  // three crossings scaled onto the tangent plane, each point as x then y
+  localparam int unsigned LINE_VALUES = 6;
+  localparam int unsigned POINTS = 2 + CROSSINGS;
+  localparam int unsigned FIXED_VALUES = LINE_VALUES + 2 * POINTS;
 
-  logic                     flip;
-  logic                     plane_through_eye;
-  logic  [             7:0] edge_top;
-  logic  [             7:0] near_top;
-  fp32_t [FIXED_VALUES-1:0] scaled_s1;
-  meta_t                    meta_s1;
-  logic                     valid_s1;
-  logic                     front_first_s1;
-  logic                     front_second_s1;
-  logic                     plane_through_eye_s1;
+  logic                            flip;
+  logic                            plane_through_eye;
+  logic         [             7:0] edge_top;
+  logic         [             7:0] near_top;
+  fp32_t        [FIXED_VALUES-1:0] scaled_s1;
+  meta_t                           meta_s1;
+  logic                            valid_s1;
+  corner_side_t                    corner_s1;
+  logic                            plane_through_eye_s1;
 
   assign flip = plane_aligned[8];
   assign plane_through_eye = plane_aligned[7:0] == '0;
@@ -556,7 +527,6 @@ module slv_binner_prep
     end
   end
 
-  // Values: edge a, b, c, near a, b, c, then tangents of the corner and the two scaled corners
   always_ff @(posedge clk) begin
     if (aligned_valid) begin
       scaled_s1[0] <= rescale(normal_aligned[2], edge_top, flip);
@@ -571,13 +541,16 @@ module slv_binner_prep
           input_aligned.near_xy[0], near_top, flip
       );
       scaled_s1[5] <= plane_through_eye ? FP32_ZERO : rescale(near_aligned, near_top, flip);
-      scaled_s1[6] <= projected_aligned[1];
-      scaled_s1[7] <= projected_aligned[0];
-      scaled_s1[8] <= scale_up(crossing_aligned[0]);
-      scaled_s1[9] <= scale_up(crossing_aligned[1]);
-      meta_s1 <= input_aligned.meta;
-      front_first_s1 <= corner_aligned.front_first;
-      front_second_s1 <= corner_aligned.front_second;
+      for (int corner = 0; corner < 2; corner++) begin
+        scaled_s1[LINE_VALUES+2*corner]   <= projected_aligned[corner][1];
+        scaled_s1[LINE_VALUES+2*corner+1] <= projected_aligned[corner][0];
+      end
+      for (int edge_index = 0; edge_index < CROSSINGS; edge_index++) begin
+        scaled_s1[LINE_VALUES+4+2*edge_index]   <= scale_up(crossing_aligned[edge_index][1]);
+        scaled_s1[LINE_VALUES+4+2*edge_index+1] <= scale_up(crossing_aligned[edge_index][0]);
+      end
+      meta_s1              <= input_aligned.meta;
+      corner_s1            <= corner_aligned;
       plane_through_eye_s1 <= plane_through_eye;
     end
   end
@@ -589,7 +562,7 @@ module slv_binner_prep
 
   for (genvar value = 0; value < FIXED_VALUES; value++) begin : g_fixed
     localparam int unsigned INT_W = (value == 2 || value == 5) ? OFFSET_INT_W :
-        (value < 6) ? COEF_INT_W : TANGENT_INT_W;
+        (value < LINE_VALUES) ? COEF_INT_W : TANGENT_INT_W;
     logic signed [INT_W+POINT_FRAC_W-1:0] converted;
 
     // Saturation is the wanted result, so the overflow flag goes unused
@@ -610,10 +583,9 @@ module slv_binner_prep
   end
 
   typedef struct packed {
-    meta_t meta;
-    logic  front_first;
-    logic  front_second;
-    logic  plane_through_eye;
+    meta_t        meta;
+    corner_side_t corner;
+    logic         plane_through_eye;
   } fixed_side_t;
 
   fixed_side_t fixed_side;
@@ -626,67 +598,137 @@ module slv_binner_prep
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (valid_s1),
-      .in_data  ({meta_s1, front_first_s1, front_second_s1, plane_through_eye_s1}),
+      .in_data  ({meta_s1, corner_s1, plane_through_eye_s1}),
       .out_valid(fixed_valid),
       .out_data (fixed_side)
   );
 
   // ---------------------------------------------------------------------------
-  // Record assembly over the four phases
+  // Box of the phase's points
   // ---------------------------------------------------------------------------
   localparam tangent_t TANGENT_HIGH = {1'b0, {(TANGENT_W - 1) {1'b1}}};
   localparam tangent_t TANGENT_LOW = {1'b1, {(TANGENT_W - 1) {1'b0}}};
+  localparam box_t BOX_EMPTY = '{
+      x_min: TANGENT_HIGH,
+      x_max: TANGENT_LOW,
+      y_min: TANGENT_HIGH,
+      y_max: TANGENT_LOW
+  };
 
-  box_t                      bound_q;
-  box_t                      bound_next;
-  edge_t    [EDGES-1:0]      edge_q;
-  edge_t    [EDGES-1:0]      edge_next;
-  logic                      behind_q;
-  logic                      behind_next;
-  logic                      first_phase;
-  logic                      crossing;
-  tangent_t [      1:0][1:0] candidate;
-  logic     [      1:0]      candidate_valid;
+  tangent_t [POINTS-1:0][1:0] candidate;
+  logic     [POINTS-1:0]      candidate_valid;
+  logic                       ring;
+  logic                       ring_close;
+  box_t                       phase_box;
 
-  assign first_phase = fixed_side.meta.phase == 2'd0;
-  assign crossing    = fixed_side.front_first != fixed_side.front_second;
-
-  // Projected corner when in front, and the edge's crossing of the near plane
-  for (genvar point = 0; point < 2; point++) begin : g_candidate
-    assign candidate[point][0] = tangent_t'(fixed_value[6+2*point]);
-    assign candidate[point][1] = tangent_t'(fixed_value[7+2*point]);
+  for (genvar point = 0; point < POINTS; point++) begin : g_candidate
+    assign candidate[point][0] = tangent_t'(fixed_value[LINE_VALUES+2*point]);
+    assign candidate[point][1] = tangent_t'(fixed_value[LINE_VALUES+2*point+1]);
   end
 
-  assign candidate_valid = {crossing, fixed_side.front_first};
+  // Corners in front, and edges whose ends lie on either side of the near plane
+  assign ring = fixed_side.meta.cylinder && (fixed_side.meta.phase != '0);
+  assign ring_close = fixed_side.meta.cylinder && (fixed_side.meta.phase == PHASE_W'(PHASES - 1));
+  assign candidate_valid[0] = fixed_side.corner.front[0];
+  assign candidate_valid[1] = fixed_side.meta.cylinder && fixed_side.corner.front[1];
+  assign candidate_valid[2] = fixed_side.corner.front[0] != fixed_side.corner.front[1];
+  assign candidate_valid[3] = ring &&
+      (fixed_side.corner.front_previous[0] != fixed_side.corner.front[0]);
+  assign candidate_valid[4] = ring &&
+      (fixed_side.corner.front_previous[1] != fixed_side.corner.front[1]);
+  assign candidate_valid[5] = ring_close &&
+      (fixed_side.corner.front[0] != fixed_side.corner.front_first[0]);
+  assign candidate_valid[6] = ring_close &&
+      (fixed_side.corner.front[1] != fixed_side.corner.front_first[1]);
 
   always_comb begin
-    bound_next = first_phase ?
-    '{x_min: TANGENT_HIGH, x_max: TANGENT_LOW, y_min: TANGENT_HIGH, y_max: TANGENT_LOW}
-    : bound_q;
-    behind_next = (first_phase || behind_q) && !fixed_side.front_first;
-    edge_next = edge_q;
-    for (int point = 0; point < 2; point++) begin
+    phase_box = BOX_EMPTY;
+    for (int point = 0; point < POINTS; point++) begin
       if (candidate_valid[point]) begin
-        if (candidate[point][0] < bound_next.x_min) bound_next.x_min = candidate[point][0];
-        if (candidate[point][0] > bound_next.x_max) bound_next.x_max = candidate[point][0];
-        if (candidate[point][1] < bound_next.y_min) bound_next.y_min = candidate[point][1];
-        if (candidate[point][1] > bound_next.y_max) bound_next.y_max = candidate[point][1];
+        if (candidate[point][0] < phase_box.x_min) phase_box.x_min = candidate[point][0];
+        if (candidate[point][0] > phase_box.x_max) phase_box.x_max = candidate[point][0];
+        if (candidate[point][1] < phase_box.y_min) phase_box.y_min = candidate[point][1];
+        if (candidate[point][1] > phase_box.y_max) phase_box.y_max = candidate[point][1];
       end
     end
-    for (int index = 0; index < QUAD_EDGES; index++) begin
-      if (fixed_side.meta.phase == 2'(index)) begin
-        edge_next[index].a = coef_t'(fixed_value[0]);
-        edge_next[index].b = coef_t'(fixed_value[1]);
-        edge_next[index].c = offset_t'(fixed_value[2]);
-      end
+  end
+
+  typedef struct packed {
+    meta_t meta;
+    logic  any_front;
+    logic  plane_through_eye;
+    box_t  box;
+    edge_t edge_line;
+    edge_t near_line;
+  } phase_t;
+
+  phase_t phase_q;
+  logic   phase_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_valid_q <= 1'b0;
+    end else begin
+      phase_valid_q <= fixed_valid;
     end
-    edge_next[QUAD_EDGES].a = coef_t'(fixed_value[3]);
-    edge_next[QUAD_EDGES].b = coef_t'(fixed_value[4]);
-    edge_next[QUAD_EDGES].c = offset_t'(fixed_value[5]);
   end
 
   always_ff @(posedge clk) begin
     if (fixed_valid) begin
+      phase_q.meta <= fixed_side.meta;
+      phase_q.any_front <= |fixed_side.corner.front;
+      phase_q.plane_through_eye <= fixed_side.plane_through_eye;
+      phase_q.box <= phase_box;
+      phase_q.edge_line <= '{
+          a: coef_t'(fixed_value[0]),
+          b: coef_t'(fixed_value[1]),
+          c: offset_t'(fixed_value[2])
+      };
+      phase_q.near_line <= '{
+          a: coef_t'(fixed_value[3]),
+          b: coef_t'(fixed_value[4]),
+          c: offset_t'(fixed_value[5])
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record assembly over the phases
+  // ---------------------------------------------------------------------------
+  // A cylinder's bound alone decides, so its edges pass every box
+  localparam edge_t EDGE_OPEN = '{a: '0, b: '0, c: {1'b0, {(OFFSET_W - 1) {1'b1}}}};
+
+  box_t              bound_q;
+  box_t              bound_next;
+  edge_t [EDGES-1:0] edge_q;
+  edge_t [EDGES-1:0] edge_next;
+  logic              behind_q;
+  logic              behind_next;
+  logic              first_phase;
+
+  logic              last_phase;
+
+  assign first_phase = phase_q.meta.phase == '0;
+  assign last_phase  = phase_q.meta.phase == PHASE_W'(PHASES - 1);
+
+  always_comb begin
+    bound_next = first_phase ? BOX_EMPTY : bound_q;
+    if (phase_q.box.x_min < bound_next.x_min) bound_next.x_min = phase_q.box.x_min;
+    if (phase_q.box.x_max > bound_next.x_max) bound_next.x_max = phase_q.box.x_max;
+    if (phase_q.box.y_min < bound_next.y_min) bound_next.y_min = phase_q.box.y_min;
+    if (phase_q.box.y_max > bound_next.y_max) bound_next.y_max = phase_q.box.y_max;
+    behind_next = (first_phase || behind_q) && !phase_q.any_front;
+    edge_next   = edge_q;
+    for (int index = 0; index < QUAD_EDGES; index++) begin
+      if (phase_q.meta.phase == PHASE_W'(index)) begin
+        edge_next[index] = phase_q.meta.cylinder ? EDGE_OPEN : phase_q.edge_line;
+      end
+    end
+    edge_next[QUAD_EDGES] = phase_q.meta.cylinder ? EDGE_OPEN : phase_q.near_line;
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase_valid_q) begin
       bound_q  <= bound_next;
       edge_q   <= edge_next;
       behind_q <= behind_next;
@@ -697,18 +739,17 @@ module slv_binner_prep
     if (!rst_n) begin
       record_valid <= 1'b0;
     end else begin
-      record_valid <= fixed_valid && (fixed_side.meta.phase == 2'd3);
+      record_valid <= phase_valid_q && last_phase;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fixed_valid && (fixed_side.meta.phase == 2'd3)) begin
-      record_slot <= fixed_side.meta.slot;
-      record.always_listed <= fixed_side.meta.cylinder;
-      record.never_listed <= !fixed_side.meta.cylinder && behind_next;
-      record.opaque        <= fixed_side.meta.opaque && !fixed_side.meta.cylinder &&
-                              !fixed_side.plane_through_eye;
-      record.layer <= fixed_side.meta.layer;
+    if (phase_valid_q && last_phase) begin
+      record_slot <= phase_q.meta.slot;
+      record.cylinder <= phase_q.meta.cylinder;
+      record.never_listed <= behind_next;
+      record.opaque <= phase_q.meta.opaque && !phase_q.meta.cylinder && !phase_q.plane_through_eye;
+      record.layer <= phase_q.meta.layer;
       record.bound <= bound_next;
       record.edge_line <= edge_next;
     end

@@ -15,7 +15,7 @@ module slv_binner_test
     input layer_record_t in_record,
     input box_t          in_box,
 
-    // Range test of a cylinder, which decides for its record
+    // Range test of a cylinder, which must also pass for its record
     input logic in_arc_listed,
 
     output logic               out_valid,
@@ -61,7 +61,7 @@ module slv_binner_test
   logic                        valid_s1;
   logic                        cover_s1;
   logic     [LAYER_W-1:0]      layer_s1;
-  logic                        always_s1;
+  logic                        cylinder_s1;
   logic                        arc_listed_s1;
   logic                        never_s1;
   logic                        opaque_s1;
@@ -96,7 +96,7 @@ module slv_binner_test
     if (valid_s0) begin
       cover_s1       <= cover_s0;
       layer_s1       <= record_s0.layer;
-      always_s1      <= record_s0.always_listed;
+      cylinder_s1    <= record_s0.cylinder;
       arc_listed_s1  <= arc_listed_s0;
       never_s1       <= record_s0.never_listed;
       opaque_s1      <= record_s0.opaque;
@@ -137,7 +137,8 @@ module slv_binner_test
       if (cover_s1) begin
         out_pass <= opaque_s1 && !never_s1 && (&edge_inside);
       end else begin
-        out_pass <= always_s1 ? arc_listed_s1 : (!never_s1 && !bound_apart_s1 && (&edge_inside));
+        out_pass <= (!cylinder_s1 || arc_listed_s1) && !never_s1 && !bound_apart_s1 &&
+            (&edge_inside);
       end
     end
   end

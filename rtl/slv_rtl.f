@@ -34,6 +34,9 @@ slv_axi_read.sv
 slv_xform_table.sv
 slv_binner_pkg.sv
 slv_binner_align.sv
+slv_binner_extent.sv
+slv_binner_project.sv
+slv_binner_clip.sv
 slv_binner_prep.sv
 slv_binner_test.sv
 slv_binner_pack.sv
