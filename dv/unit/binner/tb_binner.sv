@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_binner.sv : cell_index binner against a double-precision listing model
+// tb_binner.sv : cell binner against a double-precision listing model
 // =============================================================================
 
 `timescale 1ns / 1ps
@@ -147,6 +147,11 @@ module tb_binner #(
   bit          cylinder     [LAYERS];
   real         aspect       [LAYERS];
 
+  // Layers whose eye, in layer space, moves by a step at every slice
+  bit          moving       [LAYERS];
+  real         move_base    [LAYERS] [ 3];
+  real         move_step    [LAYERS] [ 3];
+
   // Barrel-distorted tangents, about 90 degrees across
   task automatic make_grid(real strength);
     for (int j = 0; j <= height / 32; j++) begin
@@ -208,6 +213,7 @@ module tb_binner #(
       opaque[layer]   = 1'b0;
       cylinder[layer] = 1'b0;
       aspect[layer]   = 1.0;
+      moving[layer]   = 1'b0;
     end
   endtask
 
@@ -267,11 +273,25 @@ module tb_binner #(
     end
   endfunction
 
-  function automatic bit eye_inside(int layer);
+  // Inside by the margin of the listing rule, and far enough from its
+  // threshold that rounding cannot move the eye across it
+  function automatic real eye_distance_squared(int layer);
     real e[3];
     real d[3];
     cylinder_ray(layer, 0.0, 0.0, e, d);
-    return e[0] * e[0] + e[2] * e[2] < size_w[layer] * size_w[layer];
+    return e[0] * e[0] + e[2] * e[2];
+  endfunction
+
+  function automatic bit eye_inside(int layer);
+    real radius_squared;
+    radius_squared = size_w[layer] * size_w[layer];
+    return eye_distance_squared(layer) < (1.0 - 1.0 / 1024.0) * radius_squared;
+  endfunction
+
+  function automatic bit eye_inside_sure(int layer);
+    real radius_squared;
+    radius_squared = size_w[layer] * size_w[layer];
+    return eye_distance_squared(layer) < (1.0 - 1.0 / 1024.0 - 1.0 / 1048576.0) * radius_squared;
   endfunction
 
   // Angle about the arc centre and height where the ray meets the far side
@@ -313,7 +333,8 @@ module tb_binner #(
       real angle;
       real height;
       t = (root == 0) ? (-b - $sqrt(disc)) / a : (-b + $sqrt(disc)) / a;
-      if (t <= 0.0) continue;
+      // The ray's eye-space depth is t, and the listing rule holds from the near plane on
+      if (t < NEAR) continue;
       angle  = $atan2(e[0] + t * d[0], -(e[2] + t * d[2]));
       height = e[1] + t * d[1];
       if (angle >= -size_h[layer] / 2.0 && angle <= size_h[layer] / 2.0 &&
@@ -335,7 +356,7 @@ module tb_binner #(
     real height_high;
     real half_height;
     real limit;
-    if (!eye_inside(layer)) return 1'b0;
+    if (!eye_inside_sure(layer)) return 1'b0;
     for (int k = 0; k < 4; k++) cylinder_far(layer, corner_x[k], corner_y[k], angle[k], height[k]);
     low = angle[0];
     high = angle[0];
@@ -368,6 +389,89 @@ module tb_binner #(
       end
       return (positive_low > limit) && (negative_high < -limit);
     end
+  endfunction
+
+  // Box around the arc in the cylinder's layer space, then its tangent-plane
+  // bound after clipping at the near plane; false when no part is in front
+  function automatic bit cylinder_bound(int layer, output real bound_x0, output real bound_x1,
+                                        output real bound_y0, output real bound_y1);
+    real radius;
+    real alpha;
+    real half_x;
+    real half_y;
+    real near_z;
+    real far_z;
+    real vertex [8] [3];
+    bit  front  [8];
+    bit  any;
+    radius   = size_w[layer];
+    alpha    = size_h[layer] / 2.0;
+    half_x   = radius * ((alpha < 1.0) ? alpha : 1.0);
+    half_y   = radius * alpha / aspect[layer];
+    near_z   = -radius;
+    far_z    = radius * ((alpha * alpha / 2.0 - 1.0 < 1.0) ? alpha * alpha / 2.0 - 1.0 : 1.0);
+    bound_x0 = 1.0e30;
+    bound_x1 = -1.0e30;
+    bound_y0 = 1.0e30;
+    bound_y1 = -1.0e30;
+    any      = 1'b0;
+    for (int v = 0; v < 8; v++) begin
+      real x;
+      real y;
+      real z;
+      x = (v & 1) ? half_x : -half_x;
+      y = (v & 2) ? half_y : -half_y;
+      z = (v & 4) ? far_z : near_z;
+      for (int k = 0; k < 3; k++) begin
+        vertex[v][k] = axis[layer][3][k] + x * axis[layer][0][k] + y * axis[layer][1][k] +
+            z * axis[layer][2][k];
+      end
+      front[v] = vertex[v][2] <= -NEAR;
+    end
+    for (int v = 0; v < 8; v++) begin
+      if (front[v]) begin
+        add_bound_point(vertex[v][0] / -vertex[v][2], vertex[v][1] / -vertex[v][2], bound_x0,
+                        bound_x1, bound_y0, bound_y1);
+        any = 1'b1;
+      end
+      // Edges to the vertices that differ in one coordinate
+      for (int bit_index = 0; bit_index < 3; bit_index++) begin
+        int w;
+        w = v | (1 << bit_index);
+        if (w != v && front[v] != front[w]) begin
+          real fraction;
+          fraction = (vertex[v][2] + NEAR) / (vertex[v][2] - vertex[w][2]);
+          add_bound_point((vertex[v][0] + fraction * (vertex[w][0] - vertex[v][0])) / NEAR,
+                          (vertex[v][1] + fraction * (vertex[w][1] - vertex[v][1])) / NEAR,
+                          bound_x0, bound_x1, bound_y0, bound_y1);
+        end
+      end
+    end
+    return any;
+  endfunction
+
+  function automatic void add_bound_point(real x, real y, inout real x0, inout real x1,
+                                          inout real y0, inout real y1);
+    if (x > 128.0) x = 128.0;
+    if (x < -128.0) x = -128.0;
+    if (y > 128.0) y = 128.0;
+    if (y < -128.0) y = -128.0;
+    if (x < x0) x0 = x;
+    if (x > x1) x1 = x;
+    if (y < y0) y0 = y;
+    if (y > y1) y1 = y;
+  endfunction
+
+  // The box test separates the cylinder from the ungrown cell box by more
+  // than twice the margin
+  function automatic bit cylinder_box_apart(int layer, real x0, real x1, real y0, real y1);
+    real bound_x0;
+    real bound_x1;
+    real bound_y0;
+    real bound_y1;
+    if (!cylinder_bound(layer, bound_x0, bound_x1, bound_y0, bound_y1)) return 1'b1;
+    return (bound_x0 > x1 + 2.0 * MARGIN) || (bound_x1 < x0 - 2.0 * MARGIN) ||
+           (bound_y0 > y1 + 2.0 * MARGIN) || (bound_y1 < y0 - 2.0 * MARGIN);
   endfunction
 
   function automatic bit quad_hit(int layer, real tx, real ty);
@@ -559,13 +663,17 @@ module tb_binner #(
   // ---------------------------------------------------------------------------
   // Cell check
   // ---------------------------------------------------------------------------
-  int          left_lane         [LAYERS];
-  bit          left_kept         [LAYERS];
+  int          left_lane          [LAYERS];
+  bit          left_kept          [LAYERS];
   int unsigned cells_checked = 0;
   int unsigned must_total = 0;
   int unsigned mustnot_total = 0;
   int unsigned drops_total = 0;
   int unsigned tight_cells = 0;
+  int unsigned outside_listed = 0;
+  int unsigned outside_empty = 0;
+  int unsigned outside_hit = 0;
+  int unsigned outside_scenes;
 
   task automatic check_cell(int unsigned slice, int unsigned cell_index, slv_cell_list_t list,
                             int unsigned dropped);
@@ -633,7 +741,12 @@ module tb_binner #(
             end
           end
         end
-        mustnot[layer] = cylinder_apart(layer, corner_x, corner_y);
+        mustnot[layer] = cylinder_box_apart(layer, x0, x1, y0, y1) ||
+            cylinder_apart(layer, corner_x, corner_y);
+        if (must[layer] && mustnot[layer]) begin
+          $error("model: cylinder %0d both hit and apart in cell %0d", layer, cell_index);
+          errors++;
+        end
         continue;
       end
       // Every pixel centre of the cell
@@ -689,6 +802,18 @@ module tb_binner #(
           kept[layer] = 1'b1;
           kept_count++;
           if (layer < kept_lowest) kept_lowest = layer;
+        end
+      end
+    end
+
+    // Tightness of the box test: listings of cylinders seen from outside that
+    // no pixel centre hits
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if (enabled[layer] && cylinder[layer] && !eye_inside(layer)) begin
+        if (must[layer]) outside_hit++;
+        if (kept[layer]) begin
+          outside_listed++;
+          if (!must[layer]) outside_empty++;
         end
       end
     end
@@ -833,6 +958,15 @@ module tb_binner #(
       int unsigned last_listed_cycle;
       int unsigned bank;
       bank = slice % 2;
+      // The table model and the reference both read the moved origin
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (moving[layer]) begin
+          real e[3];
+          for (int k = 0; k < 3; k++)
+          e[k] = move_base[layer][k] + real'(slice) * move_step[layer][k];
+          set_eye(layer, e);
+        end
+      end
       ready = 1'b1;
       ready_slice = SLICE_W'(slice);
       ready_bank = 1'(bank);
@@ -901,6 +1035,55 @@ module tb_binner #(
                     ) * $cos(pitch), random_real(0.05, 1.5), random_real(0.05, 1.5), $urandom_range(
                     99) < opaque_percent);
       end
+    end
+  endtask
+
+  // Origin O = -R e for an eye at e in layer space, with the axes as the columns of R
+  task automatic set_eye(int layer, real e[3]);
+    for (int k = 0; k < 3; k++) begin
+      axis[layer][3][k] = round_fp(
+          -(axis[layer][0][k] * e[0] + axis[layer][1][k] * e[1] + axis[layer][2][k] * e[2]));
+    end
+  endtask
+
+  task automatic orient_cylinder(int layer, real yaw, real pitch, real roll, real radius,
+                                 real angle, real layer_aspect, real ex, real ey, real ez);
+    real e[3];
+    place_layer(layer, yaw, pitch, roll, 0.0, 0.0, 0.0, radius, angle, 1'b0);
+    cylinder[layer] = 1'b1;
+    aspect[layer] = round_fp(layer_aspect);
+    e = '{ex, ey, ez};
+    set_eye(layer, e);
+  endtask
+
+  // Cylinder whose eye sits at e in its layer space, the layer turned so that
+  // its axis lies ahead of the eye within a given yaw
+  task automatic place_cylinder(int layer, real radius, real angle, real layer_aspect, real ex,
+                                real ey, real ez, real yaw_spread, real tilt);
+    orient_cylinder(layer, -$atan2(ex, ez) + random_real(-yaw_spread, yaw_spread), random_real(
+                    -tilt, tilt), random_real(-tilt, tilt), radius, angle, layer_aspect, ex, ey,
+                    ez);
+  endtask
+
+  // Cylinders seen from outside at random distances, radii, angles and heights
+  task automatic outside_scene(int count);
+    clear_layers();
+    for (int layer = 0; layer < count; layer++) begin
+      real radius;
+      real angle;
+      real layer_aspect;
+      real distance;
+      real bearing;
+      real height;
+      radius = random_real(0.2, 3.0);
+      angle = random_real(0.05, 6.283);
+      layer_aspect = random_real(0.3, 8.0);
+      distance = radius *
+          (($urandom_range(3) == 0) ? random_real(1.0, 1.05) : random_real(1.05, 4.0));
+      bearing = random_real(-3.14159, 3.14159);
+      height = radius * angle / layer_aspect * random_real(-0.8, 0.8);
+      place_cylinder(layer, radius, angle, layer_aspect, distance * $sin(bearing), height,
+                     -distance * $cos(bearing), 0.9, 0.4);
     end
   endtask
 
@@ -1036,6 +1219,67 @@ module tb_binner #(
       place_layer(layer, 0.0, 0.0, 0.0, -0.8 + 0.3 * layer, 0.0, -1.0, 0.5, 3.0, 1'b0);
     end
     run_frame();
+
+    // Cylinders seen from outside, alone and among quads
+    outside_listed = 0;
+    outside_empty = 0;
+    outside_hit = 0;
+    if (!$value$plusargs("OUTSIDE_SCENES=%d", outside_scenes)) outside_scenes = 8;
+    for (int scene = 0; scene < outside_scenes; scene++) begin
+      outside_scene(1 + $urandom_range(5));
+      if (scene >= 4) begin
+        for (int layer = 8; layer < 12; layer++) begin
+          place_layer(layer, random_real(-0.5, 0.5), random_real(-0.5, 0.5), random_real(-0.5, 0.5),
+                      random_real(-1.0, 1.0), random_real(-0.6, 0.6), random_real(-3.0, -0.8),
+                      random_real(0.2, 1.5), random_real(0.2, 1.5), 1'b0);
+        end
+      end
+      run_frame();
+    end
+
+    // Eye exactly on the radius, inside the arc's span and in its opening
+    clear_layers();
+    place_cylinder(0, 1.0, 2.0, 2.0, 0.0, 0.0, -1.0, 0.3, 0.0);
+    place_cylinder(1, 1.5, 4.0, 3.0, 1.5 * $sin(3.0), 0.1, -1.5 * $cos(3.0), 0.3, 0.0);
+    place_cylinder(2, 0.5, 6.0, 4.0, 0.5, 0.0, 0.0, 0.3, 0.1);
+    run_frame();
+
+    // Eye crossing the radius between slices, outwards at 0.9, 0.97, 1.04 and
+    // 1.11 r, then inwards
+    for (int direction = 0; direction < 2; direction++) begin
+      clear_layers();
+      place_cylinder(0, 1.0, 3.0, 2.0, 0.0, 0.05, -0.9, 0.2, 0.0);
+      place_cylinder(1, 0.8, 5.0, 1.5, 0.9 * 0.8 * $sin(0.7), -0.1, -0.9 * 0.8 * $cos(0.7), 0.4,
+                     0.1);
+      for (int layer = 0; layer < 2; layer++) begin
+        real radius;
+        real bearing;
+        moving[layer] = 1'b1;
+        radius = size_w[layer];
+        bearing = (layer == 0) ? 0.0 : 0.7;
+        move_base[layer][0] = radius * ((direction == 0) ? 0.9 : 1.11) * $sin(bearing);
+        move_base[layer][1] = (layer == 0) ? 0.05 : -0.1;
+        move_base[layer][2] = -radius * ((direction == 0) ? 0.9 : 1.11) * $cos(bearing);
+        move_step[layer][0] = radius * ((direction == 0) ? 0.07 : -0.07) * $sin(bearing);
+        move_step[layer][1] = 0.0;
+        move_step[layer][2] = -radius * ((direction == 0) ? 0.07 : -0.07) * $cos(bearing);
+      end
+      run_frame();
+    end
+
+    // Cylinders partly behind the eye: one turned beside it, one tilted over it
+    clear_layers();
+    orient_cylinder(0, 1.7, 0.0, 0.0, 1.0, 5.5, 1.0, 0.0, 0.2, -1.3);
+    orient_cylinder(1, 0.0, 1.45, 0.0, 2.0, 2.5, 0.6, 0.3, -0.5, -2.2);
+    orient_cylinder(2, 3.0, 0.2, 0.1, 0.6, 6.2, 0.5, 0.4, 0.0, -0.55);
+    run_frame();
+
+    begin
+      real percent;
+      percent = (outside_listed == 0) ? 0.0 : 100.0 * real'(outside_empty) / real'(outside_listed);
+      $display("cylinders seen from outside: %0d cell listings, %0d with no hit (%0.1f%%), %0d hit",
+               outside_listed, outside_empty, percent, outside_hit);
+    end
 
     // A cylinder around the eye is listed in every cell
     place_layer(2, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 2.0, 3.0, 1'b0);
