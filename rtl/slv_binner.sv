@@ -271,15 +271,16 @@ module slv_binner
     end
   end
 
-  // The next layer's entry lands as the current layer enters its last phase
-  // The cylinder work goes first, because its pipeline is the longer one
-  assign table_read = (|remaining_q) && !read_pending_q && !cylinder_table_request &&
+  // The next layer's entry lands as the current layer enters its last phase.
+  // Layer records go first, because the cylinder work would otherwise hold the
+  // port for every point it runs ahead. It keeps three reads in four.
+  assign table_read = (|remaining_q) && !read_pending_q &&
                       (!phase_active_q || (phase_q == PHASE_W'(PHASES - 2)));
   assign latch = read_pending_q;
 
   assign binner_table_read = table_read || cylinder_table_request;
   assign binner_table_bank = bank_q;
-  assign binner_table_layer = cylinder_table_request ? cylinder_table_layer : next_layer;
+  assign binner_table_layer = table_read ? next_layer : cylinder_table_layer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -675,7 +676,7 @@ module slv_binner
       .cells_done   (binner_raygen_bank_listed[bank_q]),
       .table_request(cylinder_table_request),
       .table_layer  (cylinder_table_layer),
-      .table_grant  (1'b1),
+      .table_grant  (!table_read),
       .table_bound  (table_binner_entry.bound),
       .grid_request (cylinder_grid_request),
       .grid_point   (cylinder_grid_point),

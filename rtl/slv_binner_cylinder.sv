@@ -47,7 +47,6 @@ module slv_binner_cylinder
     logic               epoch;
     logic [RING_W-1:0]  slot;
     logic [LAYER_W-1:0] layer;
-    logic               row;
     logic               point_last;
   } arc_tag_t;
 
@@ -66,9 +65,7 @@ module slv_binner_cylinder
   logic       [       CELL_W:0] last_point_q;
   slv_ray_t   [            1:0] tangent_q;
   logic                         read_pending_q;
-  logic                         second_row_q;
   logic       [    LAYER_W-1:0] read_layer_q;
-  slv_mat34_t                   bound_q;
   logic                         last_layer_q;
   logic       [    LAYER_W-1:0] next_layer;
   logic                         point_free;
@@ -85,8 +82,7 @@ module slv_binner_cylinder
 
   assign grid_request = (state_q == ARC_POINT) && point_free;
   assign grid_point = GRID_POINT_W'(point_q);
-  assign table_request = ((state_q == ARC_WAIT) || (state_q == ARC_LAYERS)) && (|remaining_q) &&
-                         !read_pending_q;
+  assign table_request = ((state_q == ARC_WAIT) || (state_q == ARC_LAYERS)) && (|remaining_q);
   assign table_layer = next_layer;
 
   // ---------------------------------------------------------------------------
@@ -94,8 +90,7 @@ module slv_binner_cylinder
   // ---------------------------------------------------------------------------
   logic point_done;
 
-  assign point_done = (state_q == ARC_LAYERS) && !(|remaining_q) && !read_pending_q &&
-                      !second_row_q;
+  assign point_done = (state_q == ARC_LAYERS) && !(|remaining_q) && !read_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,7 +101,6 @@ module slv_binner_cylinder
       point_q        <= '0;
       last_point_q   <= '0;
       read_pending_q <= 1'b0;
-      second_row_q   <= 1'b0;
       read_layer_q   <= '0;
       last_layer_q   <= 1'b0;
     end else if (frame_start || slice_start) begin
@@ -117,10 +111,8 @@ module slv_binner_cylinder
       point_q        <= '0;
       last_point_q   <= {1'b0, last_cell} + (CELL_W + 1)'(1);
       read_pending_q <= 1'b0;
-      second_row_q   <= 1'b0;
     end else begin
       read_pending_q <= table_request && table_grant;
-      second_row_q   <= read_pending_q;
       if (table_request && table_grant) begin
         remaining_q[next_layer] <= 1'b0;
         read_layer_q            <= next_layer;
@@ -152,52 +144,60 @@ module slv_binner_cylinder
     if (state_q == ARC_WAIT) begin
       tangent_q <= grid_corner;
     end
-    if (read_pending_q) begin
-      bound_q <= table_bound;
-    end
   end
 
   // ---------------------------------------------------------------------------
-  // Corner rays: row k with the fresh entry, then row k + 1 with the held one
+  // Corner rays of rows k and k + 1, one layer per clock
   // ---------------------------------------------------------------------------
-  logic       eval_valid;
-  slv_mat34_t eval_bound;
-  slv_ray_t   eval_tangent;
-  arc_tag_t   eval_tag;
-
-  assign eval_valid   = read_pending_q || second_row_q;
-  assign eval_bound   = read_pending_q ? table_bound : bound_q;
-  assign eval_tangent = read_pending_q ? tangent_q[0] : tangent_q[1];
+  arc_tag_t         eval_tag;
+  logic             arc_valid;
+  arc_tag_t         arc_tag;
+  arc_flags_t [1:0] arc_flags;
 
   always_comb begin
     eval_tag            = '0;
     eval_tag.epoch      = epoch_q;
     eval_tag.slot       = RING_W'(point_q);
     eval_tag.layer      = read_layer_q;
-    eval_tag.row        = second_row_q;
-    eval_tag.point_last = second_row_q && last_layer_q;
+    eval_tag.point_last = last_layer_q;
   end
 
-  logic       arc_valid;
-  arc_tag_t   arc_tag;
-  arc_flags_t arc_flags;
-
+  // Both rows run in step, so the upper row's valid and tag stand for the pair
   slv_binner_arc #(
       .TAG_W($bits(arc_tag_t))
-  ) u_arc (
+  ) u_arc_upper (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (eval_valid),
-      .in_tangent   (eval_tangent),
-      .in_bound     (eval_bound),
+      .in_valid     (read_pending_q),
+      .in_tangent   (tangent_q[0]),
+      .in_bound     (table_bound),
       .in_radius    (layer_radius[read_layer_q]),
       .in_half_angle(halve(layer_angle[read_layer_q])),
       .in_aspect    (layer_aspect[read_layer_q]),
       .in_tag       (eval_tag),
       .out_valid    (arc_valid),
       .out_tag      (arc_tag),
-      .out_flags    (arc_flags)
+      .out_flags    (arc_flags[0])
   );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  slv_binner_arc #(
+      .TAG_W(1)
+  ) u_arc_lower (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (read_pending_q),
+      .in_tangent   (tangent_q[1]),
+      .in_bound     (table_bound),
+      .in_radius    (layer_radius[read_layer_q]),
+      .in_half_angle(halve(layer_angle[read_layer_q])),
+      .in_aspect    (layer_aspect[read_layer_q]),
+      .in_tag       (1'b0),
+      .out_valid    (),
+      .out_tag      (),
+      .out_flags    (arc_flags[1])
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   function automatic fp32_t halve(fp32_t value);
     if (value[30:23] <= 8'd1) return FP32_ZERO;
@@ -214,7 +214,7 @@ module slv_binner_cylinder
 
   always_ff @(posedge clk) begin
     if (arc_current) begin
-      flags_q[arc_tag.slot][arc_tag.layer][arc_tag.row] <= arc_flags;
+      flags_q[arc_tag.slot][arc_tag.layer] <= arc_flags;
     end
   end
 
