@@ -51,7 +51,8 @@ module slv_binner
   localparam int unsigned SLOT_W = $clog2(MAX_LAYERS);
   localparam int unsigned SLOT_COUNT_W = $clog2(MAX_LAYERS + 1);
   localparam int unsigned LIST_DEPTH = 2 * (1 << CELL_W);
-  localparam int unsigned TEST_LATENCY = 4;
+  // Step register and the four stages of the layer test
+  localparam int unsigned TEST_LATENCY = 5;
 
   typedef enum logic [3:0] {
     CELL_IDLE,
@@ -505,34 +506,30 @@ module slv_binner
     return (first > second) ? first : second;
   endfunction
 
+  // The corners' box is registered before it is grown, for timing. It is
+  // ready the cycle after the new corners, one cycle before the test takes it.
   box_t cell_box_q;
+  box_t corner_box_q;
 
-  always_comb begin
-    cell_box.x_min = grow(
-      least(
+  always_ff @(posedge clk) begin
+    corner_box_q.x_min <= least(
         least(point_old_q[0][0], point_old_q[1][0]), least(point_new_q[0][0], point_new_q[1][0])
-      ),
-      1'b0
     );
-    cell_box.x_max = grow(
-      most(
+    corner_box_q.x_max <= most(
         most(point_old_q[0][0], point_old_q[1][0]), most(point_new_q[0][0], point_new_q[1][0])
-      ),
-      1'b1
     );
-    cell_box.y_min = grow(
-      least(
+    corner_box_q.y_min <= least(
         least(point_old_q[0][1], point_old_q[1][1]), least(point_new_q[0][1], point_new_q[1][1])
-      ),
-      1'b0
     );
-    cell_box.y_max = grow(
-      most(
+    corner_box_q.y_max <= most(
         most(point_old_q[0][1], point_old_q[1][1]), most(point_new_q[0][1], point_new_q[1][1])
-      ),
-      1'b1
     );
   end
+
+  assign cell_box.x_min = grow(corner_box_q.x_min, 1'b0);
+  assign cell_box.x_max = grow(corner_box_q.x_max, 1'b1);
+  assign cell_box.y_min = grow(corner_box_q.y_min, 1'b0);
+  assign cell_box.y_max = grow(corner_box_q.y_max, 1'b1);
 
   // ---------------------------------------------------------------------------
   // Cell sequence

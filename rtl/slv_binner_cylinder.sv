@@ -140,9 +140,19 @@ module slv_binner_cylinder
     end
   end
 
+  // The layer's size is taken with the read, for timing
+  fp32_t radius_q;
+  fp32_t half_angle_q;
+  fp32_t aspect_q;
+
   always_ff @(posedge clk) begin
     if (state_q == ARC_WAIT) begin
       tangent_q <= grid_corner;
+    end
+    if (table_request && table_grant) begin
+      radius_q     <= layer_radius[next_layer];
+      half_angle_q <= halve(layer_angle[next_layer]);
+      aspect_q     <= layer_aspect[next_layer];
     end
   end
 
@@ -171,9 +181,9 @@ module slv_binner_cylinder
       .in_valid     (read_pending_q),
       .in_tangent   (tangent_q[0]),
       .in_bound     (table_bound),
-      .in_radius    (layer_radius[read_layer_q]),
-      .in_half_angle(halve(layer_angle[read_layer_q])),
-      .in_aspect    (layer_aspect[read_layer_q]),
+      .in_radius    (radius_q),
+      .in_half_angle(half_angle_q),
+      .in_aspect    (aspect_q),
       .in_tag       (eval_tag),
       .out_valid    (arc_valid),
       .out_tag      (arc_tag),
@@ -189,9 +199,9 @@ module slv_binner_cylinder
       .in_valid     (read_pending_q),
       .in_tangent   (tangent_q[1]),
       .in_bound     (table_bound),
-      .in_radius    (layer_radius[read_layer_q]),
-      .in_half_angle(halve(layer_angle[read_layer_q])),
-      .in_aspect    (layer_aspect[read_layer_q]),
+      .in_radius    (radius_q),
+      .in_half_angle(half_angle_q),
+      .in_aspect    (aspect_q),
       .in_tag       (1'b0),
       .out_valid    (),
       .out_tag      (),

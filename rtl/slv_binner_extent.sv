@@ -21,7 +21,7 @@ module slv_binner_extent
   localparam int unsigned INDEX_W = $clog2(MAX_LAYERS);
   localparam int unsigned HEIGHT_LATENCY = FP_RECIP_LATENCY + FP_MUL_LATENCY;
   localparam int unsigned DEPTH_LATENCY = FP_FMA_LATENCY + FP_MUL_LATENCY;
-  localparam int unsigned RESULT_LATENCY = EXTENT_LATENCY - 1;
+  localparam int unsigned RESULT_LATENCY = EXTENT_LATENCY - 2;
 
   function automatic fp32_t halve(fp32_t value);
     if (value[30:23] <= 8'd1) return FP32_ZERO;
@@ -38,6 +38,7 @@ module slv_binner_extent
   // Layer in turn
   // ---------------------------------------------------------------------------
   logic  [INDEX_W-1:0] index_q;
+  logic  [INDEX_W-1:0] index_s0;
   logic                cylinder;
   fp32_t               size_a;
   fp32_t               size_b;
@@ -54,10 +55,15 @@ module slv_binner_extent
     end
   end
 
-  assign cylinder   = layer_cylinder[index_q];
-  assign size_a     = layer_size_a[index_q];
-  assign size_b     = layer_size_b[index_q];
-  assign aspect     = layer_size_c[index_q];
+  // The selected layer is registered first, for timing
+  always_ff @(posedge clk) begin
+    index_s0 <= index_q;
+    cylinder <= layer_cylinder[index_q];
+    size_a   <= layer_size_a[index_q];
+    size_b   <= layer_size_b[index_q];
+    aspect   <= layer_size_c[index_q];
+  end
+
   assign half_angle = halve(size_b);
 
   // ---------------------------------------------------------------------------
@@ -159,7 +165,7 @@ module slv_binner_extent
       .LATENCY(RESULT_LATENCY)
   ) u_side_delay (
       .clk     (clk),
-      .in_data ({index_q, cylinder, halve(size_a), halve(size_b)}),
+      .in_data ({index_s0, cylinder, halve(size_a), halve(size_b)}),
       .out_data(side_late)
   );
 

@@ -102,20 +102,21 @@ module slv_binner_pack
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: back to front order, passes and lanes
+  // Stage 3: back to front order, and each layer's lane in the cell to the left
   // ---------------------------------------------------------------------------
-  // A layer keeps its lane from the cell to the left when that lane is free
-  // in its pass, and the others fill the free lanes in rank order.
-  logic           [LAYER_LIMIT-1:0]                 left_valid_q;
-  lane_t          [LAYER_LIMIT-1:0]                 left_lane_q;
-  logic           [ KEEP_LIMIT-1:0]                 rank_valid;
-  logic           [ KEEP_LIMIT-1:0][   LAYER_W-1:0] rank_layer;
-  logic           [ KEEP_LIMIT-1:0]                 rank_pass;
-  lane_t          [ KEEP_LIMIT-1:0]                 rank_lane;
-  logic           [ KEEP_LIMIT-1:0]                 rank_placed;
-  logic           [ PASS_LIMIT-1:0][LANE_LIMIT-1:0] lane_taken;
-  slv_cell_list_t                                   list;
-  logic           [            2:0]                 rank_count;
+  logic                                 valid_s3;
+  logic                                 first_s3;
+  logic  [            3:0]              drops_s3;
+  logic  [ KEEP_LIMIT-1:0]              rank_valid_s3;
+  logic  [ KEEP_LIMIT-1:0][LAYER_W-1:0] rank_layer_s3;
+  logic  [            2:0]              rank_count_s3;
+  logic  [ KEEP_LIMIT-1:0]              left_valid_s3;
+  lane_t [ KEEP_LIMIT-1:0]              left_lane_s3;
+  logic  [LAYER_LIMIT-1:0]              left_valid_q;
+  lane_t [LAYER_LIMIT-1:0]              left_lane_q;
+  logic  [ KEEP_LIMIT-1:0]              rank_valid;
+  logic  [ KEEP_LIMIT-1:0][LAYER_W-1:0] rank_layer;
+  logic  [            2:0]              rank_count;
 
   always_comb begin
     rank_valid = '0;
@@ -128,7 +129,43 @@ module slv_binner_pack
         rank_count = rank_count + 3'd1;
       end
     end
+  end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  // The cell to the left finished its stage 4 long before this cell's stage 3
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      first_s3      <= first_s2;
+      drops_s3      <= drops_s2;
+      rank_valid_s3 <= rank_valid;
+      rank_layer_s3 <= rank_layer;
+      rank_count_s3 <= rank_count;
+      for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
+        left_valid_s3[rank] <= left_valid_q[rank_layer[rank]];
+        left_lane_s3[rank]  <= left_lane_q[rank_layer[rank]];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: passes and lanes
+  // ---------------------------------------------------------------------------
+  // A layer keeps its lane from the cell to the left when that lane is free
+  // in its pass, and the others fill the free lanes in rank order.
+  logic           [KEEP_LIMIT-1:0]                 rank_pass;
+  lane_t          [KEEP_LIMIT-1:0]                 rank_lane;
+  logic           [KEEP_LIMIT-1:0]                 rank_placed;
+  logic           [PASS_LIMIT-1:0][LANE_LIMIT-1:0] lane_taken;
+  slv_cell_list_t                                  list;
+
+  always_comb begin
     for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
       rank_pass[rank] = rank >= LANES_PER_EYE;
     end
@@ -138,18 +175,18 @@ module slv_binner_pack
     rank_lane   = '0;
     rank_placed = '0;
     for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
-      if (rank_valid[rank] && !first_s2 && left_valid_q[rank_layer[rank]] &&
-          (32'(left_lane_q[rank_layer[rank]]) < LANES_PER_EYE) &&
-          !lane_taken[rank_pass[rank]][left_lane_q[rank_layer[rank]]]) begin
-        rank_lane[rank] = left_lane_q[rank_layer[rank]];
+      if (rank_valid_s3[rank] && !first_s3 && left_valid_s3[rank] &&
+          (32'(left_lane_s3[rank]) < LANES_PER_EYE) &&
+          !lane_taken[rank_pass[rank]][left_lane_s3[rank]]) begin
+        rank_lane[rank] = left_lane_s3[rank];
         rank_placed[rank] = 1'b1;
-        lane_taken[rank_pass[rank]][left_lane_q[rank_layer[rank]]] = 1'b1;
+        lane_taken[rank_pass[rank]][left_lane_s3[rank]] = 1'b1;
       end
     end
 
     // Free lanes in order for the rest
     for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
-      if (rank_valid[rank] && !rank_placed[rank]) begin
+      if (rank_valid_s3[rank] && !rank_placed[rank]) begin
         for (int lane = LANES_PER_EYE - 1; lane >= 0; lane--) begin
           if (!lane_taken[rank_pass[rank]][lane]) begin
             rank_lane[rank] = LANE_W'(lane);
@@ -160,11 +197,11 @@ module slv_binner_pack
     end
 
     list          = '0;
-    list.two_pass = rank_count > 3'(LANES_PER_EYE);
+    list.two_pass = rank_count_s3 > 3'(LANES_PER_EYE);
     for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
-      if (rank_valid[rank]) begin
+      if (rank_valid_s3[rank]) begin
         list.job[rank_pass[rank]][rank_lane[rank]].valid = 1'b1;
-        list.job[rank_pass[rank]][rank_lane[rank]].layer = rank_layer[rank];
+        list.job[rank_pass[rank]][rank_lane[rank]].layer = rank_layer_s3[rank];
         list.job[rank_pass[rank]][rank_lane[rank]].rank  = RANK_W'(rank);
       end
     end
@@ -173,16 +210,21 @@ module slv_binner_pack
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       left_valid_q <= '0;
-    end else if (valid_s2) begin
-      left_valid_q <= kept_s2;
+    end else if (valid_s3) begin
+      left_valid_q <= '0;
+      for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
+        if (rank_valid_s3[rank]) begin
+          left_valid_q[rank_layer_s3[rank]] <= 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
+    if (valid_s3) begin
       for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
-        if (rank_valid[rank]) begin
-          left_lane_q[rank_layer[rank]] <= rank_lane[rank];
+        if (rank_valid_s3[rank]) begin
+          left_lane_q[rank_layer_s3[rank]] <= rank_lane[rank];
         end
       end
     end
@@ -193,13 +235,13 @@ module slv_binner_pack
       out_valid <= 1'b0;
       out_drops <= '0;
     end else begin
-      out_valid <= valid_s2;
-      out_drops <= valid_s2 ? drops_s2 : '0;
+      out_valid <= valid_s3;
+      out_drops <= valid_s3 ? drops_s3 : '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
+    if (valid_s3) begin
       out_list <= list;
     end
   end

@@ -54,7 +54,7 @@ module slv_binner_test
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: box corner per edge, products and the bounding box test
+  // Stage 1: box corner per edge and the bounding box test
   // ---------------------------------------------------------------------------
   // The corner that minimises a x + b y decides separation, the one that
   // maximises it decides cover.
@@ -66,8 +66,8 @@ module slv_binner_test
   logic                        never_s1;
   logic                        opaque_s1;
   logic                        bound_apart_s1;
-  product_t [  EDGES-1:0][1:0] product_s1;
-  offset_t  [  EDGES-1:0]      offset_s1;
+  edge_t    [  EDGES-1:0]      edge_s1;
+  tangent_t [  EDGES-1:0][1:0] corner_s1;
   tangent_t [  EDGES-1:0]      corner_x;
   tangent_t [  EDGES-1:0]      corner_y;
   logic                        bound_apart;
@@ -101,24 +101,63 @@ module slv_binner_test
       never_s1       <= record_s0.never_listed;
       opaque_s1      <= record_s0.opaque;
       bound_apart_s1 <= bound_apart;
+      edge_s1        <= record_s0.edge_line;
       for (int index = 0; index < EDGES; index++) begin
-        product_s1[index][0] <= product_t'(record_s0.edge_line[index].a) * product_t'(corner_x[index]);
-        product_s1[index][1] <= product_t'(record_s0.edge_line[index].b) * product_t'(corner_y[index]);
-        offset_s1[index] <= record_s0.edge_line[index].c;
+        corner_s1[index] <= {corner_x[index], corner_y[index]};
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: edge functions
+  // Stage 2: products
+  // ---------------------------------------------------------------------------
+  logic                        valid_s2;
+  logic                        cover_s2;
+  logic     [LAYER_W-1:0]      layer_s2;
+  logic                        cylinder_s2;
+  logic                        arc_listed_s2;
+  logic                        never_s2;
+  logic                        opaque_s2;
+  logic                        bound_apart_s2;
+  product_t [  EDGES-1:0][1:0] product_s2;
+  offset_t  [  EDGES-1:0]      offset_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  // Element [1] of a corner is x and [0] is y
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      cover_s2       <= cover_s1;
+      layer_s2       <= layer_s1;
+      cylinder_s2    <= cylinder_s1;
+      arc_listed_s2  <= arc_listed_s1;
+      never_s2       <= never_s1;
+      opaque_s2      <= opaque_s1;
+      bound_apart_s2 <= bound_apart_s1;
+      for (int index = 0; index < EDGES; index++) begin
+        product_s2[index][0] <= product_t'(edge_s1[index].a) * product_t'(corner_s1[index][1]);
+        product_s2[index][1] <= product_t'(edge_s1[index].b) * product_t'(corner_s1[index][0]);
+        offset_s2[index]     <= edge_s1[index].c;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: edge functions
   // ---------------------------------------------------------------------------
   logic [EDGES-1:0] edge_inside;
 
   for (genvar index = 0; index < EDGES; index++) begin : g_edge
     edge_sum_t value;
 
-    assign value = edge_sum_t'(product_s1[index][0]) + edge_sum_t'(product_s1[index][1]) -
-                   (edge_sum_t'(offset_s1[index]) <<< POINT_FRAC_W);
+    assign value = edge_sum_t'(product_s2[index][0]) + edge_sum_t'(product_s2[index][1]) -
+                   (edge_sum_t'(offset_s2[index]) <<< POINT_FRAC_W);
     assign edge_inside[index] = value <= 0;
   end
 
@@ -126,18 +165,18 @@ module slv_binner_test
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= valid_s1;
+      out_valid <= valid_s2;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      out_cover <= cover_s1;
-      out_layer <= layer_s1;
-      if (cover_s1) begin
-        out_pass <= opaque_s1 && !never_s1 && (&edge_inside);
+    if (valid_s2) begin
+      out_cover <= cover_s2;
+      out_layer <= layer_s2;
+      if (cover_s2) begin
+        out_pass <= opaque_s2 && !never_s2 && (&edge_inside);
       end else begin
-        out_pass <= (!cylinder_s1 || arc_listed_s1) && !never_s1 && !bound_apart_s1 &&
+        out_pass <= (!cylinder_s2 || arc_listed_s2) && !never_s2 && !bound_apart_s2 &&
             (&edge_inside);
       end
     end
