@@ -106,14 +106,43 @@ The pose-to-pixel budget at MAX_LAYERS 16 is about 1,400 cycles of setup, 200 to
 
 The setup owns one FP32 fused multiply-add and a program held in a constant table, which a committed generator schedules so that independent operations of different layers hide the adder's latency. Per frame, it converts each layer's quaternion to a matrix, inverts the layer pose and folds the texture scale into the rows. Per slice, it forms world-from-eye for both eyes and composes a layer-from-eye matrix for every world-locked layer and eye. The program always runs the full MAX_LAYERS schedule, so its latency does not depend on the number of enabled layers. Each eye's entries are written as a group, left eye first, so the left binner starts about halfway through.
 
-5. Clock Crossing
+5. Cell Binning
+===============
+
+Each eye has a binner that lists, for every 32 x 32 cell of a slice, the layers that can cover a pixel centre of the cell, by the rule of section 10 of the interface specification. It reads the binner's record of each transform table entry, which holds the layer's axes and origin in eye space in metres, and the grid's corner tangent pairs.
+
+At the start of a slice every visible layer passes once through a preparation pipeline, one corner phase per clock and four phases per layer. A quad's phase takes two neighbouring corners. It forms the plane through the eye and their edge, projects the first corner and clips the edge at the near plane. A cylinder's phase takes one vertical edge of the box around its arc, both of its corners. It projects both corners and clips the vertical edge, the bottom and top edges to the previous phase's corners and, in the last phase, those back to phase 0, so the twelve edges of the box are clipped over the four phases. The record keeps the bounding box of the projected points and up to five half-planes, in fixed point with 18 fraction bits.
+
+The box's half extents depend only on the layer table. A small pipeline with one reciprocal, three multipliers and one multiply-add refreshes them for one layer per clock in turn, and a slice waits one full round after a frame start.
+
+Each cell is then tested against every record, one layer per clock. A cylinder seen from inside its radius also needs the range test, which takes the hit angle and height of every grid point's corner rays in a pipeline of about 100 clocks. Two copies of that pipeline take a grid point's upper and lower rays together, one layer per clock, and run up to six cells ahead of the cell tests. On the shared transform table port the preparation goes first and the range pipelines take the remaining reads.
+
+The binner's latencies at MAX_LAYERS 16 are given in the following table, as printed by ``make test-binner_lanes4``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Budget (cycles)
+     - Measured (cycles)
+   * - First cell listed after the eye's transforms, mixed layers
+     - 200
+     - 152
+   * - First cell listed with sixteen cylinders
+     - 200
+     - 179
+   * - One cell
+     - 64
+     - 33
+
+6. Clock Crossing
 =================
 
 The take of the configuration, the counter reads and the events cross between ``pclk`` and ``clk`` through four-phase request and acknowledge handshakes. Multi-bit data (the committed copy, a counter index and its value) is held stable by its sender from before the request until the acknowledge, and is sampled once. Each side keeps a synchronized copy of the other side's reset. Both halves of an event pair are held in reset while either reset is asserted. In the take and counter pairs the acknowledging half is held in reset by either reset, and the requester withdraws its request when it sees the other side in reset. A proof of the pair showed why this matters: with each half reset only by its own domain, the acknowledging side can still answer a request that a reset has withdrawn, and the requester then takes that stale acknowledge as the answer to its next request. Events cross with a handshake rather than a toggle, because a toggle left at one by a reset of one side alone would raise a false event.
 
 A take is accepted only if the acknowledge stays high for four core cycles after the capture. An APB reset during the capture therefore discards the copy instead of displaying a configuration whose fields were partly reset.
 
-6. Texel Fetch
+7. Texel Fetch
 ==============
 
 Each lane owns a cache slice of whole 128-byte lines, split into four banks by texel column and row parity, so the four texels of any footprint come from four different banks. A quad's lines are looked up one per clock per lane over a pipelined tag stage. Each line keeps a count of pending samples. A lookup adds the number of the quad's pixels that use the line, and a sample subtracts one after its bank read. A miss takes a victim whose count is zero and which has no fill in flight. Fills are released in request order when their last beat is written. Every sample carries the sequence number of the newest fill it waits for, and the latency FIFO head leaves when every lane has released that fill.
@@ -126,18 +155,18 @@ The fill and release protocol and the tag pipeline are model-checked (``make mod
 
 The caches are invalidated at each take point once the previous frame's samples and fills have drained, so an image rewritten in memory between frames is read again.
 
-7. Level Selection
+8. Level Selection
 ==================
 
 The level is the LOD rounded up, not to nearest, so that the texel density stays at or below one texel per pixel. At four layers per pixel on both eyes this keeps the full-load demand at about 80% of the bus. Software that prefers sharper text can set a negative LOD bias, which trades bandwidth for detail. On a cylinder, derivatives are taken only between pixels that hit the same surface, near or far, so the pixels at an arc's opening keep their own detail.
 
-8. Output Stream
+9. Output Stream
 ================
 
 The stream is locked to the display's slots. After an underflow cycle, the stream offers the background for that slot and for each following slot whose pixel is still missing, one per clock, until a slot's pixel is present when it is reached. A whole missing row therefore takes one clock per slot and never overruns its line.
 
-9. Budgets
-==========
+10. Budgets
+===========
 
 Bandwidth is the binding limit at full load. At one texel per pixel a 4 x 8 tile serves three consecutive row pairs, so a line is fetched once only while the slice holds the lines of a whole row of its layer, two tile rows deep. A 64-line slice does this for a layer footprint up to 256 texels wide, which covers the 256 x 256 display of the full-load test. At 1920 x 1920 a full-width layer is fetched about three times over, so the bus sustains about three such layer-eyes, a property of the cache size that the requirements set.
 

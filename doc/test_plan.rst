@@ -104,6 +104,8 @@ Where the specification lets a result vary, the model gives every allowed result
      - The layer may count as hit or missed for that pixel
    * - Layer separation from a cell between zero and 2 m
      - The listing may go either way, so the expected drops are a range
+   * - Eye within 2^-20 r^2 of a cylinder's inside threshold
+     - Only the box test's separation decides that the cylinder must not be listed
    * - Grid rows whose read failed
      - Rays are unknown, so tests that fail grid reads pause the pixel and sample checks for that frame
    * - Opaque cover within 2% of the rectangle's edge at a cell corner

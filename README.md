@@ -47,7 +47,7 @@ Silvester-LCE is a dual-eye VR layer compositor in SystemVerilog. It intersects 
 - Bilinear filter with sRGB decode, back-to-front blend in linear light, 4 x 4 ordered dither to 10 bits, and slot-locked AXI4-Stream outputs that fill late slots with the background and count them.
 - APB4 registers with pending, committed and active configuration copies, counters read across the clock crossing, and interrupts.
 
-Cylinders seen from outside their radius are listed in every cell rather than tested, and the other open items are listed in `doc/known_issues.rst`.
+Open items are listed in `doc/known_issues.rst`.
 
 ## Measured Results
 
