@@ -51,8 +51,8 @@ module slv_binner
   localparam int unsigned SLOT_W = $clog2(MAX_LAYERS);
   localparam int unsigned SLOT_COUNT_W = $clog2(MAX_LAYERS + 1);
   localparam int unsigned LIST_DEPTH = 2 * (1 << CELL_W);
-  // Step register and the four stages of the layer test
-  localparam int unsigned TEST_LATENCY = 5;
+  // Step register and the five stages of the layer test
+  localparam int unsigned TEST_LATENCY = 6;
 
   typedef enum logic [3:0] {
     CELL_IDLE,
@@ -433,8 +433,8 @@ module slv_binner
   // ---------------------------------------------------------------------------
   logic                point_read_q;
   tangent_t [1:0][1:0] point_fixed;
-  tangent_t [1:0][1:0] point_new_q;
-  tangent_t [1:0][1:0] point_old_q;
+  box_t                point_new_q;
+  box_t                point_old_q;
   logic                point_ready;
 
   assign binner_grid_slice = slice_q;
@@ -476,14 +476,8 @@ module slv_binner
 
   assign point_ready = point_pipe_q[FP_TO_FIXED_LATENCY-1];
 
-  always_ff @(posedge clk) begin
-    if (point_ready) begin
-      point_new_q <= point_fixed;
-      point_old_q <= point_new_q;
-    end
-  end
-
-  // Box of the four corners grown by the margin
+  // Box of the four corners grown by the margin, built from the boxes of the
+  // two rows at each grid point
   box_t cell_box;
 
   localparam tangent_t TANGENT_HIGH = {1'b0, {(TANGENT_W - 1) {1'b1}}};
@@ -507,23 +501,22 @@ module slv_binner
   endfunction
 
   // The corners' box is registered before it is grown, for timing. It is
-  // ready the cycle after the new corners, one cycle before the test takes it.
+  // ready the cycle after the new point, one cycle before the test takes it.
   box_t cell_box_q;
   box_t corner_box_q;
 
   always_ff @(posedge clk) begin
-    corner_box_q.x_min <= least(
-        least(point_old_q[0][0], point_old_q[1][0]), least(point_new_q[0][0], point_new_q[1][0])
-    );
-    corner_box_q.x_max <= most(
-        most(point_old_q[0][0], point_old_q[1][0]), most(point_new_q[0][0], point_new_q[1][0])
-    );
-    corner_box_q.y_min <= least(
-        least(point_old_q[0][1], point_old_q[1][1]), least(point_new_q[0][1], point_new_q[1][1])
-    );
-    corner_box_q.y_max <= most(
-        most(point_old_q[0][1], point_old_q[1][1]), most(point_new_q[0][1], point_new_q[1][1])
-    );
+    if (point_ready) begin
+      point_new_q.x_min <= least(point_fixed[0][0], point_fixed[1][0]);
+      point_new_q.x_max <= most(point_fixed[0][0], point_fixed[1][0]);
+      point_new_q.y_min <= least(point_fixed[0][1], point_fixed[1][1]);
+      point_new_q.y_max <= most(point_fixed[0][1], point_fixed[1][1]);
+      point_old_q       <= point_new_q;
+    end
+    corner_box_q.x_min <= least(point_old_q.x_min, point_new_q.x_min);
+    corner_box_q.x_max <= most(point_old_q.x_max, point_new_q.x_max);
+    corner_box_q.y_min <= least(point_old_q.y_min, point_new_q.y_min);
+    corner_box_q.y_max <= most(point_old_q.y_max, point_new_q.y_max);
   end
 
   assign cell_box.x_min = grow(corner_box_q.x_min, 1'b0);

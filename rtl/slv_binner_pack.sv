@@ -102,21 +102,17 @@ module slv_binner_pack
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: back to front order, and each layer's lane in the cell to the left
+  // Stage 3: back to front order
   // ---------------------------------------------------------------------------
-  logic                                 valid_s3;
-  logic                                 first_s3;
-  logic  [            3:0]              drops_s3;
-  logic  [ KEEP_LIMIT-1:0]              rank_valid_s3;
-  logic  [ KEEP_LIMIT-1:0][LAYER_W-1:0] rank_layer_s3;
-  logic  [            2:0]              rank_count_s3;
-  logic  [ KEEP_LIMIT-1:0]              left_valid_s3;
-  lane_t [ KEEP_LIMIT-1:0]              left_lane_s3;
-  logic  [LAYER_LIMIT-1:0]              left_valid_q;
-  lane_t [LAYER_LIMIT-1:0]              left_lane_q;
-  logic  [ KEEP_LIMIT-1:0]              rank_valid;
-  logic  [ KEEP_LIMIT-1:0][LAYER_W-1:0] rank_layer;
-  logic  [            2:0]              rank_count;
+  logic                               valid_s3;
+  logic                               first_s3;
+  logic [           3:0]              drops_s3;
+  logic [KEEP_LIMIT-1:0]              rank_valid_s3;
+  logic [KEEP_LIMIT-1:0][LAYER_W-1:0] rank_layer_s3;
+  logic [           2:0]              rank_count_s3;
+  logic [KEEP_LIMIT-1:0]              rank_valid;
+  logic [KEEP_LIMIT-1:0][LAYER_W-1:0] rank_layer;
+  logic [           2:0]              rank_count;
 
   always_comb begin
     rank_valid = '0;
@@ -139,7 +135,6 @@ module slv_binner_pack
     end
   end
 
-  // The cell to the left finished its stage 4 long before this cell's stage 3
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       first_s3      <= first_s2;
@@ -147,15 +142,48 @@ module slv_binner_pack
       rank_valid_s3 <= rank_valid;
       rank_layer_s3 <= rank_layer;
       rank_count_s3 <= rank_count;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: each layer's lane in the cell to the left
+  // ---------------------------------------------------------------------------
+  logic                                 valid_s4;
+  logic                                 first_s4;
+  logic  [            3:0]              drops_s4;
+  logic  [ KEEP_LIMIT-1:0]              rank_valid_s4;
+  logic  [ KEEP_LIMIT-1:0][LAYER_W-1:0] rank_layer_s4;
+  logic  [            2:0]              rank_count_s4;
+  logic  [ KEEP_LIMIT-1:0]              left_valid_s4;
+  lane_t [ KEEP_LIMIT-1:0]              left_lane_s4;
+  logic  [LAYER_LIMIT-1:0]              left_valid_q;
+  lane_t [LAYER_LIMIT-1:0]              left_lane_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  // The cell to the left finished its stage 5 long before this cell's stage 4
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      first_s4      <= first_s3;
+      drops_s4      <= drops_s3;
+      rank_valid_s4 <= rank_valid_s3;
+      rank_layer_s4 <= rank_layer_s3;
+      rank_count_s4 <= rank_count_s3;
       for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
-        left_valid_s3[rank] <= left_valid_q[rank_layer[rank]];
-        left_lane_s3[rank]  <= left_lane_q[rank_layer[rank]];
+        left_valid_s4[rank] <= left_valid_q[rank_layer_s3[rank]];
+        left_lane_s4[rank]  <= left_lane_q[rank_layer_s3[rank]];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: passes and lanes
+  // Stage 5: passes and lanes
   // ---------------------------------------------------------------------------
   // A layer keeps its lane from the cell to the left when that lane is free
   // in its pass, and the others fill the free lanes in rank order.
@@ -175,18 +203,18 @@ module slv_binner_pack
     rank_lane   = '0;
     rank_placed = '0;
     for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
-      if (rank_valid_s3[rank] && !first_s3 && left_valid_s3[rank] &&
-          (32'(left_lane_s3[rank]) < LANES_PER_EYE) &&
-          !lane_taken[rank_pass[rank]][left_lane_s3[rank]]) begin
-        rank_lane[rank] = left_lane_s3[rank];
+      if (rank_valid_s4[rank] && !first_s4 && left_valid_s4[rank] &&
+          (32'(left_lane_s4[rank]) < LANES_PER_EYE) &&
+          !lane_taken[rank_pass[rank]][left_lane_s4[rank]]) begin
+        rank_lane[rank] = left_lane_s4[rank];
         rank_placed[rank] = 1'b1;
-        lane_taken[rank_pass[rank]][left_lane_s3[rank]] = 1'b1;
+        lane_taken[rank_pass[rank]][left_lane_s4[rank]] = 1'b1;
       end
     end
 
     // Free lanes in order for the rest
     for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
-      if (rank_valid_s3[rank] && !rank_placed[rank]) begin
+      if (rank_valid_s4[rank] && !rank_placed[rank]) begin
         for (int lane = LANES_PER_EYE - 1; lane >= 0; lane--) begin
           if (!lane_taken[rank_pass[rank]][lane]) begin
             rank_lane[rank] = LANE_W'(lane);
@@ -197,11 +225,11 @@ module slv_binner_pack
     end
 
     list          = '0;
-    list.two_pass = rank_count_s3 > 3'(LANES_PER_EYE);
+    list.two_pass = rank_count_s4 > 3'(LANES_PER_EYE);
     for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
-      if (rank_valid_s3[rank]) begin
+      if (rank_valid_s4[rank]) begin
         list.job[rank_pass[rank]][rank_lane[rank]].valid = 1'b1;
-        list.job[rank_pass[rank]][rank_lane[rank]].layer = rank_layer_s3[rank];
+        list.job[rank_pass[rank]][rank_lane[rank]].layer = rank_layer_s4[rank];
         list.job[rank_pass[rank]][rank_lane[rank]].rank  = RANK_W'(rank);
       end
     end
@@ -210,21 +238,21 @@ module slv_binner_pack
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       left_valid_q <= '0;
-    end else if (valid_s3) begin
+    end else if (valid_s4) begin
       left_valid_q <= '0;
       for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
-        if (rank_valid_s3[rank]) begin
-          left_valid_q[rank_layer_s3[rank]] <= 1'b1;
+        if (rank_valid_s4[rank]) begin
+          left_valid_q[rank_layer_s4[rank]] <= 1'b1;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
+    if (valid_s4) begin
       for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
-        if (rank_valid_s3[rank]) begin
-          left_lane_q[rank_layer_s3[rank]] <= rank_lane[rank];
+        if (rank_valid_s4[rank]) begin
+          left_lane_q[rank_layer_s4[rank]] <= rank_lane[rank];
         end
       end
     end
@@ -235,13 +263,13 @@ module slv_binner_pack
       out_valid <= 1'b0;
       out_drops <= '0;
     end else begin
-      out_valid <= valid_s3;
-      out_drops <= valid_s3 ? drops_s3 : '0;
+      out_valid <= valid_s4;
+      out_drops <= valid_s4 ? drops_s4 : '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
+    if (valid_s4) begin
       out_list <= list;
     end
   end

@@ -109,18 +109,23 @@ module slv_binner_test
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: products
+  // Stage 2: partial products on the upper and lower halves of each corner
   // ---------------------------------------------------------------------------
-  logic                        valid_s2;
-  logic                        cover_s2;
-  logic     [LAYER_W-1:0]      layer_s2;
-  logic                        cylinder_s2;
-  logic                        arc_listed_s2;
-  logic                        never_s2;
-  logic                        opaque_s2;
-  logic                        bound_apart_s2;
-  product_t [  EDGES-1:0][1:0] product_s2;
-  offset_t  [  EDGES-1:0]      offset_s2;
+  localparam int unsigned LOW_W = TANGENT_W / 2;
+  localparam int unsigned PARTIAL_W = COEF_W + TANGENT_W - LOW_W + 1;
+
+  typedef logic signed [PARTIAL_W-1:0] partial_t;
+
+  logic                             valid_s2;
+  logic                             cover_s2;
+  logic     [LAYER_W-1:0]           layer_s2;
+  logic                             cylinder_s2;
+  logic                             arc_listed_s2;
+  logic                             never_s2;
+  logic                             opaque_s2;
+  logic                             bound_apart_s2;
+  partial_t [  EDGES-1:0][1:0][1:0] partial_s2;
+  offset_t  [  EDGES-1:0]           offset_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,7 +135,8 @@ module slv_binner_test
     end
   end
 
-  // Element [1] of a corner is x and [0] is y
+  // Element [1] of a corner is x and [0] is y; partial [1] takes the signed
+  // upper half and [0] the unsigned lower half
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       cover_s2       <= cover_s1;
@@ -141,23 +147,72 @@ module slv_binner_test
       opaque_s2      <= opaque_s1;
       bound_apart_s2 <= bound_apart_s1;
       for (int index = 0; index < EDGES; index++) begin
-        product_s2[index][0] <= product_t'(edge_s1[index].a) * product_t'(corner_s1[index][1]);
-        product_s2[index][1] <= product_t'(edge_s1[index].b) * product_t'(corner_s1[index][0]);
-        offset_s2[index]     <= edge_s1[index].c;
+        partial_s2[index][0][1] <= partial_t'(edge_s1[index].a) * partial_t'($signed(
+            corner_s1[index][1][TANGENT_W-1:LOW_W]
+        ));
+        partial_s2[index][0][0] <= partial_t'(edge_s1[index].a) *
+            partial_t'({1'b0, corner_s1[index][1][LOW_W-1:0]});
+        partial_s2[index][1][1] <= partial_t'(edge_s1[index].b) * partial_t'($signed(
+            corner_s1[index][0][TANGENT_W-1:LOW_W]
+        ));
+        partial_s2[index][1][0] <= partial_t'(edge_s1[index].b) *
+            partial_t'({1'b0, corner_s1[index][0][LOW_W-1:0]});
+        offset_s2[index] <= edge_s1[index].c;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: edge functions
+  // Stage 3: products
+  // ---------------------------------------------------------------------------
+  logic                        valid_s3;
+  logic                        cover_s3;
+  logic     [LAYER_W-1:0]      layer_s3;
+  logic                        cylinder_s3;
+  logic                        arc_listed_s3;
+  logic                        never_s3;
+  logic                        opaque_s3;
+  logic                        bound_apart_s3;
+  product_t [  EDGES-1:0][1:0] product_s3;
+  offset_t  [  EDGES-1:0]      offset_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      cover_s3       <= cover_s2;
+      layer_s3       <= layer_s2;
+      cylinder_s3    <= cylinder_s2;
+      arc_listed_s3  <= arc_listed_s2;
+      never_s3       <= never_s2;
+      opaque_s3      <= opaque_s2;
+      bound_apart_s3 <= bound_apart_s2;
+      for (int index = 0; index < EDGES; index++) begin
+        for (int term = 0; term < 2; term++) begin
+          product_s3[index][term] <= (product_t'(partial_s2[index][term][1]) <<< LOW_W) +
+              product_t'(partial_s2[index][term][0]);
+        end
+        offset_s3[index] <= offset_s2[index];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: edge functions
   // ---------------------------------------------------------------------------
   logic [EDGES-1:0] edge_inside;
 
   for (genvar index = 0; index < EDGES; index++) begin : g_edge
     edge_sum_t value;
 
-    assign value = edge_sum_t'(product_s2[index][0]) + edge_sum_t'(product_s2[index][1]) -
-                   (edge_sum_t'(offset_s2[index]) <<< POINT_FRAC_W);
+    assign value = edge_sum_t'(product_s3[index][0]) + edge_sum_t'(product_s3[index][1]) -
+                   (edge_sum_t'(offset_s3[index]) <<< POINT_FRAC_W);
     assign edge_inside[index] = value <= 0;
   end
 
@@ -165,18 +220,18 @@ module slv_binner_test
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= valid_s2;
+      out_valid <= valid_s3;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      out_cover <= cover_s2;
-      out_layer <= layer_s2;
-      if (cover_s2) begin
-        out_pass <= opaque_s2 && !never_s2 && (&edge_inside);
+    if (valid_s3) begin
+      out_cover <= cover_s3;
+      out_layer <= layer_s3;
+      if (cover_s3) begin
+        out_pass <= opaque_s3 && !never_s3 && (&edge_inside);
       end else begin
-        out_pass <= (!cylinder_s2 || arc_listed_s2) && !never_s2 && !bound_apart_s2 &&
+        out_pass <= (!cylinder_s3 || arc_listed_s3) && !never_s3 && !bound_apart_s3 &&
             (&edge_inside);
       end
     end
