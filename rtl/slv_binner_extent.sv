@@ -20,8 +20,8 @@ module slv_binner_extent
 
   localparam int unsigned INDEX_W = $clog2(MAX_LAYERS);
   localparam int unsigned HEIGHT_LATENCY = FP_RECIP_LATENCY + FP_MUL_LATENCY;
-  localparam int unsigned DEPTH_LATENCY = FP_FMA_LATENCY + FP_MUL_LATENCY;
-  localparam int unsigned RESULT_LATENCY = EXTENT_LATENCY - 2;
+  localparam int unsigned DEPTH_LATENCY = FP_FMA_LATENCY + 1 + FP_MUL_LATENCY;
+  localparam int unsigned RESULT_LATENCY = EXTENT_LATENCY - 3;
 
   function automatic fp32_t halve(fp32_t value);
     if (value[30:23] <= 8'd1) return FP32_ZERO;
@@ -35,15 +35,27 @@ module slv_binner_extent
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Layer in turn
+  // Layer in turn, selected and then prepared as operands, for timing
   // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [INDEX_W-1:0] index;
+    logic               cylinder;
+    fp32_t              quad_half_x;
+    fp32_t              quad_half_y;
+  } side_t;
+
   logic  [INDEX_W-1:0] index_q;
   logic  [INDEX_W-1:0] index_s0;
-  logic                cylinder;
-  fp32_t               size_a;
-  fp32_t               size_b;
-  fp32_t               aspect;
-  fp32_t               half_angle;
+  logic                cylinder_s0;
+  fp32_t               size_a_s0;
+  fp32_t               size_b_s0;
+  fp32_t               aspect_s0;
+  side_t               side_s1;
+  fp32_t               radius_s1;
+  fp32_t               half_angle_s1;
+  fp32_t               quarter_angle_s1;
+  fp32_t               width_factor_s1;
+  fp32_t               aspect_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,16 +67,24 @@ module slv_binner_extent
     end
   end
 
-  // The selected layer is registered first, for timing
   always_ff @(posedge clk) begin
     index_s0 <= index_q;
-    cylinder <= layer_cylinder[index_q];
-    size_a   <= layer_size_a[index_q];
-    size_b   <= layer_size_b[index_q];
-    aspect   <= layer_size_c[index_q];
+    cylinder_s0 <= layer_cylinder[index_q];
+    size_a_s0 <= layer_size_a[index_q];
+    size_b_s0 <= layer_size_b[index_q];
+    aspect_s0 <= layer_size_c[index_q];
+    side_s1 <= '{
+        index: index_s0,
+        cylinder: cylinder_s0,
+        quad_half_x: halve(size_a_s0),
+        quad_half_y: halve(size_b_s0)
+    };
+    radius_s1 <= size_a_s0;
+    half_angle_s1 <= halve(size_b_s0);
+    quarter_angle_s1 <= halve(halve(size_b_s0));
+    width_factor_s1 <= clamp_one(halve(size_b_s0));
+    aspect_s1 <= aspect_s0;
   end
-
-  assign half_angle = halve(size_b);
 
   // ---------------------------------------------------------------------------
   // Cylinder: r min(a, 1), r a / aspect and r min(a^2 / 2 - 1, 1), a the half angle
@@ -75,21 +95,22 @@ module slv_binner_extent
   fp32_t half_height;
   fp32_t half_width;
   fp32_t chord_cosine;
+  fp32_t chord_clamped_q;
   fp32_t radius_late;
   fp32_t far_depth;
 
   slv_fp_recip u_inverse_aspect (
       .clk(clk),
       .en (1'b1),
-      .a  (aspect),
+      .a  (aspect_s1),
       .y  (inverse_aspect)
   );
 
   slv_fp_mul u_radius_angle (
       .clk(clk),
       .en (1'b1),
-      .a  (size_a),
-      .b  (half_angle),
+      .a  (radius_s1),
+      .b  (half_angle_s1),
       .y  (radius_angle)
   );
 
@@ -113,8 +134,8 @@ module slv_binner_extent
   slv_fp_mul u_half_width (
       .clk(clk),
       .en (1'b1),
-      .a  (size_a),
-      .b  (clamp_one(half_angle)),
+      .a  (radius_s1),
+      .b  (width_factor_s1),
       .y  (half_width)
   );
 
@@ -122,18 +143,22 @@ module slv_binner_extent
   slv_fp_fma u_chord (
       .clk(clk),
       .en (1'b1),
-      .a  (half_angle),
-      .b  (halve(half_angle)),
+      .a  (half_angle_s1),
+      .b  (quarter_angle_s1),
       .c  (FP32_MINUS_ONE),
       .y  (chord_cosine)
   );
 
+  always_ff @(posedge clk) begin
+    chord_clamped_q <= clamp_one(chord_cosine);
+  end
+
   slv_binner_align #(
       .WIDTH  (32),
-      .LATENCY(FP_FMA_LATENCY)
+      .LATENCY(FP_FMA_LATENCY + 1)
   ) u_radius_delay (
       .clk     (clk),
-      .in_data (size_a),
+      .in_data (radius_s1),
       .out_data(radius_late)
   );
 
@@ -141,20 +166,13 @@ module slv_binner_extent
       .clk(clk),
       .en (1'b1),
       .a  (radius_late),
-      .b  (clamp_one(chord_cosine)),
+      .b  (chord_clamped_q),
       .y  (far_depth)
   );
 
   // ---------------------------------------------------------------------------
   // Alignment and write
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic [INDEX_W-1:0] index;
-    logic               cylinder;
-    fp32_t              quad_half_x;
-    fp32_t              quad_half_y;
-  } side_t;
-
   side_t side_late;
   fp32_t half_width_late;
   fp32_t half_height_late;
@@ -165,7 +183,7 @@ module slv_binner_extent
       .LATENCY(RESULT_LATENCY)
   ) u_side_delay (
       .clk     (clk),
-      .in_data ({index_s0, cylinder, halve(size_a), halve(size_b)}),
+      .in_data (side_s1),
       .out_data(side_late)
   );
 

@@ -104,27 +104,35 @@ module slv_binner_pack
   // ---------------------------------------------------------------------------
   // Stage 3: back to front order
   // ---------------------------------------------------------------------------
-  logic                               valid_s3;
-  logic                               first_s3;
-  logic [           3:0]              drops_s3;
-  logic [KEEP_LIMIT-1:0]              rank_valid_s3;
-  logic [KEEP_LIMIT-1:0][LAYER_W-1:0] rank_layer_s3;
-  logic [           2:0]              rank_count_s3;
-  logic [KEEP_LIMIT-1:0]              rank_valid;
-  logic [KEEP_LIMIT-1:0][LAYER_W-1:0] rank_layer;
-  logic [           2:0]              rank_count;
+  logic                                valid_s3;
+  logic                                first_s3;
+  logic [            3:0]              drops_s3;
+  logic [ KEEP_LIMIT-1:0]              rank_valid_s3;
+  logic [ KEEP_LIMIT-1:0][LAYER_W-1:0] rank_layer_s3;
+  logic [            2:0]              rank_count_s3;
+  logic [ KEEP_LIMIT-1:0]              rank_valid;
+  logic [ KEEP_LIMIT-1:0][LAYER_W-1:0] rank_layer;
+  logic [            2:0]              rank_count;
+
+  // A kept layer's rank is the number of kept layers below it, counted for
+  // every layer at once rather than along a chain, for timing
+  logic [LAYER_LIMIT-1:0][        2:0] below;
 
   always_comb begin
+    for (int layer = 0; layer < LAYER_LIMIT; layer++) begin
+      below[layer] = 3'($countones(kept_s2 & ((LAYER_LIMIT'(1) << layer) - LAYER_LIMIT'(1))));
+    end
     rank_valid = '0;
     rank_layer = '0;
-    rank_count = '0;
-    for (int layer = 0; layer < LAYER_LIMIT; layer++) begin
-      if (kept_s2[layer] && (rank_count < 3'(KEEP_LIMIT))) begin
-        rank_valid[rank_count[1:0]] = 1'b1;
-        rank_layer[rank_count[1:0]] = LAYER_W'(layer);
-        rank_count = rank_count + 3'd1;
+    for (int rank = 0; rank < KEEP_LIMIT; rank++) begin
+      for (int layer = 0; layer < LAYER_LIMIT; layer++) begin
+        if (kept_s2[layer] && (below[layer] == 3'(rank))) begin
+          rank_valid[rank] = 1'b1;
+          rank_layer[rank] = rank_layer[rank] | LAYER_W'(layer);
+        end
       end
     end
+    rank_count = 3'($countones(kept_s2));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

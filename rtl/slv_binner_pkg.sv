@@ -65,10 +65,10 @@ package slv_binner_pkg;
   // Alignment, scaling, fixed point, phase box, record
   localparam int unsigned PREP_LATENCY = PREP_ALIGN_LATENCY + 1 + FP_TO_FIXED_LATENCY + 2;
 
-  // Selection, arithmetic, write
+  // Selection, operands, arithmetic, write
   localparam int unsigned EXTENT_LATENCY =
-      (FP_RECIP_LATENCY > FP_FMA_LATENCY) ? FP_RECIP_LATENCY + FP_MUL_LATENCY + 2 :
-      FP_FMA_LATENCY + FP_MUL_LATENCY + 2;
+      (FP_RECIP_LATENCY > FP_FMA_LATENCY + 1) ? FP_RECIP_LATENCY + FP_MUL_LATENCY + 3 :
+      FP_FMA_LATENCY + 1 + FP_MUL_LATENCY + 3;
 
   // ---------------------------------------------------------------------------
   // Layer extents

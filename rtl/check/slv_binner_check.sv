@@ -4,26 +4,29 @@
 
 module slv_binner_check
   import slv_pkg::*;
+  import slv_binner_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        frame_eye_frame_start,
-    input logic                        setup_binner_ready,
-    input logic                        slice_start,
-    input logic                        job_waiting,
-    input logic [       1:0]           binner_raygen_bank_valid,
-    input logic [       1:0][CELL_W:0] binner_raygen_bank_listed,
-    input logic                        raygen_binner_release,
-    input logic                        raygen_binner_release_bank,
-    input logic                        raygen_binner_read,
-    input logic                        raygen_binner_bank,
-    input logic [CELL_W-1:0]           raygen_binner_cell,
-    input logic                        list_write,
-    input logic                        bank_q,
-    input logic                        record_valid,
-    input logic                        testing,
-    input logic                        step_issue,
-    input logic                        prep_window
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         frame_eye_frame_start,
+    input logic                         setup_binner_ready,
+    input logic                         slice_start,
+    input logic                         job_waiting,
+    input logic [        1:0]           binner_raygen_bank_valid,
+    input logic [        1:0][CELL_W:0] binner_raygen_bank_listed,
+    input logic                         raygen_binner_release,
+    input logic                         raygen_binner_release_bank,
+    input logic                         raygen_binner_read,
+    input logic                         raygen_binner_bank,
+    input logic [ CELL_W-1:0]           raygen_binner_cell,
+    input logic                         list_write,
+    input logic                         bank_q,
+    input logic                         record_valid,
+    input logic                         testing,
+    input logic                         step_issue,
+    input logic                         prep_window,
+    input logic                         phase_active,
+    input logic [PHASE_W-1:0]           phase
 );
 
   // ---------------------------------------------------------------------------
@@ -42,6 +45,18 @@ module slv_binner_check
   a_test_steps_back_to_back :
   assert property (@(posedge clk) disable iff (!rst_n) testing |-> step_issue)
   else $error("%m: idle cycle inside a cell's layer tests");
+
+  // ---------------------------------------------------------------------------
+  // Layer preparation
+  // ---------------------------------------------------------------------------
+  // The box edges between phases need a layer's phases in consecutive cycles
+  a_phases_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_eye_frame_start)
+    phase_active && (phase != PHASE_W'(PHASES - 1)) |=>
+      phase_active && (phase == $past(
+      phase
+  ) + PHASE_W'(1)))
+  else $error("%m: gap inside a layer's corner phases");
 
   // ---------------------------------------------------------------------------
   // Cell list banks
@@ -83,5 +98,7 @@ bind slv_binner slv_binner_check u_binner_check (
     .record_valid              (record_keep),
     .prep_window               (state_q == CELL_PREP),
     .testing                   ((state_q == CELL_TEST) && (layer_count_q != '0)),
-    .step_issue                (step_issue)
+    .step_issue                (step_issue),
+    .phase_active              (phase_active_q),
+    .phase                     (phase_q)
 );
