@@ -113,7 +113,7 @@ Each eye has a binner that lists, for every 32 x 32 cell of a slice, the layers 
 
 At the start of a slice every visible layer passes once through a preparation pipeline, one corner phase per clock and four phases per layer. A quad's phase takes two neighbouring corners. It forms the plane through the eye and their edge, projects the first corner and clips the edge at the near plane. A cylinder's phase takes one vertical edge of the box around its arc, both of its corners. It projects both corners and clips the vertical edge, the bottom and top edges to the previous phase's corners and, in the last phase, those back to phase 0, so the twelve edges of the box are clipped over the four phases. The record keeps the bounding box of the projected points and up to five half-planes, in fixed point with 18 fraction bits.
 
-The box's half extents depend only on the layer table. A small pipeline with one reciprocal, three multipliers and one multiply-add refreshes them for one layer per clock in turn, and a slice waits one full round after a frame start.
+The box's half extents and the range test's limits depend only on the layer table. A small pipeline with one reciprocal, four multipliers, one multiply-add and two adders refreshes them for one layer per clock in turn, and a slice waits one full round after a frame start.
 
 Each cell is then tested against every record, one layer per clock. A cylinder seen from inside its radius also needs the range test, which takes the hit angle and height of every grid point's corner rays in a pipeline of about 100 clocks. Two copies of that pipeline take a grid point's upper and lower rays together, one layer per clock, and run up to six cells ahead of the cell tests. On the shared transform table port the preparation goes first and the range pipelines take the remaining reads.
 
@@ -130,7 +130,7 @@ The binner's latencies at MAX_LAYERS 16 are given in the following table, as pri
      - 154
    * - First cell listed with sixteen cylinders
      - 200
-     - 181
+     - 182
    * - One cell
      - 64
      - 35

@@ -321,11 +321,19 @@ module slv_binner
   end
 
   // Layer extents and kind are taken with the entry, for timing
-  extent_t        [MAX_LAYERS-1:0] extent;
-  slv_layer_cfg_t                  read_cfg;
-  extent_t                         extent_q;
-  fp32_t                           near_z_q;
-  logic                            opaque_q;
+  extent_t        [ MAX_LAYERS-1:0] extent;
+  limit_t         [ MAX_LAYERS-1:0] extent_limit;
+  limit_t         [LAYER_LIMIT-1:0] layer_limit;
+  slv_layer_cfg_t                   read_cfg;
+  extent_t                          extent_q;
+  fp32_t                            near_z_q;
+  logic                             opaque_q;
+
+  // Layers beyond the build have no cylinders to test
+  always_comb begin
+    layer_limit                 = '0;
+    layer_limit[MAX_LAYERS-1:0] = extent_limit;
+  end
 
   slv_binner_extent #(
       .MAX_LAYERS(MAX_LAYERS)
@@ -336,7 +344,8 @@ module slv_binner
       .layer_size_a  (layer_radius[MAX_LAYERS-1:0]),
       .layer_size_b  (layer_angle[MAX_LAYERS-1:0]),
       .layer_size_c  (layer_aspect[MAX_LAYERS-1:0]),
-      .extent        (extent)
+      .extent        (extent),
+      .limit         (extent_limit)
   );
 
   assign read_cfg = cdc_eye_active.layer[read_layer_q];
@@ -657,8 +666,7 @@ module slv_binner
       .clk          (clk),
       .rst_n        (rst_n),
       .layer_radius (layer_radius),
-      .layer_angle  (layer_angle),
-      .layer_aspect (layer_aspect),
+      .layer_limit  (layer_limit),
       .frame_start  (frame_eye_frame_start),
       .slice_start  (slice_start),
       .cylinders    (visible_cylinders),

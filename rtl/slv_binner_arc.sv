@@ -16,13 +16,15 @@ module slv_binner_arc
     input slv_ray_t               in_tangent,
     input slv_mat34_t             in_bound,
     input fp32_t                  in_radius,
-    input fp32_t                  in_half_angle,
-    input fp32_t                  in_aspect,
     input logic       [TAG_W-1:0] in_tag,
 
-    output logic                   out_valid,
-    output logic       [TAG_W-1:0] out_tag,
-    output arc_flags_t             out_flags
+    // Angle about the arc centre and height of the far hit, and whether the
+    // eye is inside the radius by the margin
+    output logic              out_valid,
+    output logic  [TAG_W-1:0] out_tag,
+    output fp32_t             out_angle,
+    output fp32_t             out_height,
+    output logic              out_eye_inside
 );
 
   // ---------------------------------------------------------------------------
@@ -38,27 +40,12 @@ module slv_binner_arc
   localparam int unsigned T_T2 = T_Q + FP_RECIP_LATENCY + FP_MUL_LATENCY;
   localparam int unsigned T_HIT = T_T2 + FP_FMA_LATENCY;
   localparam int unsigned T_ANGLE = T_HIT + FP_ATAN2_LATENCY;
-  localparam int unsigned T_HEIGHT_LIMIT = FP_RECIP_LATENCY + FP_MUL_LATENCY + FP_ADD_LATENCY;
   localparam int unsigned LATENCY = T_ANGLE + 1;
 
-  localparam fp32_t HALF_PI = 32'h3FC9_0FDB;
   localparam int unsigned INSIDE_EXP_SHIFT = 10;
 
   function automatic fp32_t negate(fp32_t value);
     return {!value[31], value[30:0]};
-  endfunction
-
-  // a > b for FP32 values that are not NaN, zeros of either sign equal
-  function automatic logic greater(fp32_t a, fp32_t b);
-    logic a_zero;
-    logic b_zero;
-    a_zero = a[30:23] == '0;
-    b_zero = b[30:23] == '0;
-    if (a_zero && b_zero) return 1'b0;
-    if (a_zero) return b[31];
-    if (b_zero) return !a[31];
-    if (a[31] != b[31]) return !a[31];
-    return a[31] ? (a[30:0] < b[30:0]) : (a[30:0] > b[30:0]);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -466,84 +453,7 @@ module slv_binner_arc
       .out_data(height)
   );
 
-  // ---------------------------------------------------------------------------
-  // Limits: half angle and half height, each grown by the margin
-  // ---------------------------------------------------------------------------
-  fp32_t angle_limit;
-  fp32_t angle_limit_late;
-  fp32_t inverse_aspect;
-  fp32_t radius_angle;
-  fp32_t radius_angle_late;
-  fp32_t half_height;
-  fp32_t height_limit;
-  fp32_t height_limit_late;
-  logic  eye_inside_late;
-
-  slv_fp_add u_angle_limit (
-      .clk(clk),
-      .en (1'b1),
-      .a  (in_half_angle),
-      .b  (NEAR_DISTANCE),
-      .y  (angle_limit)
-  );
-
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(T_ANGLE - FP_ADD_LATENCY)
-  ) u_angle_limit_delay (
-      .clk     (clk),
-      .in_data (angle_limit),
-      .out_data(angle_limit_late)
-  );
-
-  slv_fp_recip u_inverse_aspect (
-      .clk(clk),
-      .en (1'b1),
-      .a  (in_aspect),
-      .y  (inverse_aspect)
-  );
-
-  slv_fp_mul u_radius_angle (
-      .clk(clk),
-      .en (1'b1),
-      .a  (in_radius),
-      .b  (in_half_angle),
-      .y  (radius_angle)
-  );
-
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(FP_RECIP_LATENCY - FP_MUL_LATENCY)
-  ) u_radius_angle_delay (
-      .clk     (clk),
-      .in_data (radius_angle),
-      .out_data(radius_angle_late)
-  );
-
-  slv_fp_mul u_half_height (
-      .clk(clk),
-      .en (1'b1),
-      .a  (radius_angle_late),
-      .b  (inverse_aspect),
-      .y  (half_height)
-  );
-
-  slv_fp_add u_height_limit (
-      .clk(clk),
-      .en (1'b1),
-      .a  (half_height),
-      .b  (NEAR_DISTANCE),
-      .y  (height_limit)
-  );
-
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(T_ANGLE - T_HEIGHT_LIMIT)
-  ) u_height_limit_delay (
-      .clk     (clk),
-      .in_data (height_limit),
-      .out_data(height_limit_late)
-  );
+  logic        eye_inside_late;
 
   // The eye is inside where c = |e_xz|^2 - r^2 is below -2^-10 r^2; both
   // magnitudes are compared as positive FP32 values
@@ -574,7 +484,7 @@ module slv_binner_arc
   );
 
   // ---------------------------------------------------------------------------
-  // Flags and tag
+  // Results and tag
   // ---------------------------------------------------------------------------
   logic [LATENCY-1:0] valid_q;
 
@@ -598,13 +508,9 @@ module slv_binner_arc
   );
 
   always_ff @(posedge clk) begin
-    out_flags.eye_inside <= eye_inside_late;
-    out_flags.right      <= greater(angle, angle_limit_late);
-    out_flags.left       <= greater(negate(angle_limit_late), angle);
-    out_flags.back_right <= greater(angle, HALF_PI);
-    out_flags.back_left  <= greater(negate(HALF_PI), angle);
-    out_flags.above      <= greater(height, height_limit_late);
-    out_flags.below      <= greater(negate(height_limit_late), height);
+    out_angle      <= angle;
+    out_height     <= height;
+    out_eye_inside <= eye_inside_late;
   end
 
 endmodule

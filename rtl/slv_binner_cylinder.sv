@@ -6,13 +6,12 @@ module slv_binner_cylinder
   import slv_pkg::*;
   import slv_binner_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    // Radius, central angle and aspect ratio of every layer
-    input fp32_t [LAYER_LIMIT-1:0] layer_radius,
-    input fp32_t [LAYER_LIMIT-1:0] layer_angle,
-    input fp32_t [LAYER_LIMIT-1:0] layer_aspect,
-    input logic                    frame_start,
+    input logic                     clk,
+    input logic                     rst_n,
+    // Radius and range test limits of every layer
+    input fp32_t  [LAYER_LIMIT-1:0] layer_radius,
+    input limit_t [LAYER_LIMIT-1:0] layer_limit,
+    input logic                     frame_start,
 
     // Slice to work on, and the cylinders this eye sees in it
     input logic                   slice_start,
@@ -140,29 +139,27 @@ module slv_binner_cylinder
     end
   end
 
-  // The layer's size is taken with the read, for timing
+  // The layer's radius is taken with the read, for timing
   fp32_t radius_q;
-  fp32_t half_angle_q;
-  fp32_t aspect_q;
 
   always_ff @(posedge clk) begin
     if (state_q == ARC_WAIT) begin
       tangent_q <= grid_corner;
     end
     if (table_request && table_grant) begin
-      radius_q     <= layer_radius[next_layer];
-      half_angle_q <= halve(layer_angle[next_layer]);
-      aspect_q     <= layer_aspect[next_layer];
+      radius_q <= layer_radius[next_layer];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Corner rays of rows k and k + 1, one layer per clock
   // ---------------------------------------------------------------------------
-  arc_tag_t         eval_tag;
-  logic             arc_valid;
-  arc_tag_t         arc_tag;
-  arc_flags_t [1:0] arc_flags;
+  arc_tag_t       eval_tag;
+  logic           arc_valid;
+  arc_tag_t       arc_tag;
+  fp32_t    [1:0] arc_angle;
+  fp32_t    [1:0] arc_height;
+  logic     [1:0] arc_eye_inside;
 
   always_comb begin
     eval_tag            = '0;
@@ -176,43 +173,93 @@ module slv_binner_cylinder
   slv_binner_arc #(
       .TAG_W($bits(arc_tag_t))
   ) u_arc_upper (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (read_pending_q),
-      .in_tangent   (tangent_q[0]),
-      .in_bound     (table_bound),
-      .in_radius    (radius_q),
-      .in_half_angle(half_angle_q),
-      .in_aspect    (aspect_q),
-      .in_tag       (eval_tag),
-      .out_valid    (arc_valid),
-      .out_tag      (arc_tag),
-      .out_flags    (arc_flags[0])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (read_pending_q),
+      .in_tangent    (tangent_q[0]),
+      .in_bound      (table_bound),
+      .in_radius     (radius_q),
+      .in_tag        (eval_tag),
+      .out_valid     (arc_valid),
+      .out_tag       (arc_tag),
+      .out_angle     (arc_angle[0]),
+      .out_height    (arc_height[0]),
+      .out_eye_inside(arc_eye_inside[0])
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
   slv_binner_arc #(
       .TAG_W(1)
   ) u_arc_lower (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (read_pending_q),
-      .in_tangent   (tangent_q[1]),
-      .in_bound     (table_bound),
-      .in_radius    (radius_q),
-      .in_half_angle(half_angle_q),
-      .in_aspect    (aspect_q),
-      .in_tag       (1'b0),
-      .out_valid    (),
-      .out_tag      (),
-      .out_flags    (arc_flags[1])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (read_pending_q),
+      .in_tangent    (tangent_q[1]),
+      .in_bound      (table_bound),
+      .in_radius     (radius_q),
+      .in_tag        (1'b0),
+      .out_valid     (),
+      .out_tag       (),
+      .out_angle     (arc_angle[1]),
+      .out_height    (arc_height[1]),
+      .out_eye_inside(arc_eye_inside[1])
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  function automatic fp32_t halve(fp32_t value);
-    if (value[30:23] <= 8'd1) return FP32_ZERO;
-    return {value[31], value[30:23] - 8'd1, value[22:0]};
+  // ---------------------------------------------------------------------------
+  // Flags against the layer's limits
+  // ---------------------------------------------------------------------------
+  localparam fp32_t HALF_PI = 32'h3FC9_0FDB;
+
+  function automatic fp32_t negate(fp32_t value);
+    return {!value[31], value[30:0]};
   endfunction
+
+  // a > b for FP32 values that are not NaN, zeros of either sign equal
+  function automatic logic greater(fp32_t a, fp32_t b);
+    logic a_zero;
+    logic b_zero;
+    a_zero = a[30:23] == '0;
+    b_zero = b[30:23] == '0;
+    if (a_zero && b_zero) return 1'b0;
+    if (a_zero) return b[31];
+    if (b_zero) return !a[31];
+    if (a[31] != b[31]) return !a[31];
+    return a[31] ? (a[30:0] < b[30:0]) : (a[30:0] > b[30:0]);
+  endfunction
+
+  limit_t           arc_limit;
+  arc_flags_t [1:0] arc_flags;
+  logic             flags_valid_q;
+  arc_tag_t         flags_tag_q;
+  arc_flags_t [1:0] flags_new_q;
+
+  assign arc_limit = layer_limit[arc_tag.layer];
+
+  for (genvar row = 0; row < 2; row++) begin : g_flags
+    assign arc_flags[row].eye_inside = arc_eye_inside[row];
+    assign arc_flags[row].right      = greater(arc_angle[row], arc_limit.angle);
+    assign arc_flags[row].left       = greater(negate(arc_limit.angle), arc_angle[row]);
+    assign arc_flags[row].back_right = greater(arc_angle[row], HALF_PI);
+    assign arc_flags[row].back_left  = greater(negate(HALF_PI), arc_angle[row]);
+    assign arc_flags[row].above      = greater(arc_height[row], arc_limit.height);
+    assign arc_flags[row].below      = greater(negate(arc_limit.height), arc_height[row]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flags_valid_q <= 1'b0;
+    end else begin
+      flags_valid_q <= arc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arc_valid) begin
+      flags_tag_q <= arc_tag;
+      flags_new_q <= arc_flags;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Flags by point slot, layer and row
@@ -220,11 +267,11 @@ module slv_binner_cylinder
   arc_flags_t [RING-1:0][LAYER_LIMIT-1:0][1:0] flags_q;
   logic                                        arc_current;
 
-  assign arc_current = arc_valid && (arc_tag.epoch == epoch_q);
+  assign arc_current = flags_valid_q && (flags_tag_q.epoch == epoch_q);
 
   always_ff @(posedge clk) begin
     if (arc_current) begin
-      flags_q[arc_tag.slot][arc_tag.layer] <= arc_flags;
+      flags_q[flags_tag_q.slot][flags_tag_q.layer] <= flags_new_q;
     end
   end
 
@@ -233,7 +280,7 @@ module slv_binner_cylinder
       points_ready <= '0;
     end else if (frame_start || slice_start) begin
       points_ready <= '0;
-    end else if (arc_current && arc_tag.point_last) begin
+    end else if (arc_current && flags_tag_q.point_last) begin
       points_ready <= points_ready + (CELL_W + 2)'(1);
     end
   end

@@ -15,11 +15,13 @@ module slv_binner_extent
     input fp32_t [MAX_LAYERS-1:0] layer_size_b,
     input fp32_t [MAX_LAYERS-1:0] layer_size_c,
 
-    output extent_t [MAX_LAYERS-1:0] extent
+    output extent_t [MAX_LAYERS-1:0] extent,
+    output limit_t  [MAX_LAYERS-1:0] limit
 );
 
   localparam int unsigned INDEX_W = $clog2(MAX_LAYERS);
   localparam int unsigned HEIGHT_LATENCY = FP_RECIP_LATENCY + FP_MUL_LATENCY;
+  localparam int unsigned HEIGHT_LIMIT_LATENCY = HEIGHT_LATENCY + FP_ADD_LATENCY;
   localparam int unsigned DEPTH_LATENCY = FP_FMA_LATENCY + 1 + FP_MUL_LATENCY;
   localparam int unsigned RESULT_LATENCY = EXTENT_LATENCY - 3;
 
@@ -170,10 +172,32 @@ module slv_binner_extent
       .y  (far_depth)
   );
 
+  // Limits of the range test
+  fp32_t angle_limit;
+  fp32_t height_limit;
+
+  slv_fp_add u_angle_limit (
+      .clk(clk),
+      .en (1'b1),
+      .a  (half_angle_s1),
+      .b  (NEAR_DISTANCE),
+      .y  (angle_limit)
+  );
+
+  slv_fp_add u_height_limit (
+      .clk(clk),
+      .en (1'b1),
+      .a  (half_height),
+      .b  (NEAR_DISTANCE),
+      .y  (height_limit)
+  );
+
   // ---------------------------------------------------------------------------
   // Alignment and write
   // ---------------------------------------------------------------------------
   side_t side_late;
+  fp32_t angle_limit_late;
+  fp32_t height_limit_late;
   fp32_t half_width_late;
   fp32_t half_height_late;
   fp32_t far_depth_late;
@@ -214,6 +238,24 @@ module slv_binner_extent
       .out_data(far_depth_late)
   );
 
+  slv_binner_align #(
+      .WIDTH  (32),
+      .LATENCY(RESULT_LATENCY - FP_ADD_LATENCY)
+  ) u_angle_limit_delay (
+      .clk     (clk),
+      .in_data (angle_limit),
+      .out_data(angle_limit_late)
+  );
+
+  slv_binner_align #(
+      .WIDTH  (32),
+      .LATENCY(RESULT_LATENCY - HEIGHT_LIMIT_LATENCY)
+  ) u_height_limit_delay (
+      .clk     (clk),
+      .in_data (height_limit),
+      .out_data(height_limit_late)
+  );
+
   // Entries are rewritten every MAX_LAYERS cycles, so they need no reset
   always_ff @(posedge clk) begin
     if (side_late.cylinder) begin
@@ -229,6 +271,7 @@ module slv_binner_extent
           far_z: FP32_ZERO
       };
     end
+    limit[side_late.index] <= '{angle: angle_limit_late, height: height_limit_late};
   end
 
 endmodule

@@ -67,7 +67,8 @@ package slv_binner_pkg;
 
   // Selection, operands, arithmetic, write
   localparam int unsigned EXTENT_LATENCY =
-      (FP_RECIP_LATENCY > FP_FMA_LATENCY + 1) ? FP_RECIP_LATENCY + FP_MUL_LATENCY + 3 :
+      (FP_RECIP_LATENCY + FP_ADD_LATENCY > FP_FMA_LATENCY + 1) ?
+      FP_RECIP_LATENCY + FP_MUL_LATENCY + FP_ADD_LATENCY + 3 :
       FP_FMA_LATENCY + 1 + FP_MUL_LATENCY + 3;
 
   // ---------------------------------------------------------------------------
@@ -109,6 +110,12 @@ package slv_binner_pkg;
     box_t               bound;
     edge_t [EDGES-1:0]  edge_line;
   } layer_record_t;
+
+  // Half angle and half height of a cylinder's arc, each grown by the margin
+  typedef struct packed {
+    fp32_t angle;
+    fp32_t height;
+  } limit_t;
 
   // Where one corner ray meets a cylinder seen from inside, against the arc
   // grown by the margin

@@ -109,23 +109,44 @@ module slv_binner_test
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: partial products on the upper and lower halves of each corner
+  // Stage 2: partial products of coefficient and corner halves
   // ---------------------------------------------------------------------------
+  // Each factor splits into a signed upper and an unsigned lower half, so a
+  // product is four small multiplies: [1][1], [1][0], [0][1] and [0][0] by
+  // coefficient half, then corner half
+  localparam int unsigned COEF_LOW_W = COEF_W / 2;
   localparam int unsigned LOW_W = TANGENT_W / 2;
-  localparam int unsigned PARTIAL_W = COEF_W + TANGENT_W - LOW_W + 1;
+  localparam int unsigned PARTIAL_W = (COEF_W - COEF_LOW_W) + (TANGENT_W - LOW_W) + 2;
 
   typedef logic signed [PARTIAL_W-1:0] partial_t;
+  typedef partial_t [1:0][1:0] partials_t;
 
-  logic                             valid_s2;
-  logic                             cover_s2;
-  logic     [LAYER_W-1:0]           layer_s2;
-  logic                             cylinder_s2;
-  logic                             arc_listed_s2;
-  logic                             never_s2;
-  logic                             opaque_s2;
-  logic                             bound_apart_s2;
-  partial_t [  EDGES-1:0][1:0][1:0] partial_s2;
-  offset_t  [  EDGES-1:0]           offset_s2;
+  function automatic partials_t split_product(coef_t coef, tangent_t corner);
+    partial_t  [1:0] coef_half;
+    partial_t  [1:0] corner_half;
+    partials_t       result;
+    coef_half[1]   = partial_t'($signed(coef[COEF_W-1:COEF_LOW_W]));
+    coef_half[0]   = partial_t'({1'b0, coef[COEF_LOW_W-1:0]});
+    corner_half[1] = partial_t'($signed(corner[TANGENT_W-1:LOW_W]));
+    corner_half[0] = partial_t'({1'b0, corner[LOW_W-1:0]});
+    for (int coef_part = 0; coef_part < 2; coef_part++) begin
+      for (int corner_part = 0; corner_part < 2; corner_part++) begin
+        result[coef_part][corner_part] = coef_half[coef_part] * corner_half[corner_part];
+      end
+    end
+    return result;
+  endfunction
+
+  logic                         valid_s2;
+  logic                         cover_s2;
+  logic      [LAYER_W-1:0]      layer_s2;
+  logic                         cylinder_s2;
+  logic                         arc_listed_s2;
+  logic                         never_s2;
+  logic                         opaque_s2;
+  logic                         bound_apart_s2;
+  partials_t [  EDGES-1:0][1:0] partial_s2;
+  offset_t   [  EDGES-1:0]      offset_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,8 +156,7 @@ module slv_binner_test
     end
   end
 
-  // Element [1] of a corner is x and [0] is y; partial [1] takes the signed
-  // upper half and [0] the unsigned lower half
+  // Element [1] of a corner is x and [0] is y
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       cover_s2       <= cover_s1;
@@ -147,17 +167,9 @@ module slv_binner_test
       opaque_s2      <= opaque_s1;
       bound_apart_s2 <= bound_apart_s1;
       for (int index = 0; index < EDGES; index++) begin
-        partial_s2[index][0][1] <= partial_t'(edge_s1[index].a) * partial_t'($signed(
-            corner_s1[index][1][TANGENT_W-1:LOW_W]
-        ));
-        partial_s2[index][0][0] <= partial_t'(edge_s1[index].a) *
-            partial_t'({1'b0, corner_s1[index][1][LOW_W-1:0]});
-        partial_s2[index][1][1] <= partial_t'(edge_s1[index].b) * partial_t'($signed(
-            corner_s1[index][0][TANGENT_W-1:LOW_W]
-        ));
-        partial_s2[index][1][0] <= partial_t'(edge_s1[index].b) *
-            partial_t'({1'b0, corner_s1[index][0][LOW_W-1:0]});
-        offset_s2[index] <= edge_s1[index].c;
+        partial_s2[index][0] <= split_product(edge_s1[index].a, corner_s1[index][1]);
+        partial_s2[index][1] <= split_product(edge_s1[index].b, corner_s1[index][0]);
+        offset_s2[index]     <= edge_s1[index].c;
       end
     end
   end
@@ -195,8 +207,11 @@ module slv_binner_test
       bound_apart_s3 <= bound_apart_s2;
       for (int index = 0; index < EDGES; index++) begin
         for (int term = 0; term < 2; term++) begin
-          product_s3[index][term] <= (product_t'(partial_s2[index][term][1]) <<< LOW_W) +
-              product_t'(partial_s2[index][term][0]);
+          product_s3[index][term] <=
+              (product_t'(partial_s2[index][term][1][1]) <<< (COEF_LOW_W + LOW_W)) +
+              (product_t'(partial_s2[index][term][1][0]) <<< COEF_LOW_W) +
+              (product_t'(partial_s2[index][term][0][1]) <<< LOW_W) +
+              product_t'(partial_s2[index][term][0][0]);
         end
         offset_s3[index] <= offset_s2[index];
       end
