@@ -1,5 +1,5 @@
 // =============================================================================
-// slv_binner_extent.sv : box extents of every layer, refreshed in turn
+// slv_binner_extent.sv : box extents and range limits of every layer
 // =============================================================================
 
 module slv_binner_extent
