@@ -127,13 +127,13 @@ The binner's latencies at MAX_LAYERS 16 are given in the following table, as pri
      - Measured (cycles)
    * - First cell listed after the eye's transforms, mixed layers
      - 200
-     - 154
+     - 155
    * - First cell listed with sixteen cylinders
      - 200
-     - 182
+     - 183
    * - One cell
      - 64
-     - 35
+     - 36
 
 The box is loose where the arc is wide, because it bounds the sine and cosine of the half angle by their series. In ``make test-binner_outside``, 463 of the 1,720 cell listings of cylinders seen from outside (26.9%) covered no pixel centre of the cell.
 

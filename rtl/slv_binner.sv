@@ -51,8 +51,8 @@ module slv_binner
   localparam int unsigned SLOT_W = $clog2(MAX_LAYERS);
   localparam int unsigned SLOT_COUNT_W = $clog2(MAX_LAYERS + 1);
   localparam int unsigned LIST_DEPTH = 2 * (1 << CELL_W);
-  // Step register and the five stages of the layer test
-  localparam int unsigned TEST_LATENCY = 6;
+  // Step register and the six stages of the layer test
+  localparam int unsigned TEST_LATENCY = 7;
 
   typedef enum logic [3:0] {
     CELL_IDLE,

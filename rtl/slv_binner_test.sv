@@ -175,18 +175,18 @@ module slv_binner_test
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: products
+  // Stage 3: partial products in pairs, by coefficient half
   // ---------------------------------------------------------------------------
-  logic                        valid_s3;
-  logic                        cover_s3;
-  logic     [LAYER_W-1:0]      layer_s3;
-  logic                        cylinder_s3;
-  logic                        arc_listed_s3;
-  logic                        never_s3;
-  logic                        opaque_s3;
-  logic                        bound_apart_s3;
-  product_t [  EDGES-1:0][1:0] product_s3;
-  offset_t  [  EDGES-1:0]      offset_s3;
+  logic                             valid_s3;
+  logic                             cover_s3;
+  logic     [LAYER_W-1:0]           layer_s3;
+  logic                             cylinder_s3;
+  logic                             arc_listed_s3;
+  logic                             never_s3;
+  logic                             opaque_s3;
+  logic                             bound_apart_s3;
+  product_t [  EDGES-1:0][1:0][1:0] pair_s3;
+  offset_t  [  EDGES-1:0]           offset_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,11 +207,12 @@ module slv_binner_test
       bound_apart_s3 <= bound_apart_s2;
       for (int index = 0; index < EDGES; index++) begin
         for (int term = 0; term < 2; term++) begin
-          product_s3[index][term] <=
-              (product_t'(partial_s2[index][term][1][1]) <<< (COEF_LOW_W + LOW_W)) +
-              (product_t'(partial_s2[index][term][1][0]) <<< COEF_LOW_W) +
-              (product_t'(partial_s2[index][term][0][1]) <<< LOW_W) +
-              product_t'(partial_s2[index][term][0][0]);
+          for (int coef_part = 0; coef_part < 2; coef_part++) begin
+            pair_s3[index][term][coef_part] <=
+                ((product_t'(partial_s2[index][term][coef_part][1]) <<< LOW_W) +
+                 product_t'(partial_s2[index][term][coef_part][0])) <<<
+                (coef_part * COEF_LOW_W);
+          end
         end
         offset_s3[index] <= offset_s2[index];
       end
@@ -219,15 +220,55 @@ module slv_binner_test
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: edge functions
+  // Stage 4: products
+  // ---------------------------------------------------------------------------
+  logic                        valid_s4;
+  logic                        cover_s4;
+  logic     [LAYER_W-1:0]      layer_s4;
+  logic                        cylinder_s4;
+  logic                        arc_listed_s4;
+  logic                        never_s4;
+  logic                        opaque_s4;
+  logic                        bound_apart_s4;
+  product_t [  EDGES-1:0][1:0] product_s4;
+  offset_t  [  EDGES-1:0]      offset_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      cover_s4       <= cover_s3;
+      layer_s4       <= layer_s3;
+      cylinder_s4    <= cylinder_s3;
+      arc_listed_s4  <= arc_listed_s3;
+      never_s4       <= never_s3;
+      opaque_s4      <= opaque_s3;
+      bound_apart_s4 <= bound_apart_s3;
+      for (int index = 0; index < EDGES; index++) begin
+        for (int term = 0; term < 2; term++) begin
+          product_s4[index][term] <= pair_s3[index][term][1] + pair_s3[index][term][0];
+        end
+        offset_s4[index] <= offset_s3[index];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: edge functions
   // ---------------------------------------------------------------------------
   logic [EDGES-1:0] edge_inside;
 
   for (genvar index = 0; index < EDGES; index++) begin : g_edge
     edge_sum_t value;
 
-    assign value = edge_sum_t'(product_s3[index][0]) + edge_sum_t'(product_s3[index][1]) -
-                   (edge_sum_t'(offset_s3[index]) <<< POINT_FRAC_W);
+    assign value = edge_sum_t'(product_s4[index][0]) + edge_sum_t'(product_s4[index][1]) -
+                   (edge_sum_t'(offset_s4[index]) <<< POINT_FRAC_W);
     assign edge_inside[index] = value <= 0;
   end
 
@@ -235,18 +276,18 @@ module slv_binner_test
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= valid_s3;
+      out_valid <= valid_s4;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      out_cover <= cover_s3;
-      out_layer <= layer_s3;
-      if (cover_s3) begin
-        out_pass <= opaque_s3 && !never_s3 && (&edge_inside);
+    if (valid_s4) begin
+      out_cover <= cover_s4;
+      out_layer <= layer_s4;
+      if (cover_s4) begin
+        out_pass <= opaque_s4 && !never_s4 && (&edge_inside);
       end else begin
-        out_pass <= (!cylinder_s3 || arc_listed_s3) && !never_s3 && !bound_apart_s3 &&
+        out_pass <= (!cylinder_s4 || arc_listed_s4) && !never_s4 && !bound_apart_s4 &&
             (&edge_inside);
       end
     end
