@@ -224,11 +224,14 @@ module slv_binner
 
   logic  [LAYER_LIMIT-1:0] visible_cylinders;
   fp32_t [LAYER_LIMIT-1:0] layer_radius;
-  fp32_t [LAYER_LIMIT-1:0] layer_angle;
-  fp32_t [LAYER_LIMIT-1:0] layer_aspect;
+  fp32_t [ MAX_LAYERS-1:0] layer_angle;
+  fp32_t [ MAX_LAYERS-1:0] layer_aspect;
 
-  for (genvar layer = 0; layer < LAYER_LIMIT; layer++) begin : g_cylinder_size
+  for (genvar layer = 0; layer < LAYER_LIMIT; layer++) begin : g_cylinder_radius
     assign layer_radius[layer] = cdc_eye_active.layer[layer].size_a;
+  end
+
+  for (genvar layer = 0; layer < MAX_LAYERS; layer++) begin : g_cylinder_size
     assign layer_angle[layer]  = cdc_eye_active.layer[layer].size_b;
     assign layer_aspect[layer] = cdc_eye_active.layer[layer].size_c;
   end
@@ -342,8 +345,8 @@ module slv_binner
       .rst_n         (rst_n),
       .layer_cylinder(layer_cylinder),
       .layer_size_a  (layer_radius[MAX_LAYERS-1:0]),
-      .layer_size_b  (layer_angle[MAX_LAYERS-1:0]),
-      .layer_size_c  (layer_aspect[MAX_LAYERS-1:0]),
+      .layer_size_b  (layer_angle),
+      .layer_size_c  (layer_aspect),
       .extent        (extent),
       .limit         (extent_limit)
   );
