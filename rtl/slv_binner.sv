@@ -51,7 +51,8 @@ module slv_binner
   localparam int unsigned SLOT_W = $clog2(MAX_LAYERS);
   localparam int unsigned SLOT_COUNT_W = $clog2(MAX_LAYERS + 1);
   localparam int unsigned LIST_DEPTH = 2 * (1 << CELL_W);
-  localparam int unsigned TEST_LATENCY = 4;
+  // Step register and the six stages of the layer test
+  localparam int unsigned TEST_LATENCY = 7;
 
   typedef enum logic [3:0] {
     CELL_IDLE,
@@ -79,8 +80,11 @@ module slv_binner
   // Slices waiting for their bank and grid rows
   // ---------------------------------------------------------------------------
   // Records still in the pipeline at a frame start belong to no slice, and
-  // are dropped until it has drained.
-  localparam int unsigned FLUSH_CYCLES = 64;
+  // are dropped until it has drained. The wait also covers a full round of
+  // the layer extents, which follow the new layer table.
+  localparam int unsigned EXTENT_ROUND = MAX_LAYERS + EXTENT_LATENCY;
+  localparam int unsigned FLUSH_CYCLES = (PREP_LATENCY > EXTENT_ROUND) ? PREP_LATENCY + 1 :
+      EXTENT_ROUND + 1;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_CYCLES + 1);
 
   logic [FLUSH_W-1:0] flush_q;
@@ -220,13 +224,22 @@ module slv_binner
 
   logic  [LAYER_LIMIT-1:0] visible_cylinders;
   fp32_t [LAYER_LIMIT-1:0] layer_radius;
-  fp32_t [LAYER_LIMIT-1:0] layer_angle;
-  fp32_t [LAYER_LIMIT-1:0] layer_aspect;
+  fp32_t [ MAX_LAYERS-1:0] layer_angle;
+  fp32_t [ MAX_LAYERS-1:0] layer_aspect;
 
-  for (genvar layer = 0; layer < LAYER_LIMIT; layer++) begin : g_cylinder_size
+  for (genvar layer = 0; layer < LAYER_LIMIT; layer++) begin : g_cylinder_radius
     assign layer_radius[layer] = cdc_eye_active.layer[layer].size_a;
+  end
+
+  for (genvar layer = 0; layer < MAX_LAYERS; layer++) begin : g_cylinder_size
     assign layer_angle[layer]  = cdc_eye_active.layer[layer].size_b;
     assign layer_aspect[layer] = cdc_eye_active.layer[layer].size_c;
+  end
+
+  logic [MAX_LAYERS-1:0] layer_cylinder;
+
+  for (genvar layer = 0; layer < MAX_LAYERS; layer++) begin : g_layer_kind
+    assign layer_cylinder[layer] = cdc_eye_active.layer[layer].cylinder;
   end
 
   always_comb begin
@@ -246,13 +259,14 @@ module slv_binner
   logic                          read_pending_q;
   logic       [     LAYER_W-1:0] read_layer_q;
   logic                          phase_active_q;
-  logic       [             1:0] phase_q;
+  logic       [     PHASE_W-1:0] phase_q;
   slv_mat34_t                    entry_q;
   logic       [     LAYER_W-1:0] entry_layer_q;
   logic       [      SLOT_W-1:0] entry_slot_q;
   logic       [     LAYER_W-1:0] next_layer;
   logic                          table_read;
   logic                          latch;
+  logic                          cylinder_q;
 
   always_comb begin
     next_layer = '0;
@@ -261,15 +275,16 @@ module slv_binner
     end
   end
 
-  // The next layer's entry lands as the current layer enters its last phase
-  // The cylinder work goes first, because its pipeline is the longer one
-  assign table_read = (|remaining_q) && !read_pending_q && !cylinder_table_request &&
-                      (!phase_active_q || (phase_q == 2'd2));
+  // The next layer's entry lands as the current layer enters its last phase.
+  // Layer records go first, because the cylinder work would otherwise hold the
+  // port for every point it runs ahead. It keeps three reads in four.
+  assign table_read = (|remaining_q) && !read_pending_q &&
+                      (!phase_active_q || (phase_q == PHASE_W'(PHASES - 2)));
   assign latch = read_pending_q;
 
   assign binner_table_read = table_read || cylinder_table_request;
   assign binner_table_bank = bank_q;
-  assign binner_table_layer = cylinder_table_request ? cylinder_table_layer : next_layer;
+  assign binner_table_layer = table_read ? next_layer : cylinder_table_layer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,32 +315,53 @@ module slv_binner
         phase_q        <= '0;
         load_slot_q    <= load_slot_q + SLOT_W'(1);
       end else if (phase_active_q) begin
-        phase_q <= phase_q + 2'd1;
-        if (phase_q == 2'd3) begin
+        phase_q <= phase_q + PHASE_W'(1);
+        if (phase_q == PHASE_W'(PHASES - 1)) begin
           phase_active_q <= 1'b0;
         end
       end
     end
   end
 
-  // Layer size and kind are taken with the entry, for timing
-  slv_layer_cfg_t read_cfg;
-  fp32_t          half_width_q;
-  fp32_t          half_height_q;
-  logic           opaque_q;
-  logic           cylinder_q;
+  // Layer extents and kind are taken with the entry, for timing
+  extent_t        [ MAX_LAYERS-1:0] extent;
+  limit_t         [ MAX_LAYERS-1:0] extent_limit;
+  limit_t         [LAYER_LIMIT-1:0] layer_limit;
+  slv_layer_cfg_t                   read_cfg;
+  extent_t                          extent_q;
+  fp32_t                            near_z_q;
+  logic                             opaque_q;
+
+  // Layers beyond the build have no cylinders to test
+  always_comb begin
+    layer_limit                 = '0;
+    layer_limit[MAX_LAYERS-1:0] = extent_limit;
+  end
+
+  slv_binner_extent #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_extent (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .layer_cylinder(layer_cylinder),
+      .layer_size_a  (layer_radius[MAX_LAYERS-1:0]),
+      .layer_size_b  (layer_angle),
+      .layer_size_c  (layer_aspect),
+      .extent        (extent),
+      .limit         (extent_limit)
+  );
 
   assign read_cfg = cdc_eye_active.layer[read_layer_q];
 
   always_ff @(posedge clk) begin
     if (latch) begin
-      entry_q       <= table_binner_entry.bound;
+      entry_q <= table_binner_entry.bound;
       entry_layer_q <= read_layer_q;
-      entry_slot_q  <= load_slot_q;
-      half_width_q  <= halve(read_cfg.size_a);
-      half_height_q <= halve(read_cfg.size_b);
-      opaque_q      <= !read_cfg.use_alpha;
-      cylinder_q    <= read_cfg.cylinder;
+      entry_slot_q <= load_slot_q;
+      extent_q <= extent[SLOT_W'(read_layer_q)];
+      near_z_q <= read_cfg.cylinder ? {!read_cfg.size_a[31], read_cfg.size_a[30:0]} : FP32_ZERO;
+      opaque_q <= !read_cfg.use_alpha;
+      cylinder_q <= read_cfg.cylinder;
     end
   end
 
@@ -347,29 +383,24 @@ module slv_binner
   slv_binner_prep #(
       .SLOT_W(SLOT_W)
   ) u_prep (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (phase_active_q),
-      .in_phase      (phase_q),
-      .in_origin     (column_origin),
-      .in_axis_x     (column_x),
-      .in_axis_y     (column_y),
-      .in_axis_z     (column_z),
-      .in_half_width (half_width_q),
-      .in_half_height(half_height_q),
-      .in_slot       (entry_slot_q),
-      .in_layer      (entry_layer_q),
-      .in_opaque     (opaque_q),
-      .in_cylinder   (cylinder_q),
-      .record_valid  (record_valid),
-      .record_slot   (record_slot),
-      .record        (record)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (phase_active_q),
+      .in_phase    (phase_q),
+      .in_origin   (column_origin),
+      .in_axis_x   (column_x),
+      .in_axis_y   (column_y),
+      .in_axis_z   (column_z),
+      .in_extent   (extent_q),
+      .in_near_z   (near_z_q),
+      .in_slot     (entry_slot_q),
+      .in_layer    (entry_layer_q),
+      .in_opaque   (opaque_q),
+      .in_cylinder (cylinder_q),
+      .record_valid(record_valid),
+      .record_slot (record_slot),
+      .record      (record)
   );
-
-  function automatic fp32_t halve(fp32_t value);
-    if (value[30:23] <= 8'd1) return FP32_ZERO;
-    return {value[31], value[30:23] - 8'd1, value[22:0]};
-  endfunction
 
   assign record_keep = record_valid && (flush_q == '0);
 
@@ -414,8 +445,8 @@ module slv_binner
   // ---------------------------------------------------------------------------
   logic                point_read_q;
   tangent_t [1:0][1:0] point_fixed;
-  tangent_t [1:0][1:0] point_new_q;
-  tangent_t [1:0][1:0] point_old_q;
+  box_t                point_new_q;
+  box_t                point_old_q;
   logic                point_ready;
 
   assign binner_grid_slice = slice_q;
@@ -457,14 +488,8 @@ module slv_binner
 
   assign point_ready = point_pipe_q[FP_TO_FIXED_LATENCY-1];
 
-  always_ff @(posedge clk) begin
-    if (point_ready) begin
-      point_new_q <= point_fixed;
-      point_old_q <= point_new_q;
-    end
-  end
-
-  // Box of the four corners grown by the margin
+  // Box of the four corners grown by the margin, built from the boxes of the
+  // two rows at each grid point
   box_t cell_box;
 
   localparam tangent_t TANGENT_HIGH = {1'b0, {(TANGENT_W - 1) {1'b1}}};
@@ -487,34 +512,29 @@ module slv_binner
     return (first > second) ? first : second;
   endfunction
 
+  // The corners' box is registered before it is grown, for timing. It is
+  // ready the cycle after the new point, one cycle before the test takes it.
   box_t cell_box_q;
+  box_t corner_box_q;
 
-  always_comb begin
-    cell_box.x_min = grow(
-      least(
-        least(point_old_q[0][0], point_old_q[1][0]), least(point_new_q[0][0], point_new_q[1][0])
-      ),
-      1'b0
-    );
-    cell_box.x_max = grow(
-      most(
-        most(point_old_q[0][0], point_old_q[1][0]), most(point_new_q[0][0], point_new_q[1][0])
-      ),
-      1'b1
-    );
-    cell_box.y_min = grow(
-      least(
-        least(point_old_q[0][1], point_old_q[1][1]), least(point_new_q[0][1], point_new_q[1][1])
-      ),
-      1'b0
-    );
-    cell_box.y_max = grow(
-      most(
-        most(point_old_q[0][1], point_old_q[1][1]), most(point_new_q[0][1], point_new_q[1][1])
-      ),
-      1'b1
-    );
+  always_ff @(posedge clk) begin
+    if (point_ready) begin
+      point_new_q.x_min <= least(point_fixed[0][0], point_fixed[1][0]);
+      point_new_q.x_max <= most(point_fixed[0][0], point_fixed[1][0]);
+      point_new_q.y_min <= least(point_fixed[0][1], point_fixed[1][1]);
+      point_new_q.y_max <= most(point_fixed[0][1], point_fixed[1][1]);
+      point_old_q       <= point_new_q;
+    end
+    corner_box_q.x_min <= least(point_old_q.x_min, point_new_q.x_min);
+    corner_box_q.x_max <= most(point_old_q.x_max, point_new_q.x_max);
+    corner_box_q.y_min <= least(point_old_q.y_min, point_new_q.y_min);
+    corner_box_q.y_max <= most(point_old_q.y_max, point_new_q.y_max);
   end
+
+  assign cell_box.x_min = grow(corner_box_q.x_min, 1'b0);
+  assign cell_box.x_max = grow(corner_box_q.x_max, 1'b1);
+  assign cell_box.y_min = grow(corner_box_q.y_min, 1'b0);
+  assign cell_box.y_max = grow(corner_box_q.y_max, 1'b1);
 
   // ---------------------------------------------------------------------------
   // Cell sequence
@@ -649,8 +669,7 @@ module slv_binner
       .clk          (clk),
       .rst_n        (rst_n),
       .layer_radius (layer_radius),
-      .layer_angle  (layer_angle),
-      .layer_aspect (layer_aspect),
+      .layer_limit  (layer_limit),
       .frame_start  (frame_eye_frame_start),
       .slice_start  (slice_start),
       .cylinders    (visible_cylinders),
@@ -658,7 +677,7 @@ module slv_binner
       .cells_done   (binner_raygen_bank_listed[bank_q]),
       .table_request(cylinder_table_request),
       .table_layer  (cylinder_table_layer),
-      .table_grant  (1'b1),
+      .table_grant  (!table_read),
       .table_bound  (table_binner_entry.bound),
       .grid_request (cylinder_grid_request),
       .grid_point   (cylinder_grid_point),

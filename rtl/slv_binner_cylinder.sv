@@ -6,13 +6,12 @@ module slv_binner_cylinder
   import slv_pkg::*;
   import slv_binner_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    // Radius, central angle and aspect ratio of every layer
-    input fp32_t [LAYER_LIMIT-1:0] layer_radius,
-    input fp32_t [LAYER_LIMIT-1:0] layer_angle,
-    input fp32_t [LAYER_LIMIT-1:0] layer_aspect,
-    input logic                    frame_start,
+    input logic                     clk,
+    input logic                     rst_n,
+    // Radius and range test limits of every layer
+    input fp32_t  [LAYER_LIMIT-1:0] layer_radius,
+    input limit_t [LAYER_LIMIT-1:0] layer_limit,
+    input logic                     frame_start,
 
     // Slice to work on, and the cylinders this eye sees in it
     input logic                   slice_start,
@@ -47,7 +46,6 @@ module slv_binner_cylinder
     logic               epoch;
     logic [RING_W-1:0]  slot;
     logic [LAYER_W-1:0] layer;
-    logic               row;
     logic               point_last;
   } arc_tag_t;
 
@@ -66,9 +64,7 @@ module slv_binner_cylinder
   logic       [       CELL_W:0] last_point_q;
   slv_ray_t   [            1:0] tangent_q;
   logic                         read_pending_q;
-  logic                         second_row_q;
   logic       [    LAYER_W-1:0] read_layer_q;
-  slv_mat34_t                   bound_q;
   logic                         last_layer_q;
   logic       [    LAYER_W-1:0] next_layer;
   logic                         point_free;
@@ -85,8 +81,7 @@ module slv_binner_cylinder
 
   assign grid_request = (state_q == ARC_POINT) && point_free;
   assign grid_point = GRID_POINT_W'(point_q);
-  assign table_request = ((state_q == ARC_WAIT) || (state_q == ARC_LAYERS)) && (|remaining_q) &&
-                         !read_pending_q;
+  assign table_request = ((state_q == ARC_WAIT) || (state_q == ARC_LAYERS)) && (|remaining_q);
   assign table_layer = next_layer;
 
   // ---------------------------------------------------------------------------
@@ -94,8 +89,7 @@ module slv_binner_cylinder
   // ---------------------------------------------------------------------------
   logic point_done;
 
-  assign point_done = (state_q == ARC_LAYERS) && !(|remaining_q) && !read_pending_q &&
-                      !second_row_q;
+  assign point_done = (state_q == ARC_LAYERS) && !(|remaining_q) && !read_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,7 +100,6 @@ module slv_binner_cylinder
       point_q        <= '0;
       last_point_q   <= '0;
       read_pending_q <= 1'b0;
-      second_row_q   <= 1'b0;
       read_layer_q   <= '0;
       last_layer_q   <= 1'b0;
     end else if (frame_start || slice_start) begin
@@ -117,10 +110,8 @@ module slv_binner_cylinder
       point_q        <= '0;
       last_point_q   <= {1'b0, last_cell} + (CELL_W + 1)'(1);
       read_pending_q <= 1'b0;
-      second_row_q   <= 1'b0;
     end else begin
       read_pending_q <= table_request && table_grant;
-      second_row_q   <= read_pending_q;
       if (table_request && table_grant) begin
         remaining_q[next_layer] <= 1'b0;
         read_layer_q            <= next_layer;
@@ -148,61 +139,127 @@ module slv_binner_cylinder
     end
   end
 
+  // The layer's radius is taken with the read, for timing
+  fp32_t radius_q;
+
   always_ff @(posedge clk) begin
     if (state_q == ARC_WAIT) begin
       tangent_q <= grid_corner;
     end
-    if (read_pending_q) begin
-      bound_q <= table_bound;
+    if (table_request && table_grant) begin
+      radius_q <= layer_radius[next_layer];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Corner rays: row k with the fresh entry, then row k + 1 with the held one
+  // Corner rays of rows k and k + 1, one layer per clock
   // ---------------------------------------------------------------------------
-  logic       eval_valid;
-  slv_mat34_t eval_bound;
-  slv_ray_t   eval_tangent;
-  arc_tag_t   eval_tag;
-
-  assign eval_valid   = read_pending_q || second_row_q;
-  assign eval_bound   = read_pending_q ? table_bound : bound_q;
-  assign eval_tangent = read_pending_q ? tangent_q[0] : tangent_q[1];
+  arc_tag_t       eval_tag;
+  logic           arc_valid;
+  arc_tag_t       arc_tag;
+  fp32_t    [1:0] arc_angle;
+  fp32_t    [1:0] arc_height;
+  logic     [1:0] arc_eye_inside;
 
   always_comb begin
     eval_tag            = '0;
     eval_tag.epoch      = epoch_q;
     eval_tag.slot       = RING_W'(point_q);
     eval_tag.layer      = read_layer_q;
-    eval_tag.row        = second_row_q;
-    eval_tag.point_last = second_row_q && last_layer_q;
+    eval_tag.point_last = last_layer_q;
   end
 
-  logic       arc_valid;
-  arc_tag_t   arc_tag;
-  arc_flags_t arc_flags;
-
+  // Both rows run in step, so the upper row's valid and tag stand for the pair
   slv_binner_arc #(
       .TAG_W($bits(arc_tag_t))
-  ) u_arc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (eval_valid),
-      .in_tangent   (eval_tangent),
-      .in_bound     (eval_bound),
-      .in_radius    (layer_radius[read_layer_q]),
-      .in_half_angle(halve(layer_angle[read_layer_q])),
-      .in_aspect    (layer_aspect[read_layer_q]),
-      .in_tag       (eval_tag),
-      .out_valid    (arc_valid),
-      .out_tag      (arc_tag),
-      .out_flags    (arc_flags)
+  ) u_arc_upper (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (read_pending_q),
+      .in_tangent    (tangent_q[0]),
+      .in_bound      (table_bound),
+      .in_radius     (radius_q),
+      .in_tag        (eval_tag),
+      .out_valid     (arc_valid),
+      .out_tag       (arc_tag),
+      .out_angle     (arc_angle[0]),
+      .out_height    (arc_height[0]),
+      .out_eye_inside(arc_eye_inside[0])
   );
 
-  function automatic fp32_t halve(fp32_t value);
-    if (value[30:23] <= 8'd1) return FP32_ZERO;
-    return {value[31], value[30:23] - 8'd1, value[22:0]};
+  /* verilator lint_off PINCONNECTEMPTY */
+  slv_binner_arc #(
+      .TAG_W(1)
+  ) u_arc_lower (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (read_pending_q),
+      .in_tangent    (tangent_q[1]),
+      .in_bound      (table_bound),
+      .in_radius     (radius_q),
+      .in_tag        (1'b0),
+      .out_valid     (),
+      .out_tag       (),
+      .out_angle     (arc_angle[1]),
+      .out_height    (arc_height[1]),
+      .out_eye_inside(arc_eye_inside[1])
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Flags against the layer's limits
+  // ---------------------------------------------------------------------------
+  localparam fp32_t HALF_PI = 32'h3FC9_0FDB;
+
+  function automatic fp32_t negate(fp32_t value);
+    return {!value[31], value[30:0]};
   endfunction
+
+  // a > b for FP32 values that are not NaN, zeros of either sign equal
+  function automatic logic greater(fp32_t a, fp32_t b);
+    logic a_zero;
+    logic b_zero;
+    a_zero = a[30:23] == '0;
+    b_zero = b[30:23] == '0;
+    if (a_zero && b_zero) return 1'b0;
+    if (a_zero) return b[31];
+    if (b_zero) return !a[31];
+    if (a[31] != b[31]) return !a[31];
+    return a[31] ? (a[30:0] < b[30:0]) : (a[30:0] > b[30:0]);
+  endfunction
+
+  limit_t           arc_limit;
+  arc_flags_t [1:0] arc_flags;
+  logic             flags_valid_q;
+  arc_tag_t         flags_tag_q;
+  arc_flags_t [1:0] flags_new_q;
+
+  assign arc_limit = layer_limit[arc_tag.layer];
+
+  for (genvar row = 0; row < 2; row++) begin : g_flags
+    assign arc_flags[row].eye_inside = arc_eye_inside[row];
+    assign arc_flags[row].right      = greater(arc_angle[row], arc_limit.angle);
+    assign arc_flags[row].left       = greater(negate(arc_limit.angle), arc_angle[row]);
+    assign arc_flags[row].back_right = greater(arc_angle[row], HALF_PI);
+    assign arc_flags[row].back_left  = greater(negate(HALF_PI), arc_angle[row]);
+    assign arc_flags[row].above      = greater(arc_height[row], arc_limit.height);
+    assign arc_flags[row].below      = greater(negate(arc_limit.height), arc_height[row]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flags_valid_q <= 1'b0;
+    end else begin
+      flags_valid_q <= arc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arc_valid) begin
+      flags_tag_q <= arc_tag;
+      flags_new_q <= arc_flags;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Flags by point slot, layer and row
@@ -210,11 +267,11 @@ module slv_binner_cylinder
   arc_flags_t [RING-1:0][LAYER_LIMIT-1:0][1:0] flags_q;
   logic                                        arc_current;
 
-  assign arc_current = arc_valid && (arc_tag.epoch == epoch_q);
+  assign arc_current = flags_valid_q && (flags_tag_q.epoch == epoch_q);
 
   always_ff @(posedge clk) begin
     if (arc_current) begin
-      flags_q[arc_tag.slot][arc_tag.layer][arc_tag.row] <= arc_flags;
+      flags_q[flags_tag_q.slot][flags_tag_q.layer] <= flags_new_q;
     end
   end
 
@@ -223,7 +280,7 @@ module slv_binner_cylinder
       points_ready <= '0;
     end else if (frame_start || slice_start) begin
       points_ready <= '0;
-    end else if (arc_current && arc_tag.point_last) begin
+    end else if (arc_current && flags_tag_q.point_last) begin
       points_ready <= points_ready + (CELL_W + 2)'(1);
     end
   end
@@ -259,7 +316,7 @@ module slv_binner_cylinder
     end
     height_overlap = !(corner[0].above && corner[1].above && corner[2].above && corner[3].above) &&
                      !(corner[0].below && corner[1].below && corner[2].below && corner[3].below);
-    // The eye outside the radius is not tested here, so such a cylinder is listed
+    // An eye outside the radius, or too close to it, leaves the box test alone to decide
     query_listed = !corner[0].eye_inside || (angle_overlap && height_overlap);
   end
 
