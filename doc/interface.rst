@@ -565,6 +565,8 @@ Each eye's stream is locked to the display's pixel slots. The display pipe raise
 
 The stream raises TVALID as soon as the current slot's pixel has been produced. A cycle with TREADY high and TVALID low is an underflow cycle. The stream then offers the background colour for that slot from the next cycle, and for each following slot whose pixel is not yet there it offers the background at once, until a slot's pixel is present when the slot is reached. A pixel that arrives after its slot was filled is discarded. Every slot therefore receives exactly one pixel in raster order, and an underflow never shifts later pixels. Each slot filled with the background while a frame is in production counts once in that eye's underflow counter and raises its UNDERFLOW event. The stream's position returns to slot (0, 0) at every line 0.
 
+A line 0 that comes while the stream is still behind in the previous frame restarts it at slot (0, 0). A beat already offered stays on the port, as AXI4-Stream requires, and goes to slot (0, 0). Otherwise slot (0, 0) receives the background at once. While a frame is in production, slot (0, 0) counts as an underflow, and the background given to it begins a run in the same way as an underflow cycle, so each following slot whose pixel is not yet there receives the background at once.
+
 While the engine produces no frame (ENABLE low, or a frame skipped after an immediate take), every slot receives the background colour and nothing is counted.
 
 14. Requests That Meet

@@ -132,22 +132,40 @@ module tb_slv_stream_out;
   int unsigned slots_lost = 0;
   int unsigned relocks = 0;
 
+  // Arrival cycle of every pixel at the stream, by frame and position. A slot
+  // reached inside a run must show its pixel if it was there by then.
+  localparam int PRESENT_MARGIN = 4;
+  bit     strict_runs = 1'b0;
+  int     producer_frames = 0;
+  int     display_frames = 0;
+  longint arrival             [longint];
+  longint last_transfer = 0;
+
+  function automatic longint pixel_key(input int frame, input int row, input int col);
+    return (longint'(frame) << 24) + longint'(row * 4096 + col);
+  endfunction
+
+  // Production of the next frame held until this many cycles after its line 0
+  int              late_start = -1;
+  bit              late_held = 1'b0;
+  longint unsigned stall_until = 0;
+
   // Scenario marks
-  int          missing_row_from = -1;
-  int          missing_row_to = -1;
-  int          missing_col = -1;
-  int          missing_col_row = -1;
+  int              missing_row_from = -1;
+  int              missing_row_to = -1;
+  int              missing_col = -1;
+  int              missing_col_row = -1;
 
   // Counts per scenario
-  int unsigned background_slots = 0;
-  int unsigned underflow_pulses = 0;
-  int unsigned real_slots = 0;
-  int unsigned frames_checked = 0;
+  int unsigned     background_slots = 0;
+  int unsigned     underflow_pulses = 0;
+  int unsigned     real_slots = 0;
+  int unsigned     frames_checked = 0;
 
   // Producer frame in production, which the display shows from line 0. Its
   // parity flips at each take, as the frame control's does.
-  logic        producer_parity = 1'b0;
-  bit          producer_started = 1'b0;
+  logic            producer_parity = 1'b0;
+  bit              producer_started = 1'b0;
 
   assign frame_eye_frame_parity = producer_parity;
 
@@ -191,7 +209,7 @@ module tb_slv_stream_out;
       if (display_checked && stale_first) begin
         relock_slot = 1'b0;
         relocks++;
-        run_open = 1'b0;
+        run_open = strict_runs && display_frame_live && (data == BACKGROUND);
         if ((display_line != 0) || (display_col != 0)) begin
           fail($sformatf("relock slot at (%0d, %0d)", display_col, display_line));
         end
@@ -205,6 +223,9 @@ module tb_slv_stream_out;
         end
         if (axis_tlast !== (display_col == WIDTH - 1)) begin
           fail($sformatf("TLAST %b at (%0d, %0d)", axis_tlast, display_col, display_line));
+        end
+        if (strict_runs && run_open) begin
+          check_run_slot(data);
         end
         run_open = display_frame_live && (data == BACKGROUND);
         if (data == BACKGROUND) begin
@@ -235,8 +256,35 @@ module tb_slv_stream_out;
           end
         end
       end
+      last_transfer = longint'(cycle);
     end
   end
+
+  // A slot is reached when the one before it is taken
+  task automatic check_run_slot(input logic [PIXEL_W-1:0] data);
+    longint key;
+    bit     present;
+    bit     absent;
+    key     = pixel_key(display_frames, display_line, display_col);
+    present = arrival.exists(key) && (arrival[key] + PRESENT_MARGIN <= last_transfer + 1);
+    absent  = !arrival.exists(key) || (arrival[key] >= last_transfer + 1 + PRESENT_MARGIN);
+    if (present && (data == BACKGROUND)) begin
+      fail($sformatf(
+           "slot (%0d, %0d) in a run: pixel there %0d cycles before the slot was reached, got the background",
+           display_col,
+           display_line,
+           last_transfer + 1 - arrival[key]
+           ));
+    end
+    if (absent && (data != BACKGROUND)) begin
+      fail($sformatf(
+           "slot (%0d, %0d) in a run: pixel not there when reached, got %h",
+           display_col,
+           display_line,
+           data
+           ));
+    end
+  endtask
 
   task automatic display_line_run(input int line);
     int          start;
@@ -247,9 +295,15 @@ module tb_slv_stream_out;
     disp_line_index <= COORD_W'(line);
     display_line = line;
     if (line == 0) begin
+      if (late_held) begin
+        stall_until = cycle + longint'(late_start);
+        late_start  = -1;
+        late_held   = 1'b0;
+      end
       run_open             = 1'b0;
       display_frame_live   = frame_eye_running;
       display_frame_parity = producer_parity;
+      display_frames       = producer_frames;
       display_checked      = rst_n;
       display_lossy        = 1'b0;
       relock_slot          = relock_expected;
@@ -321,23 +375,23 @@ module tb_slv_stream_out;
     slv_pixel_tag_t  tag;
   } flight_t;
 
-  flight_t         flight                [$];
-  bit              producing = 1'b0;
-  int              produce_pair = 0;
-  int              produce_quad = 0;
-  int              produce_pixel = 0;
-  int              skip_pair = -1;
-  int              hold_row = -1;
-  int              hold_col = -1;
-  bit              hold_released = 1'b0;
-  int unsigned     late_released = 0;
-  int              catch_row = -1;
-  int              catch_col = -1;
-  bit              catch_released = 1'b0;
-  int              stall_row = -1;
-  int              stall_col = -1;
-  int unsigned     stall_cycles = 0;
-  longint unsigned stall_until = 0;
+  flight_t     flight                [$];
+  bit          producing = 1'b0;
+  int          produce_pair = 0;
+  int          produce_quad = 0;
+  int          produce_pixel = 0;
+  int          skip_pair = -1;
+  int          hold_row = -1;
+  int          hold_col = -1;
+  bit          hold_released = 1'b0;
+  int unsigned late_released = 0;
+  int          catch_row = -1;
+  int          catch_col = -1;
+  bit          catch_released = 1'b0;
+  int          stall_row = -1;
+  int          stall_col = -1;
+  int unsigned stall_cycles = 0;
+
 
   function automatic slv_pixel_tag_t producer_tag();
     slv_pixel_tag_t tag;
@@ -384,6 +438,11 @@ module tb_slv_stream_out;
         item = flight.pop_front();
         blend_out_valid <= 1'b1;
         blend_out_tag   <= item.tag;
+        arrival[pixel_key(
+          (item.tag.frame==producer_parity)?producer_frames : producer_frames-1,
+          int'(item.tag.row),
+          int'(item.tag.col)
+        )] = longint'(cycle) + 1;
         blend_out_pixel <= pixel_value(item.tag.frame, int'(item.tag.row), int'(item.tag.col));
       end
 
@@ -427,11 +486,16 @@ module tb_slv_stream_out;
   end
 
   task automatic start_frame();
+    producer_frames++;
     producer_parity = !producer_parity;
     produce_pair    = (skip_pair == 0) ? 1 : 0;
     produce_quad    = 0;
     produce_pixel   = 0;
     producing       = 1'b1;
+    if (late_start >= 0) begin
+      stall_until = '1;
+      late_held   = 1'b1;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -502,7 +566,94 @@ module tb_slv_stream_out;
     real_slots       = 0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Restarts with missing pixels
+  // ---------------------------------------------------------------------------
+  // Slots passed over in mid-frame leave the stream behind, so the next line 0
+  // restarts it. Holding the next frame's production until late_cycles after
+  // that line 0 leaves its first rows without a pixel in time. Slot (0, 0)
+  // takes the restart's beat and begins a run, so every later slot of those
+  // rows gets the background at once, with no underflow cycle.
+  task automatic restart_with_late_rows(input string scenario, input int rows,
+                                        input int late_cycles, input bit nothing_offered);
+    int unsigned relocks_before;
+    relocks_before = relocks;
+    pass_line = HEIGHT / 2;
+    pass_col = WIDTH / 2;
+    pass_count = 2;
+    late_start = (rows > 0) ? late_cycles : -1;
+    if (nothing_offered) begin
+      stall_row    = HEIGHT - 1;
+      stall_col    = WIDTH - 2;
+      stall_cycles = 4 * V_TOTAL * LINE_CYCLES;
+    end
+    run_frame(1'b1);
+    check_counts({scenario, ", frame with slots passed over"}, 0, 0);
+    pass_line = -1;
+    missing_row_from = 0;
+    missing_row_to = rows - 1;
+    run_frame(1'b1);
+    check_counts(scenario, (rows == 0) ? 1 : rows * WIDTH + int'(rows > 1),
+                 (rows == 0) ? 1 : rows * WIDTH + int'(rows > 1));
+    missing_row_from = -1;
+    missing_row_to   = -1;
+    if (relocks != relocks_before + 1) begin
+      fail($sformatf("%s: %0d restarts, expected 1", scenario, relocks - relocks_before));
+    end
+    run_frame(1'b1);
+    check_counts({scenario, ", next frame"}, 0, 0);
+  endtask
+
+  task automatic run_restart_scenarios(input int late_rows);
+    if (late_rows == 1) begin
+      // Held until just after line 0, so that only row 0 is missing
+      restart_with_late_rows("restart with row 0 late", 1, 2, 1'b0);
+      restart_with_late_rows("restart with nothing offered and row 0 late", 1, 2, 1'b1);
+    end else begin
+      // Pixels in time, so that only slot (0, 0) is filled
+      restart_with_late_rows("restart with pixels in time", 0, 0, 1'b0);
+
+      // Held until row 1's last slot has passed. Slot (0, 2) is reached then,
+      // before its pixel, so it also gets the background.
+      restart_with_late_rows("restart with rows 0 and 1 late", 2,
+                             int'(LINE_CYCLES + SLOT_DELAY + (WIDTH * 121) / 100 + 2), 1'b0);
+      restart_with_late_rows("restart with nothing offered and rows 0 and 1 late", 2,
+                             int'(LINE_CYCLES + SLOT_DELAY + (WIDTH * 121) / 100 + 2), 1'b1);
+    end
+
+    // The same restart while no frame is in production fills nothing
+    run_frame(1'b0);
+    check_counts("frame before the stop", 0, 0);
+    frame_eye_running = 1'b0;
+    pass_line = HEIGHT / 2;
+    pass_col = WIDTH / 2;
+    pass_count = 2;
+    run_frame(1'b0);
+    pass_line = -1;
+    run_frame(1'b1);
+    check_counts("restart while stopped", 0, 0);
+    frame_eye_running = 1'b1;
+    run_frame(1'b1);
+    check_counts("first produced frame after it", 0, 0);
+  endtask
+
+  task automatic finish_test();
+    if (overruns != 0) begin
+      fail($sformatf("%0d lines overran", overruns));
+    end
+    $display("tb_slv_stream_out: %0d frames checked, largest slot lateness %0d cycles",
+             frames_checked, largest_lateness);
+    if (errors == 0) begin
+      $display("PASS tb_slv_stream_out");
+    end else begin
+      $display("FAIL tb_slv_stream_out: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  endtask
+
   initial begin
+    int late_rows;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -513,6 +664,11 @@ module tb_slv_stream_out;
     run_frame(1'b1);
     run_frame(1'b1);
     check_counts("clean frames", 0, 0);
+    if ($value$plusargs("restart=%d", late_rows)) begin
+      strict_runs = 1'b1;
+      run_restart_scenarios(late_rows);
+      finish_test();
+    end
 
     // One pixel held until its slot has passed
     // The last pixel of a pair's top row, so that the next slot's pixel is there
@@ -636,19 +792,7 @@ module tb_slv_stream_out;
     check_counts("frame after that one", 0, 0);
     $display("tb_slv_stream_out: %0d slots passed over by the display, %0d relocks", slots_lost,
              relocks);
-
-    if (overruns != 0) begin
-      fail($sformatf("%0d lines overran", overruns));
-    end
-    $display("tb_slv_stream_out: %0d frames checked, largest slot lateness %0d cycles",
-             frames_checked, largest_lateness);
-    if (errors == 0) begin
-      $display("PASS tb_slv_stream_out");
-    end else begin
-      $display("FAIL tb_slv_stream_out: %0d errors", errors);
-      $fatal(1);
-    end
-    $finish;
+    finish_test();
   end
 
   initial begin
