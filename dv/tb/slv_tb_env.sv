@@ -610,11 +610,12 @@ module slv_tb_env
                ));
   endtask
 
-  task automatic check_counters(input int late_slices = 0);
+  task automatic check_counters(input int late_slices = 0, input int late_slices_most = -1);
     expect_counter(COUNT_FRAMES, sb.expect_frames, sb.expect_frames);
     expect_counter(COUNT_LATE_POSES, sb.expect_late_poses,
                    sb.expect_late_poses + sb.idle_boundaries);
-    expect_counter(COUNT_LATE_SLICES, late_slices, late_slices);
+    expect_counter(COUNT_LATE_SLICES, late_slices,
+                   (late_slices_most < 0) ? late_slices : late_slices_most);
     for (int e = 0; e < EYES; e++) begin
       expect_counter(e ? COUNT_DROPS_RIGHT : COUNT_DROPS_LEFT, sb.expect_drops_low[e],
                      sb.expect_drops_high[e]);
@@ -625,6 +626,126 @@ module slv_tb_env
     expect_counter(COUNT_AXI_ERRORS, sb.expect_axi_errors, sb.expect_axi_errors);
     expect_counter(COUNT_TIMING_ERRORS, 0, 0);
     expect_counter(COUNT_PROTOCOL_ERRORS, sb.expect_protocol_errors, sb.expect_protocol_errors);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Accesses in the first cycle after a reset
+  // ---------------------------------------------------------------------------
+  localparam logic [31:0] STATUS_TAKE_BUSY = 32'h4;
+
+  // Returns at a falling clock edge where both display sinks will have TREADY
+  // high at the next rising edge
+  task automatic wait_ready_edge();
+    do @(negedge clk); while (!(left_tready === 1'b1 && right_tready === 1'b1));
+  endtask
+
+  // The first rising clock edge after a release: no pose is taken, and the
+  // streams drive known values
+  task automatic check_first_edge(input string which);
+    @(posedge clk);
+    #1;
+    if (!rst_n) return;
+    if (pose_ready !== 1'b0 && which == "core")
+      sb.error("pose_ready high in the first cycle after a core reset");
+    if (left_tvalid !== 1'b0 && left_tvalid !== 1'b1 || right_tvalid !== 1'b0 && right_tvalid !== 1'b1)
+      sb.error($sformatf("TVALID unknown in the first cycle after the %s reset", which));
+    if (left_tvalid === 1'b1 && (left_tdata[31:30] !== 2'b00 || $isunknown(left_tdata))
+        || right_tvalid === 1'b1 && (right_tdata[31:30] !== 2'b00 || $isunknown(right_tdata)))
+      sb.error($sformatf("TDATA unknown or bits 31:30 set after the %s reset", which));
+  endtask
+
+  // A pose offered in the first cycle, which waits for the next window
+  task automatic offer_first_pose();
+    u_pose.active = 1'b0;
+    fork
+      begin
+        u_pose.offer(u_pose.random_pose());
+        u_pose.active = 1'b1;
+      end
+    join_none
+  endtask
+
+  // An APB write and reads starting at the first pclk edge after a release
+  task automatic first_apb_accesses(input bit core_side);
+    logic [31:0] pattern;
+    pattern = $urandom & 32'h0000_07FF;
+    u_apb.write(REG_IRQ_ENABLE, pattern);
+    u_apb.expect_read(REG_IRQ_ENABLE, pattern);
+    u_apb.expect_read(REG_ID, BLOCK_ID);
+    if (core_side) u_apb.expect_read(REG_COUNTER_BASE + 4 * COUNT_FRAMES, 32'h0, 32'h0);
+    u_apb.write(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Core reset released where both streams are asked for a slot, with a
+  // pose offer and APB accesses in the first cycle after it. TVALID must be
+  // low from the second cycle of the reset.
+  task automatic core_reset_then_access(input int cycles);
+    u_pose.active = 1'b0;
+    while (pose_valid === 1'b1) @(negedge clk);
+    @(negedge clk) rst_n = 1'b0;
+    sb.core_reset(1'b1);
+    @(posedge clk);
+    repeat (cycles) begin
+      @(posedge clk);
+      if (left_tvalid !== 1'b0 || right_tvalid !== 1'b0) sb.error("TVALID high during a core reset");
+    end
+    wait_ready_edge();
+    rst_n = 1'b1;
+    sb.core_reset(1'b0);
+    offer_first_pose();
+    fork
+      check_first_edge("core");
+      first_apb_accesses(1'b1);
+    join
+  endtask
+
+  // APB reset asserted at once and released on a pclk edge before which
+  // both streams are asked for a slot, with the same accesses
+  task automatic apb_reset_then_access(input int cycles);
+    presetn = 1'b0;
+    sb.apb_reset();
+    repeat (cycles) @(posedge pclk);
+    do @(negedge pclk); while (!(left_tready === 1'b1 && right_tready === 1'b1));
+    presetn = 1'b1;
+    if (pose_valid !== 1'b1) offer_first_pose();
+    fork
+      check_first_edge("APB");
+      first_apb_accesses(1'b0);
+    join
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Take timing
+  // ---------------------------------------------------------------------------
+  // Polls STATUS from the take point at line H and returns the first and last
+  // start of a read that saw TAKE_BUSY, in core cycles after the strobe
+  task automatic measure_take(output int first, output int last);
+    logic   [31:0] value;
+    longint        strobe;
+    int            started;
+    wait_line(height);
+    strobe = sb.cycle;
+    first  = -1;
+    last   = -1;
+    for (int k = 0; k < 24; k++) begin
+      started = int'(sb.cycle - strobe);
+      u_apb.read(REG_STATUS, value);
+      if (value & STATUS_TAKE_BUSY) begin
+        if (first < 0) first = started;
+        last = started;
+      end
+    end
+    $display("FIGURE take seen busy by STATUS reads started %0d to %0d cycles after line %0d",
+             first, last, height);
+    if (first < 0) sb.error("no STATUS read saw TAKE_BUSY after the take point");
+  endtask
+
+  // Waits until the given number of core cycles after the strobe of line H
+  task automatic wait_after_take_point(input int cycles);
+    longint strobe;
+    wait_line(height);
+    strobe = sb.cycle;
+    while (sb.cycle < strobe + cycles) @(negedge clk);
   endtask
 
   // ---------------------------------------------------------------------------

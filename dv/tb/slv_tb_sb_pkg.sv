@@ -287,6 +287,15 @@ package slv_tb_sb_pkg;
       reset_images();
     endfunction
 
+    // A take discarded by an APB reset: the next frame is not produced from
+    // it, and with ENABLE cleared the engine stops
+    function void discard_take(input int frame);
+      if (mode_of(frame) == MODE_PRODUCED) expect_frames--;
+      frame_mode[frame] = MODE_IDLE;
+      frame_cfg.delete(frame);
+      running = 0;
+    endfunction
+
     function tb_frame_mode_e mode_of(input int frame);
       if (!frame_mode.exists(frame)) return MODE_IDLE;
       return frame_mode[frame];

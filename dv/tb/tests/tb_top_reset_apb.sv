@@ -54,8 +54,7 @@ module tb_top_reset_apb #(
 
     // The frame in production completes, and the next one shows background
     u_env.wait_line(60);
-    u_env.apb_reset(4);
-    u_env.u_apb.expect_read(REG_ID, BLOCK_ID);
+    u_env.apb_reset_then_access(4);
     u_env.u_apb.expect_read(REG_CTRL, 32'h0);
     u_env.u_apb.expect_read(REG_V_TOTAL, 32'h12C);
     u_env.wait_frames(1);

@@ -54,10 +54,10 @@ module tb_top_reset_core #(
     u_env.u_apb.write(REG_LAYER_BASE + LAYER_STRIDE * 6 + 32, real_to_fp32(2.0));
     u_env.u_apb.write(REG_LAYER_BASE + LAYER_STRIDE * 6, 32'h0001_0019);
     u_env.wait_line(100);
-    u_env.core_reset(300);
 
-    // First cycles after the reset: a counter read and a pose offer
-    u_env.u_apb.expect_read(REG_COUNTER_BASE + 4 * COUNT_FRAMES, 32'h1, 32'h0);
+    // APB write and reads, a pose offer and both streams' TREADY in the
+    // first cycle after the reset
+    u_env.core_reset_then_access(300);
     u_env.wait_frames(1);
     u_env.stop();
     u_env.check_counters();
