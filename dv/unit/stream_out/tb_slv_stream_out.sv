@@ -575,10 +575,11 @@ module tb_slv_stream_out;
   // takes the restart's beat and begins a run, so every later slot of those
   // rows gets the background at once, with no underflow cycle.
   task automatic restart_with_late_rows(input string scenario, input int rows,
-                                        input int late_cycles, input bit nothing_offered);
+                                        input int late_cycles, input bit nothing_offered,
+                                        input bit restart = 1'b1);
     int unsigned relocks_before;
     relocks_before = relocks;
-    pass_line = HEIGHT / 2;
+    pass_line = restart ? HEIGHT / 2 : -1;
     pass_col = WIDTH / 2;
     pass_count = 2;
     late_start = (rows > 0) ? late_cycles : -1;
@@ -588,7 +589,7 @@ module tb_slv_stream_out;
       stall_cycles = 4 * V_TOTAL * LINE_CYCLES;
     end
     run_frame(1'b1);
-    check_counts({scenario, ", frame with slots passed over"}, 0, 0);
+    check_counts({scenario, ", frame before it"}, 0, 0);
     pass_line = -1;
     missing_row_from = 0;
     missing_row_to = rows - 1;
@@ -597,8 +598,9 @@ module tb_slv_stream_out;
                  (rows == 0) ? 1 : rows * WIDTH + int'(rows > 1));
     missing_row_from = -1;
     missing_row_to   = -1;
-    if (relocks != relocks_before + 1) begin
-      fail($sformatf("%s: %0d restarts, expected 1", scenario, relocks - relocks_before));
+    if (relocks != relocks_before + int'(restart)) begin
+      fail($sformatf(
+           "%s: %0d restarts, expected %0d", scenario, relocks - relocks_before, int'(restart)));
     end
     run_frame(1'b1);
     check_counts({scenario, ", next frame"}, 0, 0);
@@ -615,6 +617,8 @@ module tb_slv_stream_out;
 
       // Held until row 1's last slot has passed. Slot (0, 2) is reached then,
       // before its pixel, so it also gets the background.
+      restart_with_late_rows("rows 0 and 1 late without a restart", 2,
+                             int'(LINE_CYCLES + SLOT_DELAY + (WIDTH * 121) / 100 + 2), 1'b0, 1'b0);
       restart_with_late_rows("restart with rows 0 and 1 late", 2,
                              int'(LINE_CYCLES + SLOT_DELAY + (WIDTH * 121) / 100 + 2), 1'b0);
       restart_with_late_rows("restart with nothing offered and rows 0 and 1 late", 2,
