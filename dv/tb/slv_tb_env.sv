@@ -639,27 +639,49 @@ module slv_tb_env
     do @(negedge clk); while (!(left_tready === 1'b1 && right_tready === 1'b1));
   endtask
 
-  // The first rising clock edge after a release: no pose is taken, and the
-  // streams drive known values
+  // Response to the first rising clock edge after a release: no pose taken
+  // after a core reset, known stream outputs, and the slot that both sinks
+  // asked for served within a few cycles
+  localparam int FIRST_SLOT_CYCLES = 8;
+
   task automatic check_first_edge(input string which);
+    bit asked;
+    bit left_served;
+    bit right_served;
+    asked = left_tready === 1'b1 && right_tready === 1'b1;
     @(posedge clk);
     #1;
-    if (!rst_n) return;
-    if (pose_ready !== 1'b0 && which == "core")
+    if (which == "core" && pose_ready !== 1'b0)
       sb.error("pose_ready high in the first cycle after a core reset");
-    if (left_tvalid !== 1'b0 && left_tvalid !== 1'b1 || right_tvalid !== 1'b0 && right_tvalid !== 1'b1)
-      sb.error($sformatf("TVALID unknown in the first cycle after the %s reset", which));
-    if (left_tvalid === 1'b1 && (left_tdata[31:30] !== 2'b00 || $isunknown(left_tdata))
-        || right_tvalid === 1'b1 && (right_tdata[31:30] !== 2'b00 || $isunknown(right_tdata)))
-      sb.error($sformatf("TDATA unknown or bits 31:30 set after the %s reset", which));
+    left_served  = 1'b0;
+    right_served = 1'b0;
+    for (int k = 0; k < FIRST_SLOT_CYCLES && !(left_served && right_served); k++) begin
+      if ($isunknown({left_tvalid, right_tvalid}))
+        sb.error($sformatf("TVALID unknown after the %s reset", which));
+      if (left_tvalid === 1'b1 && ($isunknown(left_tdata) || left_tdata[31:30] != 2'b00))
+        sb.error($sformatf("left TDATA unknown or bits 31:30 set after the %s reset", which));
+      if (right_tvalid === 1'b1 && ($isunknown(right_tdata) || right_tdata[31:30] != 2'b00))
+        sb.error($sformatf("right TDATA unknown or bits 31:30 set after the %s reset", which));
+      left_served  = left_served || left_tvalid === 1'b1;
+      right_served = right_served || right_tvalid === 1'b1;
+      @(posedge clk);
+      #1;
+    end
+    if (asked && !(left_served && right_served))
+      sb.error($sformatf(
+               "the slot asked for in the first cycle after the %s reset was not served", which));
   endtask
 
   // A pose offered in the first cycle, which waits for the next window
+  bit first_pose_waiting = 1'b0;
+
   task automatic offer_first_pose();
     u_pose.active = 1'b0;
+    first_pose_waiting = 1'b1;
     fork
       begin
         u_pose.offer(u_pose.random_pose());
+        first_pose_waiting = 1'b0;
         u_pose.active = 1'b1;
       end
     join_none
@@ -687,7 +709,8 @@ module slv_tb_env
     @(posedge clk);
     repeat (cycles) begin
       @(posedge clk);
-      if (left_tvalid !== 1'b0 || right_tvalid !== 1'b0) sb.error("TVALID high during a core reset");
+      if (left_tvalid !== 1'b0 || right_tvalid !== 1'b0)
+        sb.error("TVALID high during a core reset");
     end
     wait_ready_edge();
     rst_n = 1'b1;
@@ -700,12 +723,14 @@ module slv_tb_env
   endtask
 
   // APB reset asserted at once and released on a pclk edge before which
-  // both streams are asked for a slot, with the same accesses
-  task automatic apb_reset_then_access(input int cycles);
+  // both streams are asked for a slot, with the same accesses. A reset that
+  // must end in blanking, where the display asks for no slot, leaves the
+  // streams out.
+  task automatic apb_reset_then_access(input int cycles, input bit with_slot = 1'b1);
     presetn = 1'b0;
     sb.apb_reset();
     repeat (cycles) @(posedge pclk);
-    do @(negedge pclk); while (!(left_tready === 1'b1 && right_tready === 1'b1));
+    do @(negedge pclk); while (with_slot && !(left_tready === 1'b1 && right_tready === 1'b1));
     presetn = 1'b1;
     if (pose_valid !== 1'b1) offer_first_pose();
     fork
@@ -768,6 +793,8 @@ module slv_tb_env
   endtask
 
   task automatic finish();
+    if (first_pose_waiting)
+      sb.error("the pose offered in the first cycle after a reset was never taken");
     sb.report_cover();
     sb.report_pixels();
     $display("FIGURE slot to transfer at most %0d cycles left, %0d right", u_left.longest_lag,
