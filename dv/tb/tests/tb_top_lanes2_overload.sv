@@ -93,6 +93,8 @@ module tb_top_lanes2_overload #(
   // Eight translucent panels wider than the view, stacked in depth across a
   // band of rows. Every cell of the band keeps four layers, two passes on two
   // lanes, so the band is produced at half rate and the engine falls behind.
+  // An opaque backdrop behind them fills the whole view, so that no expected
+  // pixel equals the background and every filled slot can be told apart.
   initial begin
     tb_layer_t layer;
     int        overloaded;
@@ -104,6 +106,8 @@ module tb_top_lanes2_overload #(
     u_env.set_display();
     u_env.set_optics();
     u_env.set_background(30'h0080_4020);
+    u_env.write_layer(0, u_env.quad(
+                      pose_facing(3.5, 0.0, 0.0, 0.0, 0.0, 0.0), 16.0, 16.0, 64, 64, 199));
     for (int k = 0; k < BAND_LAYERS; k++) begin
       layer = u_env.quad(
           pose_facing(
@@ -118,7 +122,7 @@ module tb_top_lanes2_overload #(
           1'b1,
           k == 2
       );
-      u_env.write_layer(2 * k, layer);
+      u_env.write_layer(2 * k + 1, layer);
     end
     u_env.commit();
     u_env.u_pose.max_angle = 1.0;
@@ -127,9 +131,9 @@ module tb_top_lanes2_overload #(
     u_env.wait_frames(1);
     overloaded = u_env.line_frame;
 
-    // Two of the panels only from the next frame on, which fits the lanes
+    // The backdrop and one panel from the next frame on, which fit the lanes
     u_env.wait_line(100);
-    for (int k = 2; k < BAND_LAYERS; k++) u_env.disable_layer(2 * k);
+    for (int k = 1; k < BAND_LAYERS; k++) u_env.disable_layer(2 * k + 1);
     u_env.commit();
     u_env.wait_frames(1);
     for (int e = 0; e < EYES; e++) begin
@@ -153,7 +157,7 @@ module tb_top_lanes2_overload #(
     end
     predict_late(overloaded, certain, possible);
     u_env.check_counters(certain, certain + possible);
-    sb.check_accuracy(2 * 256 * 256);
+    sb.check_accuracy(3 * 256 * 256);
     u_env.finish();
   end
 
