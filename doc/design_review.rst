@@ -65,7 +65,7 @@ The plan was reviewed before design work by readers who had only the requirement
      - One underflow cycle delays every later pixel by a slot, and the lag never shrinks.
      - High
      - The stream is locked to the display's slots, fills an empty slot with the background, discards late pixels and restarts at every line 0.
-     - stream_out_small (whole missing row pair), top_underflow
+     - stream_out_small (whole missing row pair), stream_out_restart (missing pixels right after a restart), top_underflow
    * - R11
      - A core reset while software has half-written the pending table reloads a torn configuration, and frame control cannot find its place after the reset.
      - High
@@ -75,22 +75,22 @@ The plan was reviewed before design work by readers who had only the requirement
      - A commit that changes V_TOTAL from 1950 to 280 puts slice 0's boundary on a line the old frame never reaches.
      - Medium
      - A new V_TOTAL applies from the next line 0.
-     - frame_ctrl (V_TOTAL 1950 to 280 and back)
+     - frame_ctrl (V_TOTAL 1950 to 280 and back), top_vtotal_switch
    * - R13
      - With two lanes and four layers per cell the engine falls a slice behind, a waiting setup's pose is overwritten and a request is lost.
      - Medium
      - Setup starts when its bank frees with the newest pose, every unserved boundary counts a late slice, and at most one setup waits.
-     - frame_ctrl (busy bank, late slices, one waiting setup)
+     - frame_ctrl (busy bank, late slices, one waiting setup), top_lanes2_overload
    * - R14
      - ENABLE was shadowed, yet an APB reset was expected to stop the core through it.
      - Low
      - ENABLE crosses as a synchronized level.
-     - frame_ctrl (ENABLE falling mid-frame), regs_cdc
+     - frame_ctrl (ENABLE falling mid-frame), regs_cdc, top_enable_toggle
    * - R15
      - After a short reset of one side, the other side's old acknowledge is taken as new.
      - Medium
      - Four-phase handshakes, and no new request before the acknowledge has fallen.
-     - regs_cdc (resets during reads and takes, access in the first cycle after each reset), lib_handshake, ``make formal`` (slv_handshake)
+     - regs_cdc (resets during reads and takes, access in the first cycle after each reset), top_reset_core, top_reset_apb, lib_handshake, ``make formal`` (slv_handshake)
    * - R16
      - R beats arrive after a core reset for reads issued before it.
      - Low
@@ -125,7 +125,7 @@ The plan was reviewed before design work by readers who had only the requirement
      - An APB reset during a take gives the core a copy with some fields reset, which it then displays.
      - Medium
      - The core keeps its request up until the acknowledge has stayed high for four cycles after the capture, and discards the copy otherwise.
-     - regs_cdc (APB reset during a take)
+     - regs_cdc (APB reset during a take), top_take_discard; top_take_discard_early fails (known issue)
    * - S6
      - At a cylinder's opening one quad hits both the near and the far surface, and the derivative across them picks a tiny level.
      - Medium

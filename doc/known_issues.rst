@@ -24,7 +24,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - CI runs lint, test and elab only
      - Coverage (``make coverage``), formal proofs (``make formal``) and mutants (``make mutants``) run outside CI, although every unit now runs at the top level. Line and branch coverage has not been measured against the 90% target over the whole suite, and the test plan's cover points are printed per test but not merged.
    * - Three mutants survive (``make mutants``)
-     - Row 6 (the underflow run begun by a restart at line 0) needs a stream test of missing pixels right after a restart, and the specification does not yet say whether the background given to slot (0, 0) at a restart begins a run. Rows 21 (the AXI read's lane loop one lane longer) and 27 (the pending V_TOTAL flag set at reset) are held equivalent by reasoning but not proved: unused lane requesters are tied off by the top level, and after a core reset the active V_TOTAL is zero, which the flag would load over a zero. Rows 5 and 15 left the table because their line moved or the fault did not build, and rows 31 and 32 were drawn in their place.
+     - Row 6 (the underflow run begun by a restart at line 0) is caught by ``make test-stream_out_restart`` and ``make test-stream_out_restart_delay``, but its row still names stream_out_small, which has no missing pixel right after a restart, so ``make mutants`` reports it as surviving until the row names the new test. Rows 21 (the AXI read's lane loop one lane longer) and 27 (the pending V_TOTAL flag set at reset) are held equivalent by reasoning but not proved: unused lane requesters are tied off by the top level, and after a core reset the active V_TOTAL is zero, which the flag would load over a zero. Rows 5 and 15 left the table because their line moved or the fault did not build, and rows 31 and 32 were drawn in their place.
    * - Timing margin of the multiply-add's normalizing stage
      - Synthesis estimates the block at +43 ps and the routed lane at +41 ps at the slow corner, but the pessimistic wire timing shows -590 ps in ``slv_fp_fma`` (leading-zero shift, rounding and exponent correction in one stage), -229 ps in the filter's premultiply and -229 ps in the blend's factor product (``make synth``). Splitting the normalizing stage changes FP_FMA_LATENCY and every user of the unit.
    * - Layout and equivalence of the whole block
@@ -35,8 +35,10 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The testbench's aim is well under a minute per test. The design itself takes about 63% of the time (the eight FP32 lanes most of it), the bound checkers 26% and the reference model 11%.
    * - Simulator restarts under heavy load
      - With the machine loaded far beyond its core count, some top-level runs printed a note of the simulator starting anew and then ran past 20 minutes. Runs on a machine with free cores did not show it.
-   * - No top-level test of a V_TOTAL switch, of a two-lane overload with late slices, of COMMIT held during a take or of an APB reset during a take
-     - These are covered by the frame control and register unit tests only (``frame_ctrl``, ``regs_cdc``).
+   * - stream_out_restart_rows2 fails (known failure)
+     - When a frame's rows 0 and 1 reach the stream after their slots, every slot of row 2 gets the background, although its pixels were in the buffer about 220 cycles before the slots were reached. This happens with and without a restart. After a restart with every pixel in time, slot (1, 0) also gets an underflow cycle and the background, so two slots are filled instead of one.
+   * - top_take_discard_early fails (known failure)
+     - An APB reset four core cycles after a take point, before the acknowledge, is not discarded. TAKE_DISCARDED stays clear and FRAMES does not count the take, but the reset values become the active copy. The next frame shows their background (zero) from about slot (190, 0) on, every one of its slots is counted as underflow (32,768 per eye), and TIMING_ERROR is raised, although ENABLE is low. An APB reset with the acknowledge high is discarded as specified (``make test-top_take_discard``).
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
    * - CI takes about 11 minutes on 8 cores

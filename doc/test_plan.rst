@@ -215,11 +215,11 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Previous pose held, LATE_POSES and LATE_POSE, a late pose waits for the next window
      - Late pose corner, R2
    * - top_reset_core
-     - Core reset mid-frame with a half-written pending layer, counter read in the first cycle after it
-     - Resumption at a later frame with the committed table
+     - Core reset mid-frame with a half-written pending layer, released where both streams are asked for a slot, with an APB write and reads and a pose offer in the first cycle after it
+     - TVALID low during the reset, no pose taken in the first cycle, resumption at a later frame with the committed table
      - Reset corner, R11, R15
    * - top_reset_apb
-     - APB reset mid-frame, ID read in the first cycle after it, then programmed again
+     - APB reset mid-frame with the same accesses in the first cycle after it, then programmed again
      - The frame completes, later frames show the background, production resumes
      - R14, R15
    * - top_axi_errors
@@ -234,10 +234,52 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - A wall of 6.2 radians turned so that its seam faces a viewer off its axis, and a drum seen from outside its radius
      - Cylinder intersection, seam wrap of the u derivative, level selection within 1/8 of a boundary
      - Use case 3
+   * - top_vtotal_switch
+     - V_TOTAL committed from 276 to 300 lines in one running frame and back in the next, the display following at each frame boundary
+     - The new V_TOTAL applies from the next line 0, slice 0's boundary falls at the old one, every pixel in its slot
+     - R12
+   * - top_commit_held
+     - A moved panel and a new background committed in the middle of a take
+     - COMMIT held with PREADY low until the take ends, the frame of that take with the old copy, the next frame with the new one
+     - Commit during a take
+   * - top_take_discard
+     - On a 256 x 128 display, APB resets at up to five takes, the block programmed again after each
+     - No frame from a discarded copy, TAKE_DISCARDED raised and FRAME not, FRAMES not counted; a take that ends before the reset reaches it gives a whole frame
+     - S5, R15
+   * - top_take_discard_early
+     - As above with an APB reset four core cycles after the take point, held to line 0, with accesses on every port in the first cycle after it
+     - The copy discarded, TAKE_DISCARDED raised, the next frame background, production resumes
+     - S5, R15
+   * - top_enable_toggle
+     - ENABLE low and high again before a take point, low just after a take point, high while the engine is stopped
+     - No frame lost when ENABLE returns before the take point, the frame already taken produced in full, background uncounted while stopped, immediate take
+     - R14
+   * - top_lanes2_overload
+     - Eight translucent panels across a band of rows over an opaque backdrop at LANES_PER_EYE 2, then the backdrop and one panel from the next frame
+     - Background in the skipped slots, UNDERFLOW and LATE_SLICES as predicted, every slot in place, no slot filled in the next frame
+     - R13, R4
    * - top_regs, top_regs_layers4
      - Register map at 16 and at 4 layers
      - Reset values, implemented bits, byte strobes, PSLVERR on read-only and unmapped offsets, W1C interrupt status, ``irq``, counter reads during a core reset, accesses in the first cycle after each reset
      - Registers, R15
+
+The stream output's unit testbench has a restart mode, selected by the plusarg ``+restart=N``. Slots passed over by the display leave the stream behind, so the next line 0 restarts it, and the next frame's first N rows are produced too late for their slots. The testbench records when each pixel reaches the stream. A slot reached inside a run must carry its pixel if the pixel was there four cycles before the slot was reached, and the background if it came four cycles after or later. The restart tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Configuration
+     - What it checks
+     - Covers
+   * - stream_out_restart, stream_out_restart_delay
+     - Restarts with a beat on offer and with none, row 0 late, slots at the line start and two cycles after it
+     - The background given to slot (0, 0) begins a run, every slot of row 0 filled with no underflow cycle, one underflow per filled slot, a restart while stopped fills nothing
+     - R10, S2, mutant row 6
+   * - stream_out_restart_rows2
+     - Rows 0 and 1 late with and without a restart, and a restart with every pixel in time
+     - Slot (0, 2) filled and rows 2 onwards shown, only slot (0, 0) filled when the pixels are in time
+     - R10
 
 5. Cover Points
 ===============
@@ -306,3 +348,6 @@ The specification leaves the following points open, and the testbench takes the 
 - The lane sample's line address identifies its layer through the texture address ranges.
 - A core reset leaves the stream's position unknown until the next line 0, and no slot is checked before it.
 - The first frame after an immediate take is produced when its slice 0 boundary comes at least 3,600 cycles after the take, and tests enable the engine early enough for that.
+- No pose is taken in the first cycle after a core reset, because no window can be open before the core has seen a line start.
+- A take is in its handshake while STATUS reads see TAKE_BUSY. A test places a COMMIT in the middle of the span that such reads saw at the previous take point. APB resets start six cycles after the first read that saw it and come two cycles earlier at each further take, until one is discarded.
+- The transform bank of slice k - 2 is taken as free when the last lane sample of that slice has left both eyes, give or take 400 cycles, so LATE_SLICES is checked as a range around that prediction.

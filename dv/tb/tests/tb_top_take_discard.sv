@@ -46,16 +46,13 @@ module tb_top_take_discard #(
     u_env.commit();
   endtask
 
-  task automatic check_irq(input bit discard);
+  task automatic check_discard_irq();
     logic [31:0] value;
     u_env.u_apb.read(REG_IRQ_STATUS, value);
-    if (value[IRQ_TAKE_DISCARDED] != discard)
-      sb.error($sformatf(
-               "IRQ_STATUS 0x%03h after an APB reset %s",
-               value,
-               discard ? "that cut a take" : "after a whole take"
-               ));
-    if (discard && value[IRQ_FRAME]) sb.error("FRAME raised by a take that an APB reset cut");
+    $display("FIGURE IRQ_STATUS 0x%03h after the APB reset", value);
+    if (!value[IRQ_TAKE_DISCARDED])
+      sb.error($sformatf("IRQ_STATUS 0x%03h after an APB reset that cut a take", value));
+    if (value[IRQ_FRAME]) sb.error("FRAME raised by a take that an APB reset cut");
     u_env.u_apb.write(REG_IRQ_STATUS, value);
   endtask
 
@@ -103,7 +100,13 @@ module tb_top_take_discard #(
       frame = u_env.line_frame + 1;
       sb.discard_take(frame);
       u_env.apb_reset_then_access(4);
-      check_irq(1'b1);
+      u_env.read_counter(COUNT_FRAMES, frames);
+      $display("FIGURE reset 4 cycles after the take point: FRAMES %0d of %0d", frames,
+               sb.expect_frames);
+      if (frames != sb.expect_frames)
+        sb.error($sformatf(
+                 "FRAMES %0d after a discarded take, expected %0d", frames, sb.expect_frames));
+      check_discard_irq();
       discarded++;
       restart_engine();
     end
