@@ -511,11 +511,20 @@ A cylinder is first tested by a box that contains its arc. The box is taken in t
 
 The box is transformed into eye space and clipped against the near plane z = -2^-10. Its region in the tangent plane is the convex hull of the projections (x / -z, y / -z) of the box corners that lie at z <= -2^-10 and of the points where the box's twelve edges cross the near plane, which project to 2^10 (x, y). The cylinder's bound is the axis-aligned bounding box of that region. The box test passes when the bound and the cell's grown box overlap, edges included. A box that lies wholly behind the near plane has no region and fails the test. Tangent values beyond ±128 are clamped, which moves no point across any cell of a display.
 
-The eye is inside the radius when e_x^2 + e_z^2 < (1 - 2^-10) r^2, where e is the eye's position in the same layer space. For an eye inside the radius, the range test is applied as well. It passes when the range of angle and height that the cell's corner rays reach on the far side, grown by the margin, overlaps the arc and its height. For this test the margin is m radians of angle and m metres of height. A cylinder seen from inside the radius is listed when both tests pass. A cylinder seen from outside the radius, or from a point on it or within the band 2^-10 r^2 inside it, is listed when the box test passes.
+The eye is inside the radius when e_x^2 + e_z^2 < (1 - 2^-10) r^2, where e is the eye's position in the same layer space. For an eye inside the radius, the range test is applied as well. A cylinder seen from inside the radius is listed when both tests pass. A cylinder seen from outside the radius, or from a point on it or within the band 2^-10 r^2 inside it, is listed when the box test passes.
 
-Both tests are conservative. The box contains the arc, because |sin φ| <= min(α, 1) and cos φ >= 1 - α^2 / 2 for |φ| <= α, and every hit in front of the near plane lies in the clipped box. A cylinder that any pixel centre of the cell hits at z <= -2^-10 in eye space is therefore always listed, as a quad is. A hit between the eye and the near plane, possible only for an eye within 1 mm of the surface, is not guaranteed a listing.
+The range test works in the same layer space. Corner k of the cell (k = 0 to 3) has the direction d_k = R^T (t_x, t_y, -1), where R holds the layer's axes, and meets the far side at P_k = e + s_k d_k, the larger root of (P_x)^2 + (P_z)^2 = r^2. Its angle about the arc centre is φ_k = atan2(P_kx, -P_kz) and its height is y_k = P_ky. Corner 0 is the cell's upper left corner, corner 1 the one below it, and corners 2 and 3 the upper and lower right corners. The height bound uses the vertical plane that touches the cylinder at P_0. Each corner ray meets that plane at the height
 
-A test checks listings in two ways. A layer that the reference finds hit at z <= -2^-10 by any pixel centre of the cell must be listed or dropped. A layer whose separation from the cell's ungrown box exceeds 2 m must not be listed. For a quad, the separation is the distance between its projected polygon and the box. For a cylinder, it is the larger of the box test's separation, which is the gap between the bound and the box along x or y, and, for an eye inside the radius, the range test's separation in radians or metres. Where e_x^2 + e_z^2 lies within 2^-20 r^2 of the threshold, a test uses the box test's separation alone. Cases between the two checks are not checked.
+    q_k = e_y + g d_ky / n_k,   with   n_k = P_0x d_kx + P_0z d_kz   and   g = r^2 - P_0x e_x - P_0z e_z,
+
+and q_0 = y_0. The range test passes when any n_k <= 0, which includes every cell whose corner directions span π or more about the axis. Otherwise it passes when both of the following ranges, grown by the margin, overlap the arc. The margin here is m radians of angle and m metres of height.
+
+* The angle range runs from the smallest to the largest φ_k. Where some φ_k exceeds π/2 and another lies below -π/2, the range runs through the back of the arc instead, from the smallest positive φ_k to π and from -π to the largest negative φ_k.
+* The height range runs from the smallest to the largest of the eight values y_k and q_k.
+
+Both tests are conservative. The box contains the arc, because |sin φ| <= min(α, 1) and cos φ >= 1 - α^2 / 2 for |φ| <= α, and every hit in front of the near plane lies in the clipped box. The angle range holds every pixel ray's hit angle, because the far hit's angle turns monotonically with the ray's direction about the axis. The corner heights alone do not bound the hit heights, because the distance to the far side can peak between the corner rays. A pixel ray d = Σ w_k d_k, with weights w_k >= 0 that sum to one, passes through a convex combination of the four hits P_k, which lies inside the cylinder and so no farther along the ray than the far hit. When every n_k is positive, the ray also passes through the convex combination of the four plane points e + g d_k / n_k with weights proportional to w_k n_k, and the cylinder lies wholly on the eye's side of the plane, so that point is no nearer than the far hit. The far hit lies between the two points, and its height lies between theirs, which are within the height range. A cylinder that any pixel centre of the cell hits at z <= -2^-10 in eye space is therefore always listed, as a quad is. A hit between the eye and the near plane, possible only for an eye within 1 mm of the surface, is not guaranteed a listing.
+
+A test checks listings in two ways. A layer that the reference finds hit at z <= -2^-10 by any pixel centre of the cell must be listed or dropped. A layer whose separation from the cell's ungrown box exceeds 2 m must not be listed. For a quad, the separation is the distance between its projected polygon and the box. For a cylinder, it is the larger of the box test's separation, which is the gap between the bound and the box along x or y, and, for an eye inside the radius, the range test's separation. The range test's separation is zero when any n_k <= 0. Otherwise it is the larger of the angle separation in radians, which is the gap between the angle range and [-α, α], and the height separation in metres, which is the larger of min(y_k, q_k) - r α / a and -r α / a - max(y_k, q_k) over the four corners. Where e_x^2 + e_z^2 lies within 2^-20 r^2 of the threshold, a test uses the box test's separation alone. Cases between the two checks are not checked.
 
 10.2 Culling, Keeping and Drops
 -------------------------------
