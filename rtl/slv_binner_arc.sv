@@ -24,23 +24,28 @@ module slv_binner_arc
     output logic  [TAG_W-1:0] out_tag,
     output fp32_t             out_angle,
     output fp32_t             out_height,
-    output logic              out_eye_inside
+    output logic              out_eye_inside,
+
+    // Tangent plane terms, ahead of the angle
+    output logic                     terms_valid,
+    output logic         [TAG_W-1:0] terms_tag,
+    output plane_terms_t             terms
 );
 
   // ---------------------------------------------------------------------------
   // Stage times, in cycles from the inputs
   // ---------------------------------------------------------------------------
-  localparam int unsigned T_EYE = FP_MUL_LATENCY + 2 * FP_FMA_LATENCY;
-  localparam int unsigned T_SQUARES = T_EYE + FP_MUL_LATENCY + FP_FMA_LATENCY;
-  localparam int unsigned T_OFFSET = T_EYE + 2 * FP_FMA_LATENCY;
-  localparam int unsigned T_B_SQUARED = T_SQUARES + FP_MUL_LATENCY;
-  localparam int unsigned T_DISC_START = (T_OFFSET > T_B_SQUARED) ? T_OFFSET : T_B_SQUARED;
-  localparam int unsigned T_ROOT = T_DISC_START + FP_FMA_LATENCY + FP_SQRT_LATENCY;
-  localparam int unsigned T_Q = T_ROOT + FP_ADD_LATENCY;
-  localparam int unsigned T_T2 = T_Q + FP_RECIP_LATENCY + FP_MUL_LATENCY;
-  localparam int unsigned T_HIT = T_T2 + FP_FMA_LATENCY;
-  localparam int unsigned T_ANGLE = T_HIT + FP_ATAN2_LATENCY;
-  localparam int unsigned LATENCY = T_ANGLE + 1;
+  localparam int unsigned T_EYE = ARC_EYE_LATENCY;
+  localparam int unsigned T_SQUARES = ARC_SQUARES_LATENCY;
+  localparam int unsigned T_OFFSET = ARC_OFFSET_LATENCY;
+  localparam int unsigned T_B_SQUARED = ARC_B_SQUARED_LATENCY;
+  localparam int unsigned T_DISC_START = ARC_DISC_LATENCY;
+  localparam int unsigned T_ROOT = ARC_ROOT_LATENCY;
+  localparam int unsigned T_T2 = ARC_T2_LATENCY;
+  localparam int unsigned T_HIT = ARC_HIT_LATENCY;
+  localparam int unsigned T_TERMS = ARC_TERMS_LATENCY;
+  localparam int unsigned T_ANGLE = ARC_ANGLE_LATENCY;
+  localparam int unsigned LATENCY = ARC_LATENCY;
 
   localparam int unsigned INSIDE_EXP_SHIFT = 10;
 
@@ -453,6 +458,91 @@ module slv_binner_arc
       .out_data(height)
   );
 
+  // ---------------------------------------------------------------------------
+  // Tangent plane terms: r^2 d_y and e_y d - d_y e in the xz plane
+  // ---------------------------------------------------------------------------
+  fp32_t       rise;
+  fp32_t       rise_late;
+  fp32_t [1:0] moment_product;
+  fp32_t [1:0] moment;
+  fp32_t [2:0] moment_operands;
+  fp32_t [1:0] direction_terms;
+  fp32_t [1:0] hit_terms;
+
+  slv_fp_mul u_rise (
+      .clk(clk),
+      .en (1'b1),
+      .a  (radius_squared_late),
+      .b  (direction[1]),
+      .y  (rise)
+  );
+
+  slv_binner_align #(
+      .WIDTH  (32),
+      .LATENCY(T_TERMS - T_EYE - FP_MUL_LATENCY)
+  ) u_rise_delay (
+      .clk     (clk),
+      .in_data (rise),
+      .out_data(rise_late)
+  );
+
+  slv_binner_align #(
+      .WIDTH  (96),
+      .LATENCY(FP_MUL_LATENCY)
+  ) u_moment_delay (
+      .clk     (clk),
+      .in_data ({eye_hit[1], direction_hit[0], direction_hit[2]}),
+      .out_data(moment_operands)
+  );
+
+  for (genvar index = 0; index < 2; index++) begin : g_moment
+    slv_fp_mul u_moment_product (
+        .clk(clk),
+        .en (1'b1),
+        .a  (direction_hit[1]),
+        .b  (eye_hit[2*index]),
+        .y  (moment_product[index])
+    );
+
+    slv_fp_fma u_moment (
+        .clk(clk),
+        .en (1'b1),
+        .a  (moment_operands[2]),
+        .b  (moment_operands[1-index]),
+        .c  (negate(moment_product[index])),
+        .y  (moment[index])
+    );
+  end
+
+  slv_binner_align #(
+      .WIDTH  (64),
+      .LATENCY(T_TERMS - T_T2)
+  ) u_direction_terms_delay (
+      .clk     (clk),
+      .in_data ({direction_hit[0], direction_hit[2]}),
+      .out_data(direction_terms)
+  );
+
+  slv_binner_align #(
+      .WIDTH  (64),
+      .LATENCY(T_TERMS - T_HIT)
+  ) u_hit_terms_delay (
+      .clk     (clk),
+      .in_data ({hit[0], hit[2]}),
+      .out_data(hit_terms)
+  );
+
+  always_comb begin
+    terms             = '0;
+    terms.hit_x       = hit_terms[1];
+    terms.hit_z       = hit_terms[0];
+    terms.direction_x = direction_terms[1];
+    terms.direction_z = direction_terms[0];
+    terms.rise        = rise_late;
+    terms.moment_x    = moment[0];
+    terms.moment_z    = moment[1];
+  end
+
   logic        eye_inside_late;
 
   // The eye is inside where c = |e_xz|^2 - r^2 is below -2^-10 r^2; both
@@ -496,14 +586,25 @@ module slv_binner_arc
     end
   end
 
-  assign out_valid = valid_q[LATENCY-1];
+  assign out_valid   = valid_q[LATENCY-1];
+
+  assign terms_valid = valid_q[T_TERMS-1];
 
   slv_binner_align #(
       .WIDTH  (TAG_W),
-      .LATENCY(LATENCY)
-  ) u_tag_delay (
+      .LATENCY(T_TERMS)
+  ) u_terms_tag_delay (
       .clk     (clk),
       .in_data (in_tag),
+      .out_data(terms_tag)
+  );
+
+  slv_binner_align #(
+      .WIDTH  (TAG_W),
+      .LATENCY(LATENCY - T_TERMS)
+  ) u_tag_delay (
+      .clk     (clk),
+      .in_data (terms_tag),
       .out_data(out_tag)
   );
 

@@ -154,12 +154,19 @@ module slv_binner_cylinder
   // ---------------------------------------------------------------------------
   // Corner rays of rows k and k + 1, one layer per clock
   // ---------------------------------------------------------------------------
-  arc_tag_t       eval_tag;
-  logic           arc_valid;
-  arc_tag_t       arc_tag;
-  fp32_t    [1:0] arc_angle;
-  fp32_t    [1:0] arc_height;
-  logic     [1:0] arc_eye_inside;
+  arc_tag_t           eval_tag;
+  logic               arc_valid;
+  arc_tag_t           arc_tag;
+  fp32_t        [1:0] arc_angle;
+  fp32_t        [1:0] arc_height;
+  logic         [1:0] arc_eye_inside;
+  logic               terms_valid;
+  // The tangent plane test needs only the layer of the tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  arc_tag_t           terms_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  plane_terms_t [1:0] arc_terms;
+  point_plane_t       arc_plane;
 
   always_comb begin
     eval_tag            = '0;
@@ -184,7 +191,10 @@ module slv_binner_cylinder
       .out_tag       (arc_tag),
       .out_angle     (arc_angle[0]),
       .out_height    (arc_height[0]),
-      .out_eye_inside(arc_eye_inside[0])
+      .out_eye_inside(arc_eye_inside[0]),
+      .terms_valid   (terms_valid),
+      .terms_tag     (terms_tag),
+      .terms         (arc_terms[0])
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -202,9 +212,22 @@ module slv_binner_cylinder
       .out_tag       (),
       .out_angle     (arc_angle[1]),
       .out_height    (arc_height[1]),
-      .out_eye_inside(arc_eye_inside[1])
+      .out_eye_inside(arc_eye_inside[1]),
+      .terms_valid   (),
+      .terms_tag     (),
+      .terms         (arc_terms[1])
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Both rows against the tangent planes of the cells to each side
+  slv_binner_plane u_plane (
+      .clk        (clk),
+      .layer_limit(layer_limit),
+      .in_valid   (terms_valid),
+      .in_layer   (terms_tag.layer),
+      .in_terms   (arc_terms),
+      .out_flags  (arc_plane)
+  );
 
   // ---------------------------------------------------------------------------
   // Flags against the layer's limits
@@ -228,11 +251,12 @@ module slv_binner_cylinder
     return a[31] ? (a[30:0] < b[30:0]) : (a[30:0] > b[30:0]);
   endfunction
 
-  limit_t           arc_limit;
-  arc_flags_t [1:0] arc_flags;
-  logic             flags_valid_q;
-  arc_tag_t         flags_tag_q;
-  arc_flags_t [1:0] flags_new_q;
+  limit_t             arc_limit;
+  arc_flags_t   [1:0] arc_flags;
+  logic               flags_valid_q;
+  arc_tag_t           flags_tag_q;
+  arc_flags_t   [1:0] flags_new_q;
+  point_plane_t       plane_new_q;
 
   assign arc_limit = layer_limit[arc_tag.layer];
 
@@ -258,20 +282,23 @@ module slv_binner_cylinder
     if (arc_valid) begin
       flags_tag_q <= arc_tag;
       flags_new_q <= arc_flags;
+      plane_new_q <= arc_plane;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Flags by point slot, layer and row
   // ---------------------------------------------------------------------------
-  arc_flags_t [RING-1:0][LAYER_LIMIT-1:0][1:0] flags_q;
-  logic                                        arc_current;
+  arc_flags_t   [RING-1:0][LAYER_LIMIT-1:0][1:0] flags_q;
+  point_plane_t [RING-1:0][LAYER_LIMIT-1:0]      plane_q;
+  logic                                          arc_current;
 
   assign arc_current = flags_valid_q && (flags_tag_q.epoch == epoch_q);
 
   always_ff @(posedge clk) begin
     if (arc_current) begin
       flags_q[flags_tag_q.slot][flags_tag_q.layer] <= flags_new_q;
+      plane_q[flags_tag_q.slot][flags_tag_q.layer] <= plane_new_q;
     end
   end
 
@@ -289,18 +316,25 @@ module slv_binner_cylinder
   // Range test of one cell against one cylinder
   // ---------------------------------------------------------------------------
   // Angles wrap at the back of the arc, so a cell whose corners straddle it
-  // overlaps the arc only through a corner inside it.
-  arc_flags_t [3:0] corner;
-  logic             straddle;
-  logic             angle_overlap;
-  logic             height_overlap;
-  logic       [3:0] inside_arc;
+  // overlaps the arc only through a corner inside it. Heights between the
+  // corner rays can pass the corners' range, so the corners' crossings of the
+  // plane that touches the cylinder at corner 0's hit bound them as well.
+  arc_flags_t   [3:0] corner;
+  plane_flags_t [3:1] crossing;
+  logic               straddle;
+  logic               edge_on;
+  logic               angle_overlap;
+  logic               height_overlap;
+  logic         [3:0] inside_arc;
 
   always_comb begin
-    corner[0] = flags_q[RING_W'(query_cell)][query_layer][0];
-    corner[1] = flags_q[RING_W'(query_cell)][query_layer][1];
-    corner[2] = flags_q[RING_W'(query_cell+CELL_W'(1))][query_layer][0];
-    corner[3] = flags_q[RING_W'(query_cell+CELL_W'(1))][query_layer][1];
+    corner[0]   = flags_q[RING_W'(query_cell)][query_layer][0];
+    corner[1]   = flags_q[RING_W'(query_cell)][query_layer][1];
+    corner[2]   = flags_q[RING_W'(query_cell+CELL_W'(1))][query_layer][0];
+    corner[3]   = flags_q[RING_W'(query_cell+CELL_W'(1))][query_layer][1];
+    crossing[1] = plane_q[RING_W'(query_cell)][query_layer].own_lower;
+    crossing[2] = plane_q[RING_W'(query_cell+CELL_W'(1))][query_layer].left_upper;
+    crossing[3] = plane_q[RING_W'(query_cell+CELL_W'(1))][query_layer].left_lower;
     for (int index = 0; index < 4; index++) begin
       inside_arc[index] = !corner[index].right && !corner[index].left;
     end
@@ -314,10 +348,13 @@ module slv_binner_cylinder
       angle_overlap = !(corner[0].right && corner[1].right && corner[2].right && corner[3].right) &&
                       !(corner[0].left && corner[1].left && corner[2].left && corner[3].left);
     end
-    height_overlap = !(corner[0].above && corner[1].above && corner[2].above && corner[3].above) &&
-                     !(corner[0].below && corner[1].below && corner[2].below && corner[3].below);
+    edge_on = crossing[1].edge_on || crossing[2].edge_on || crossing[3].edge_on;
+    height_overlap = !(corner[0].above && corner[1].above && corner[2].above && corner[3].above &&
+                       crossing[1].above && crossing[2].above && crossing[3].above) &&
+                     !(corner[0].below && corner[1].below && corner[2].below && corner[3].below &&
+                       crossing[1].below && crossing[2].below && crossing[3].below);
     // An eye outside the radius, or too close to it, leaves the box test alone to decide
-    query_listed = !corner[0].eye_inside || (angle_overlap && height_overlap);
+    query_listed = !corner[0].eye_inside || edge_on || (angle_overlap && height_overlap);
   end
 
 endmodule

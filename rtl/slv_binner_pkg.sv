@@ -71,6 +71,27 @@ package slv_binner_pkg;
       FP_RECIP_LATENCY + FP_MUL_LATENCY + FP_ADD_LATENCY + 3 :
       FP_FMA_LATENCY + 1 + FP_MUL_LATENCY + 3;
 
+  // Range pipeline: eye and direction, quadratic, far root, hit, angle
+  localparam int unsigned ARC_EYE_LATENCY = FP_MUL_LATENCY + 2 * FP_FMA_LATENCY;
+  localparam int unsigned ARC_SQUARES_LATENCY = ARC_EYE_LATENCY + FP_MUL_LATENCY + FP_FMA_LATENCY;
+  localparam int unsigned ARC_OFFSET_LATENCY = ARC_EYE_LATENCY + 2 * FP_FMA_LATENCY;
+  localparam int unsigned ARC_B_SQUARED_LATENCY = ARC_SQUARES_LATENCY + FP_MUL_LATENCY;
+  localparam int unsigned ARC_DISC_LATENCY = (ARC_OFFSET_LATENCY > ARC_B_SQUARED_LATENCY) ?
+      ARC_OFFSET_LATENCY : ARC_B_SQUARED_LATENCY;
+  localparam int unsigned ARC_ROOT_LATENCY = ARC_DISC_LATENCY + FP_FMA_LATENCY + FP_SQRT_LATENCY;
+  localparam int unsigned ARC_Q_LATENCY = ARC_ROOT_LATENCY + FP_ADD_LATENCY;
+  localparam int unsigned ARC_T2_LATENCY = ARC_Q_LATENCY + FP_RECIP_LATENCY + FP_MUL_LATENCY;
+  localparam int unsigned ARC_HIT_LATENCY = ARC_T2_LATENCY + FP_FMA_LATENCY;
+  localparam int unsigned ARC_TERMS_LATENCY = ARC_T2_LATENCY + FP_MUL_LATENCY + FP_FMA_LATENCY;
+  localparam int unsigned ARC_ANGLE_LATENCY = ARC_HIT_LATENCY + FP_ATAN2_LATENCY;
+  localparam int unsigned ARC_LATENCY = ARC_ANGLE_LATENCY + 1;
+
+  // Tangent plane test: lookup, plane products, flags
+  localparam int unsigned PLANE_PRODUCT_LATENCY =
+      (2 * FP_FMA_LATENCY > 2 * FP_MUL_LATENCY + FP_FMA_LATENCY) ?
+      2 * FP_FMA_LATENCY : 2 * FP_MUL_LATENCY + FP_FMA_LATENCY;
+  localparam int unsigned PLANE_LATENCY = 1 + PLANE_PRODUCT_LATENCY + 1;
+
   // ---------------------------------------------------------------------------
   // Layer extents
   // ---------------------------------------------------------------------------
@@ -128,6 +149,34 @@ package slv_binner_pkg;
     logic above;
     logic below;
   } arc_flags_t;
+
+  // What the tangent plane test needs of one corner ray: its far hit and
+  // direction in the xz plane, r^2 d_y and e_y d - d_y e in the xz plane
+  typedef struct packed {
+    fp32_t hit_x;
+    fp32_t hit_z;
+    fp32_t direction_x;
+    fp32_t direction_z;
+    fp32_t rise;
+    fp32_t moment_x;
+    fp32_t moment_z;
+  } plane_terms_t;
+
+  // One corner ray against the plane that touches the cylinder at the
+  // cell's first hit, against the height grown by the margin
+  typedef struct packed {
+    logic edge_on;
+    logic above;
+    logic below;
+  } plane_flags_t;
+
+  // A grid point's rays against its own upper hit's plane (lower row only)
+  // and against the plane of the point to its left (both rows)
+  typedef struct packed {
+    plane_flags_t own_lower;
+    plane_flags_t left_upper;
+    plane_flags_t left_lower;
+  } point_plane_t;
 
   // Lane jobs of a cell before they are written
   localparam int unsigned KEEP_LIMIT = 4;

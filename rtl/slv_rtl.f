@@ -41,6 +41,7 @@ slv_binner_prep.sv
 slv_binner_test.sv
 slv_binner_pack.sv
 slv_binner_arc.sv
+slv_binner_plane.sv
 slv_binner_cylinder.sv
 slv_binner.sv
 slv_raygen_pkg.sv
