@@ -294,24 +294,6 @@ module tb_binner #(
     return eye_distance_squared(layer) < (1.0 - 1.0 / 1024.0 - 1.0 / 1048576.0) * radius_squared;
   endfunction
 
-  // Angle about the arc centre and height where the ray meets the far side
-  function automatic void cylinder_far(int layer, real tx, real ty, output real angle,
-                                       output real height);
-    real e [3];
-    real d [3];
-    real a;
-    real b;
-    real c;
-    real t;
-    cylinder_ray(layer, tx, ty, e, d);
-    a = d[0] * d[0] + d[2] * d[2];
-    b = e[0] * d[0] + e[2] * d[2];
-    c = e[0] * e[0] + e[2] * e[2] - size_w[layer] * size_w[layer];
-    t = (-b + $sqrt(b * b - a * c)) / a;
-    angle = $atan2(e[0] + t * d[0], -(e[2] + t * d[2]));
-    height = e[1] + t * d[1];
-  endfunction
-
   // The first root in front that lands inside the arc and its height
   function automatic bit cylinder_hit(int layer, real tx, real ty);
     real e[3];
@@ -345,9 +327,14 @@ module tb_binner #(
     return 1'b0;
   endfunction
 
-  // Seen from inside: the corner rays' angle and height ranges, grown by
-  // twice the margin, miss the arc
+  // Seen from inside: the corner rays' angle range and the height range of
+  // their far hits and of their crossings of the plane that touches the
+  // cylinder at corner 0's hit, grown by twice the margin, miss the arc
   function automatic bit cylinder_apart(int layer, real corner_x[4], real corner_y[4]);
+    real e[3];
+    real d[4][3];
+    real hit_x[4];
+    real hit_z[4];
     real angle[4];
     real height[4];
     real low;
@@ -356,17 +343,45 @@ module tb_binner #(
     real height_high;
     real half_height;
     real limit;
+    real radius_squared;
+    real plane_offset;
     if (!eye_inside_sure(layer)) return 1'b0;
-    for (int k = 0; k < 4; k++) cylinder_far(layer, corner_x[k], corner_y[k], angle[k], height[k]);
+    radius_squared = size_w[layer] * size_w[layer];
+    for (int k = 0; k < 4; k++) begin
+      real a;
+      real b;
+      real c;
+      real t;
+      cylinder_ray(layer, corner_x[k], corner_y[k], e, d[k]);
+      a = d[k][0] * d[k][0] + d[k][2] * d[k][2];
+      b = e[0] * d[k][0] + e[2] * d[k][2];
+      c = e[0] * e[0] + e[2] * e[2] - radius_squared;
+      t = (-b + $sqrt(b * b - a * c)) / a;
+      hit_x[k] = e[0] + t * d[k][0];
+      hit_z[k] = e[2] + t * d[k][2];
+      angle[k] = $atan2(hit_x[k], -hit_z[k]);
+      height[k] = e[1] + t * d[k][1];
+    end
     low = angle[0];
     high = angle[0];
     height_low = height[0];
     height_high = height[0];
+    plane_offset = radius_squared - hit_x[0] * e[0] - hit_z[0] * e[2];
     for (int k = 1; k < 4; k++) begin
+      real normal;
+      real crossing;
       if (angle[k] < low) low = angle[k];
       if (angle[k] > high) high = angle[k];
       if (height[k] < height_low) height_low = height[k];
       if (height[k] > height_high) height_high = height[k];
+      // A ray nearly along the plane may be listed by rounding
+      normal = hit_x[0] * d[k][0] + hit_z[0] * d[k][2];
+      if (normal <= 1.0e-6 * size_w[layer] * $sqrt(d[k][0] * d[k][0] + d[k][2] * d[k][2])) begin
+        return 1'b0;
+      end
+      crossing = e[1] + plane_offset * d[k][1] / normal;
+      if (crossing < height_low) height_low = crossing;
+      if (crossing > height_high) height_high = crossing;
     end
     half_height = size_w[layer] * size_h[layer] / aspect[layer] / 2.0;
     limit = size_h[layer] / 2.0 + 2.0 * MARGIN;
@@ -673,6 +688,10 @@ module tb_binner #(
   int unsigned outside_listed = 0;
   int unsigned outside_empty = 0;
   int unsigned outside_hit = 0;
+  int unsigned rim_cells = 0;
+  int unsigned rim_listed = 0;
+  int unsigned rim_hit = 0;
+  bit          rim_count = 1'b0;
   int unsigned outside_scenes;
 
   task automatic check_cell(int unsigned slice, int unsigned cell_index, slv_cell_list_t list,
@@ -816,6 +835,13 @@ module tb_binner #(
           if (!must[layer]) outside_empty++;
         end
       end
+    end
+
+    // Tightness of the range test for the wall seen from above its rim
+    if (rim_count) begin
+      rim_cells++;
+      if (must[0]) rim_hit++;
+      if (kept[0]) rim_listed++;
     end
 
     must_count = 0;
@@ -1273,6 +1299,31 @@ module tb_binner #(
     orient_cylinder(1, 0.0, 1.45, 0.0, 2.0, 2.5, 0.6, 0.3, -0.5, -2.2);
     orient_cylinder(2, 3.0, 0.2, 0.1, 0.6, 6.2, 0.5, 0.4, 0.0, -0.55);
     run_frame();
+
+    // A wall of 3 radians and 0.8 m on a radius of 2 m, seen from 0.7 m off its
+    // axis and above its rim. Between the corner rays the far side reaches
+    // past the corners' heights. In each of the first three views the rim
+    // passes 5 mm below the corner rays' hits, which lie 4 mm to 18 mm above
+    // it, in one cell. The other views sweep the rim across the cells.
+    make_grid(0.15);
+    rim_count = 1'b1;
+    for (int view = 0; view < 12; view++) begin
+      real rim_yaw[3] = '{-0.125, 0.15, -0.1};
+      real rim_pitch[3] = '{0.54, 0.6, 0.5};
+      real rim_height[3] = '{2.372, 2.675, 2.225};
+      clear_layers();
+      if (view < 3) begin
+        orient_cylinder(0, rim_yaw[view], rim_pitch[view], 0.0, 2.0, 3.0, 7.5, -0.7,
+                        rim_height[view], 0.0);
+      end else begin
+        orient_cylinder(0, -0.3 + 0.35 * real'(view % 3), 0.45 + 0.15 * real'(view / 3), 0.0, 2.0,
+                        3.0, 7.5, -0.7, 2.372, 0.0);
+      end
+      run_frame();
+    end
+    rim_count = 1'b0;
+    $display("wall seen from above its rim: %0d cells, %0d listed, %0d hit", rim_cells, rim_listed,
+             rim_hit);
 
     begin
       real percent;
