@@ -115,7 +115,7 @@ At the start of a slice every visible layer passes once through a preparation pi
 
 The box's half extents and the range test's limits depend only on the layer table. A small pipeline with one reciprocal, four multipliers, one multiply-add and two adders refreshes them for one layer per clock in turn, and a slice waits one full round after a frame start.
 
-Each cell is then tested against every record, one layer per clock. A cylinder seen from inside its radius also needs the range test, which takes the hit angle and height of every grid point's corner rays in a pipeline of about 100 clocks. Two copies of that pipeline take a grid point's upper and lower rays together, one layer per clock, and run up to six cells ahead of the cell tests. On the shared transform table port the preparation goes first and the range pipelines take the remaining reads.
+Each cell is then tested against every record, one layer per clock. A cylinder seen from inside its radius also needs the range test, which takes the hit angle and height of every grid point's corner rays in a pipeline of about 100 clocks. Two copies of that pipeline take a grid point's upper and lower rays together, one layer per clock, and run up to six cells ahead of the cell tests. While the angle is formed, a third unit tests the rays against the vertical plane that touches the cylinder at the upper ray's hit, both the grid point's own plane and the one kept from the grid point to its left, so the height bound adds no latency. It holds one hit per layer for the next grid point. On the shared transform table port the preparation goes first and the range pipelines take the remaining reads.
 
 The binner's latencies at MAX_LAYERS 16 are given in the following table, as printed by ``make test-binner_lanes4``.
 
@@ -136,6 +136,8 @@ The binner's latencies at MAX_LAYERS 16 are given in the following table, as pri
      - 36
 
 The box is loose where the arc is wide, because it bounds the sine and cosine of the half angle by their series. In ``make test-binner_outside``, 463 of the 1,720 cell listings of cylinders seen from outside (26.9%) covered no pixel centre of the cell.
+
+The range test is tight for a wall seen from inside. In ``make test-binner_lanes4``, a wall of 3 radians on a radius of 2 m, seen from 0.7 m off its axis and above its rim in twelve views, was listed in 135 of 384 cells, of which 128 had a pixel centre that hit it.
 
 6. Clock Crossing
 =================
