@@ -20,3 +20,4 @@ check/slv_frame_ctrl_check.sv
 check/slv_grid_fetch_check.sv
 check/slv_raygen_check.sv
 check/slv_binner_check.sv
+check/slv_binner_cylinder_check.sv
