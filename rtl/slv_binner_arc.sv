@@ -49,10 +49,6 @@ module slv_binner_arc
 
   localparam int unsigned INSIDE_EXP_SHIFT = 10;
 
-  function automatic fp32_t negate(fp32_t value);
-    return {!value[31], value[30:0]};
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Ray direction and eye position in layer space
   // ---------------------------------------------------------------------------

@@ -17,10 +17,6 @@ module slv_binner_clip
     output fp32_t [1:0] crossing
 );
 
-  function automatic fp32_t negate(fp32_t value);
-    return {!value[31], value[30:0]};
-  endfunction
-
   fp32_t       depth_step;
   fp32_t       depth_to_near;
   fp32_t [1:0] edge_step;

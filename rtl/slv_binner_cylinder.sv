@@ -234,23 +234,6 @@ module slv_binner_cylinder
   // ---------------------------------------------------------------------------
   localparam fp32_t HALF_PI = 32'h3FC9_0FDB;
 
-  function automatic fp32_t negate(fp32_t value);
-    return {!value[31], value[30:0]};
-  endfunction
-
-  // a > b for FP32 values that are not NaN, zeros of either sign equal
-  function automatic logic greater(fp32_t a, fp32_t b);
-    logic a_zero;
-    logic b_zero;
-    a_zero = a[30:23] == '0;
-    b_zero = b[30:23] == '0;
-    if (a_zero && b_zero) return 1'b0;
-    if (a_zero) return b[31];
-    if (b_zero) return !a[31];
-    if (a[31] != b[31]) return !a[31];
-    return a[31] ? (a[30:0] < b[30:0]) : (a[30:0] > b[30:0]);
-  endfunction
-
   limit_t             arc_limit;
   arc_flags_t   [1:0] arc_flags;
   logic               flags_valid_q;

@@ -42,10 +42,6 @@ module slv_binner_prep
     logic               cylinder;
   } meta_t;
 
-  function automatic fp32_t negate(fp32_t value);
-    return {!value[31], value[30:0]};
-  endfunction
-
   // Multiply by 2^10, exact unless it overflows
   function automatic fp32_t scale_up(fp32_t value);
     if (value[30:23] == '0) return FP32_ZERO;
