@@ -44,7 +44,7 @@ The plan was reviewed before design work by readers who had only the requirement
    * - R6
      - A floor quad whose horizon crosses a slice, or a wide cylinder seen from near its axis, is listed in cells it does not cover and pushes out a real layer.
      - High
-     - Quads are clipped at a near plane, projected and tested with separating axes. Cylinders are tested by the clipped, projected bound of a box around the arc, and from inside also by angle and height range, the height bounded by the corner rays' crossings of a tangent plane as well as by their hits.
+     - Quads are clipped at a near plane, projected and tested with separating axes. Cylinders are tested by the clipped, projected bound of a box around the arc, and from inside also by angle and height range.
      - binner_lanes4 (floor quad, rotated quads, wide cylinder beside four layers), binner_outside (cylinders seen from outside, the eye on and across the radius, cylinders partly behind the eye)
    * - R7
      - A magnified panel where one line serves many quads: counts that rose per lookup and fell per sample went below zero.
