@@ -106,6 +106,8 @@ Where the specification lets a result vary, the model gives every allowed result
      - The listing may go either way, so the expected drops are a range
    * - Eye within 2^-20 r^2 of a cylinder's inside threshold
      - Only the box test's separation decides that the cylinder must not be listed
+   * - A corner ray of a cell within 10^-6 r |d_xz| of edge-on to the range test's tangent plane
+     - The range test's separation is zero, because rounding may find that corner edge-on
    * - Grid rows whose read failed
      - Rays are unknown, so tests that fail grid reads pause the pixel and sample checks for that frame
    * - Opaque cover within 2% of the rectangle's edge at a cell corner
