@@ -513,7 +513,7 @@ The box is transformed into eye space and clipped against the near plane z = -2^
 
 The eye is inside the radius when e_x^2 + e_z^2 < (1 - 2^-10) r^2, where e is the eye's position in the same layer space. For an eye inside the radius, the range test is applied as well. A cylinder seen from inside the radius is listed when both tests pass. A cylinder seen from outside the radius, or from a point on it or within the band 2^-10 r^2 inside it, is listed when the box test passes.
 
-The range test works in the same layer space. Corner k of the cell (k = 0 to 3) has the direction d_k = R^T (t_x, t_y, -1), where R holds the layer's axes, and meets the far side at P_k = e + s_k d_k, the larger root of (P_x)^2 + (P_z)^2 = r^2. Its angle about the arc centre is φ_k = atan2(P_kx, -P_kz) and its height is y_k = P_ky. Corner 0 is the cell's upper left corner, corner 1 the one below it, and corners 2 and 3 the upper and lower right corners. The height bound uses the vertical plane that touches the cylinder at P_0. Each corner ray meets that plane at the height
+The range test works in the same layer space. Corner k of the cell (k = 0 to 3) has the direction d_k = R^T (t_x, t_y, -1), where R holds the layer's axes, and meets the far side at P_k = e + s_k d_k, where s_k is the larger root of (P_kx)^2 + (P_kz)^2 = r^2. Its angle about the arc centre is φ_k = atan2(P_kx, -P_kz) and its height is y_k = P_ky. Corner 0 is the cell's upper left corner, and the order of the others does not matter. The height bound uses the vertical plane that touches the cylinder at P_0. Each corner ray meets that plane at the height
 
     q_k = e_y + g d_ky / n_k,   with   n_k = P_0x d_kx + P_0z d_kz   and   g = r^2 - P_0x e_x - P_0z e_z,
 
