@@ -149,5 +149,5 @@ The plan was reviewed before design work by readers who had only the requirement
    * - V1
      - A wall of radius 2 m seen from 0.7 m off its axis and 1.972 m above its rim: cell (5, 6) of the left eye has its corner rays 9 mm above the rim, so the range test rules the wall out, yet eight pixel centres of the cell's bottom row hit it, because the depth to the far side peaks between the corner rays.
      - Medium
-     - None yet. The range test needs a height bound that holds between a cell's corner rays.
-     - top_cylinder_rim (known failure)
+     - The height range also takes the heights where the corner rays cross the vertical plane that touches the cylinder at corner 0's far hit, which bound every ray of the cell. A cell whose corners do not all face that plane is listed.
+     - top_cylinder_rim, binner_lanes4 (wall seen from above its rim)

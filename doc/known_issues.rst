@@ -17,8 +17,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The binner's eye-from-layer record adds 21 operations per layer and eye to the 36 of the lanes' transform, about 1,914 operations on the one multiply-add. The pose-to-pixel figure stays within 5,000 cycles (3,370 to 3,701 cycles in ``make test-top_quad_world``).
    * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. Full rate is measured at 32 and 64 KiB and with three lanes.
-   * - ``top_cylinder_rim`` fails: a wall seen from inside and from above its rim loses pixels at the rim
-     - The range test of a cylinder seen from inside takes the heights reached by a cell's four corner rays. Along a row of rays the depth to the far side peaks inside the cell, so a rim seen from above bulges between the corner rays. In the test, cell (5, 6) of the left eye has its corner rays 9 mm above the rim, more than the margin, while pixels (173, 223) to (180, 223) hit the wall 0.1 to 0.3 texel below it. The wall is not listed there and those pixels show the background (0x01004010 where the model gives 0x1293ea6e at (173, 223)). The specification's range test needs a height bound that holds between the corner rays.
    * - No full-size (1920 x 1920) frame test
      - Not written. All top-level tests run on 256 x 256 displays.
    * - CI runs lint, test and elab only

@@ -990,6 +990,7 @@ package slv_tb_pkg;
       tb_mat_t layer_from;
       real radius, half_angle, half_height, ox, oy, oz, dx, dy, dz, qa, qb, qc, disc, t;
       real angle[4], height[4], low, high, gap, best, reach;
+      real hit_x[4], hit_z[4], dir_x[4], dir_y[4], dir_z[4], plane_offset, normal, crossing;
       layer_from = layer_from_eye(cfg, head, eye, n);
       radius = cfg.layer[n].size_a;
       half_angle = cfg.layer[n].size_b / 2.0;
@@ -1007,6 +1008,11 @@ package slv_tb_pkg;
         t = (-qb + $sqrt(disc)) / qa;
         angle[k] = $atan2(ox + t * dx, -(oz + t * dz));
         height[k] = oy + t * dy;
+        hit_x[k] = ox + t * dx;
+        hit_z[k] = oz + t * dz;
+        dir_x[k] = dx;
+        dir_y[k] = dy;
+        dir_z[k] = dz;
       end
 
       // Corner angles unwrapped around the first one
@@ -1025,6 +1031,18 @@ package slv_tb_pkg;
       end
       low  = fmin(fmin(height[0], height[1]), fmin(height[2], height[3]));
       high = fmax(fmax(height[0], height[1]), fmax(height[2], height[3]));
+
+      // Heights where the corner rays cross the plane touching the far side
+      // at corner 0's hit bound every ray between them
+      plane_offset = radius * radius - hit_x[0] * ox - hit_z[0] * oz;
+      for (int k = 1; k < 4; k++) begin
+        normal = hit_x[0] * dir_x[k] + hit_z[0] * dir_z[k];
+        if (normal <= 1.0e-6 * radius * $sqrt(dir_x[k] * dir_x[k] + dir_z[k] * dir_z[k]))
+          return -1.0;
+        crossing = oy + plane_offset * dir_y[k] / normal;
+        low = fmin(low, crossing);
+        high = fmax(high, crossing);
+      end
       return fmax(best, fmax(low - half_height, -half_height - high));
     endfunction
 
