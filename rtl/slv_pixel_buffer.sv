@@ -23,6 +23,7 @@ module slv_pixel_buffer
     // Presence of one slot, from registered state
     input  slv_slot_t out_buffer_lookup_slot,
     output logic      buffer_out_present,
+    output logic      buffer_out_restart_present,
 
     // Read, data one cycle later
     input  logic                  out_buffer_read,
@@ -44,6 +45,7 @@ module slv_pixel_buffer
     logic               valid;
     logic               frame;
     logic [COORD_W-1:0] row;
+    logic [COORD_W-1:0] first;
     logic [COORD_W-1:0] frontier;
   } row_track_t;
 
@@ -74,10 +76,10 @@ module slv_pixel_buffer
       && (track[write_track].row == out_buffer_write_slot.row);
 
   // A restart keeps only the early rows of the new frame. Writes arrive in
-  // column order within a row, so the newest column bounds what has arrived.
-  // A row is tracked only from its column 0, because after a restart the
-  // producer may resume a row in mid-row, over columns that the RAM still
-  // holds from another row.
+  // column order within a row, so the first and newest columns bound what has
+  // arrived. A row may start in mid-row, when its first pixels came after
+  // their slots or the producer resumed after a restart, and the columns
+  // before it still hold another row.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track <= '0;
@@ -87,9 +89,10 @@ module slv_pixel_buffer
       for (int index = 0; index < TRACKED_ROWS; index++) begin
         if (out_buffer_write && (write_track == TRACK_W'(index))) begin
           track[index] <= '{
-              valid: (out_buffer_write_slot.col == '0) || write_continues,
+              valid: 1'b1,
               frame: out_buffer_write_slot.frame,
               row: out_buffer_write_slot.row,
+              first: write_continues ? track[index].first : out_buffer_write_slot.col,
               frontier: out_buffer_write_slot.col + COORD_W'(1)
           };
         end else if (out_buffer_restart
@@ -101,13 +104,18 @@ module slv_pixel_buffer
     end
   end
 
-  always_comb begin
-    row_track_t entry;
-    entry = track[lookup_track];
-    buffer_out_present = entry.valid && (entry.frame == out_buffer_lookup_slot.frame)
-        && (entry.row == out_buffer_lookup_slot.row)
-        && (entry.frontier > out_buffer_lookup_slot.col);
-  end
+  function automatic logic slot_present(input row_track_t entry, input slv_slot_t slot);
+    return entry.valid && (entry.frame == slot.frame) && (entry.row == slot.row)
+        && (entry.first <= slot.col) && (entry.frontier > slot.col);
+  endfunction
+
+  assign buffer_out_present = slot_present(track[lookup_track], out_buffer_lookup_slot);
+
+  // Slot (1, 0) of the frame that a restart begins, while the restart keeps
+  // the early rows
+  assign buffer_out_restart_present = !out_buffer_clear && slot_present(
+      track[0], '{frame: out_buffer_restart_frame, row: '0, col: COORD_W'(1)}
+  );
 
   // ---------------------------------------------------------------------------
   // Pixel RAM

@@ -77,6 +77,8 @@ module slv_stream_out
   logic                           flush;
   logic                           restart;
   logic                           hold_head;
+  logic                           restart_held;
+  logic                           restart_present;
   logic                           current_frame;
   logic                           issue_pixel;
   logic                           issue_background;
@@ -114,6 +116,11 @@ module slv_stream_out
   // A beat offered on the port stays there until the display takes it, so a
   // flush keeps it, and at line 0 or a resync it fills the first slot.
   assign hold_head = flush && axis_tvalid;
+
+  // The display may take the held beat with the strobe of line 0 and want
+  // slot (1, 0) in the next cycle, so a restart that keeps a beat also
+  // decides slot (1, 0) whenever its pixel is already there.
+  assign restart_held = restart && hold_head;
 
   // Frame control flips the parity at each take, before the frame's line 0.
   // Until line 0 the finished frame keeps its parity in frame.
@@ -158,8 +165,14 @@ module slv_stream_out
       issue_row_slot  <= '0;
       issue_row_ahead <= COORD_W'(PIXEL_BUFFER_ROWS);
     end else if (flush || frame_done) begin
-      issue_row       <= line_resync ? disp_line_index : '0;
-      issue_col       <= (restart || (line_resync && hold_head)) ? COORD_W'(1) : '0;
+      issue_row <= line_resync ? disp_line_index : '0;
+      if (restart_held && issue_slot) begin
+        issue_col <= COORD_W'(2);
+      end else if (restart || (line_resync && hold_head)) begin
+        issue_col <= COORD_W'(1);
+      end else begin
+        issue_col <= '0;
+      end
       issue_row_slot  <= '0;
       issue_row_ahead <= (line_resync ? disp_line_index : '0) + COORD_W'(PIXEL_BUFFER_ROWS);
     end else if (issue_slot) begin
@@ -179,7 +192,7 @@ module slv_stream_out
     if (!rst_n) begin
       underflow_run <= 1'b0;
     end else if (flush || frame_done) begin
-      underflow_run <= restart && frame_eye_running;
+      underflow_run <= restart && frame_eye_running && !issue_pixel;
     end else if (underflow_cycle) begin
       underflow_run <= 1'b1;
     end else if (issue_pixel || line_event) begin
@@ -259,30 +272,36 @@ module slv_stream_out
   // ---------------------------------------------------------------------------
   // Pixel buffer
   // ---------------------------------------------------------------------------
-  logic [PIXEL_W-1:0] buffer_out_pixel;
-  logic               buffer_clear;
+  logic [   PIXEL_W-1:0] buffer_out_pixel;
+  logic                  buffer_clear;
+  logic [ROW_SLOT_W-1:0] read_row_slot;
+  logic [   COORD_W-1:0] read_col;
 
   // Without a take the frame after a line 0 in mid-frame keeps the parity of
   // the one in flight, so none of the rows written so far can be trusted.
   assign buffer_clear = line_resync || frame_done || (restart && (state == STREAM_ACTIVE));
 
+  assign read_row_slot = restart_held ? '0 : issue_row_slot;
+  assign read_col = restart_held ? COORD_W'(1) : issue_col;
+
   slv_pixel_buffer #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_buffer (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .out_buffer_write        (write_accept),
-      .out_buffer_write_slot   (write_slot),
-      .out_buffer_write_pixel  (blend_out_pixel),
-      .out_buffer_clear        (buffer_clear),
-      .out_buffer_restart      (restart),
-      .out_buffer_restart_frame(frame_eye_frame_parity),
-      .out_buffer_lookup_slot  (out_raygen_slot),
-      .buffer_out_present      (buffer_out_present),
-      .out_buffer_read         (issue_pixel),
-      .out_buffer_read_row_slot(issue_row_slot),
-      .out_buffer_read_col     (issue_col),
-      .buffer_out_pixel        (buffer_out_pixel)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .out_buffer_write          (write_accept),
+      .out_buffer_write_slot     (write_slot),
+      .out_buffer_write_pixel    (blend_out_pixel),
+      .out_buffer_clear          (buffer_clear),
+      .out_buffer_restart        (restart),
+      .out_buffer_restart_frame  (frame_eye_frame_parity),
+      .out_buffer_lookup_slot    (out_raygen_slot),
+      .buffer_out_present        (buffer_out_present),
+      .buffer_out_restart_present(restart_present),
+      .out_buffer_read           (issue_pixel),
+      .out_buffer_read_row_slot  (read_row_slot),
+      .out_buffer_read_col       (read_col),
+      .buffer_out_pixel          (buffer_out_pixel)
   );
 
   // ---------------------------------------------------------------------------
@@ -310,7 +329,9 @@ module slv_stream_out
   // Within a run each missing slot takes the background as it is reached,
   // one per clock, so a lost row cannot overrun the line. An armed stream
   // only prepares pixels that are already there. A restart with nothing on
-  // the port gives slot (0, 0) the background at once.
+  // the port gives slot (0, 0) the background at once. One that keeps a beat
+  // leaves a missing pixel (1, 0) to the next cycle, because slot (0, 0)
+  // already takes this cycle's underflow count.
   always_comb begin
     issue_pixel      = 1'b0;
     issue_background = 1'b0;
@@ -326,7 +347,11 @@ module slv_stream_out
         issue_background = underflow_run && slot_reached;
       end
     end else if (restart) begin
-      issue_background = !hold_head;
+      if (!hold_head || !frame_eye_running) begin
+        issue_background = 1'b1;
+      end else begin
+        issue_pixel = restart_present;
+      end
     end else if (!line_event) begin
       issue_filler = (state == STREAM_WAIT) && axis_tready && !axis_tvalid;
       issue_pixel  = (state == STREAM_ARMED) && buffer_out_present && queue_credit;
@@ -359,7 +384,7 @@ module slv_stream_out
     end else begin
       fetch_valid <= issue_slot || issue_filler;
       if (issue_slot || issue_filler) begin
-        fetch_user <= restart || (issue_slot && (issue_row == '0) && (issue_col == '0));
+        fetch_user <= restart ? !hold_head : (issue_slot && (issue_row == '0) && (issue_col == '0));
         fetch_last <= !restart && issue_slot && last_slot_of_row;
       end
     end

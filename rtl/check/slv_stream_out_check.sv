@@ -12,6 +12,7 @@ module slv_stream_out_check
     input logic               issue_active,
     input logic               flush,
     input logic               restart,
+    input logic               restart_held,
     input logic               frame_eye_running,
     input logic               line_event,
     input logic               frame_done,
@@ -66,7 +67,8 @@ module slv_stream_out_check
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < BEATS; entry++) begin
       if ((issue_slot || issue_filler) && (shadow_fill == BEAT_COUNT_W'(entry))) begin
-        shadow_user[entry] <= restart || (issue_slot && (issue_row == '0) && (issue_col == '0));
+        shadow_user[entry] <= restart ? !restart_held
+                                      : (issue_slot && (issue_row == '0) && (issue_col == '0));
         shadow_last[entry] <= !restart && issue_slot && (issue_col == last_col);
       end else if (beat_taken && (entry < BEATS - 1)) begin
         shadow_user[entry] <= shadow_user[entry+1];
@@ -154,10 +156,14 @@ module slv_stream_out_check
   ))
   else $error("%m: TVALID or the beat changed before the transfer");
 
-  // A line 0 leaves at most the beat on the port, or the decision of slot (0, 0)
+  // A line 0 leaves the beat on the port with at most the decision of slot
+  // (1, 0), or else only the decision of slot (0, 0)
   a_restart_empties :
   assert property (@(posedge clk) disable iff (!rst_n)
-      restart |=> (BEAT_COUNT_W'(queue_count) + BEAT_COUNT_W'(fetch_valid) <= BEAT_COUNT_W'(1)))
+      restart |=> (BEAT_COUNT_W'(queue_count) + BEAT_COUNT_W'(fetch_valid)
+                   <= BEAT_COUNT_W'(1) + BEAT_COUNT_W'($past(
+      restart_held
+  ))))
   else $error("%m: beats from before line 0 kept past the restart");
 
   // Beats of earlier slots are always among those held
@@ -204,6 +210,7 @@ bind slv_stream_out slv_stream_out_check u_stream_out_check (
     .issue_active       (issue_active),
     .flush              (flush),
     .restart            (restart),
+    .restart_held       (restart_held),
     .frame_eye_running  (frame_eye_running),
     .line_event         (line_event),
     .frame_done         (frame_done),
