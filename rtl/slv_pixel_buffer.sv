@@ -111,9 +111,8 @@ module slv_pixel_buffer
 
   assign buffer_out_present = slot_present(track[lookup_track], out_buffer_lookup_slot);
 
-  // Slot (1, 0) of the frame that a restart begins, while the restart keeps
-  // the early rows
-  assign buffer_out_restart_present = !out_buffer_clear && slot_present(
+  // Slot (1, 0) of the frame that a restart begins
+  assign buffer_out_restart_present = slot_present(
       track[0], '{frame: out_buffer_restart_frame, row: '0, col: COORD_W'(1)}
   );
 

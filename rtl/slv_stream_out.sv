@@ -278,7 +278,8 @@ module slv_stream_out
   logic [   COORD_W-1:0] read_col;
 
   // Without a take the frame after a line 0 in mid-frame keeps the parity of
-  // the one in flight, so none of the rows written so far can be trusted.
+  // the one in flight, so none of the rows written so far can be trusted,
+  // and such a restart must not read pixel (1, 0) either.
   assign buffer_clear = line_resync || frame_done || (restart && (state == STREAM_ACTIVE));
 
   assign read_row_slot = restart_held ? '0 : issue_row_slot;
@@ -350,7 +351,7 @@ module slv_stream_out
       if (!hold_head || !frame_eye_running) begin
         issue_background = 1'b1;
       end else begin
-        issue_pixel = restart_present;
+        issue_pixel = restart_present && (state != STREAM_ACTIVE);
       end
     end else if (!line_event) begin
       issue_filler = (state == STREAM_WAIT) && axis_tready && !axis_tvalid;
