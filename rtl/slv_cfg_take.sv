@@ -97,14 +97,20 @@ module slv_cfg_take
           state_d = TAKE_REQUEST;
         end
       end
+      // An APB reset is seen through its own synchronizer as well, because a
+      // short one can come and go between two samples of the acknowledge.
+      // One that comes before the capture is discarded too, because the
+      // register side answers the standing request once its reset ends, with
+      // the committed copy at its reset values.
       TAKE_REQUEST: begin
-        if (core_ack_sync && clk_apb_alive) begin
+        if (!clk_apb_alive) begin
+          discard = 1'b1;
+          state_d = TAKE_IDLE;
+        end else if (core_ack_sync) begin
           capture = 1'b1;
           state_d = TAKE_HOLD;
         end
       end
-      // An APB reset is seen through its own synchronizer as well, because a
-      // short one can come and go between two samples of the acknowledge.
       TAKE_HOLD: begin
         if (!core_ack_sync || !clk_apb_alive) begin
           discard = 1'b1;

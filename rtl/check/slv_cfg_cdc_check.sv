@@ -56,9 +56,10 @@ module slv_cfg_cdc_check
     end
   end
 
+  // An APB reset returns the take to idle, so the request may fall then
   a_take_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    take_req && !take_ack_sync && !take_acked_q |=> take_req)
+    take_req && !take_ack_sync && !take_acked_q && apb_alive |=> take_req)
   else $error("%m: take request dropped before its acknowledge");
 
   a_take_request_after_release :
