@@ -1107,6 +1107,74 @@ module tb_regs;
     end
   endtask
 
+  // APB reset in each core cycle from the take request to the capture. The
+  // register side answers the standing request once its reset ends, so the
+  // core must not take that answer as the acknowledge of its take.
+  int unsigned captures = 0;
+  int unsigned early_discards = 0;
+
+  always @(posedge clk) begin
+    if (dut_cdc.u_take.capture === 1'b1) captures++;
+  end
+
+  task automatic test_apb_reset_before_capture();
+    bit captured;
+    captured = 1'b0;
+    for (int unsigned delay = 0; !captured; delay++) begin
+      bit valid;
+      logic [31:0] data;
+      slv_cfg_t active_before;
+      slv_level_table_t levels_before;
+      int unsigned captures_before;
+      random_textures();
+      apb_write('h008, 32'h1);
+      core_take(valid);
+      check(valid, "take before an early APB reset not valid");
+      settle();
+      apb_write('h010, 32'h7FF);
+      irq_model = '0;
+      active_before = cdc_core_active;
+      levels_before = cdc_core_levels;
+      captures_before = captures;
+      fork
+        core_take(valid);
+        begin
+          wait (frame_cdc_take_req === 1'b1);
+          repeat (delay) @(negedge clk);
+          captured = (captures != captures_before);
+          if (!captured) begin
+            #(1 + $urandom_range(0, clk_half_ps - 2));
+            presetn = 1'b0;
+            model_apb_reset();
+            irq_model = '0;
+            repeat ($urandom_range(1, 5)) @(negedge pclk);
+            presetn = 1'b1;
+          end
+        end
+      join
+      if (!captured) begin
+        early_discards++;
+        check(!valid, $sformatf("APB reset %0d cycles into a take not discarded", delay));
+        check(cdc_core_active === active_before, $sformatf(
+              "APB reset %0d cycles into a take changed the active copy", delay));
+        check(cdc_core_levels === levels_before, $sformatf(
+              "APB reset %0d cycles into a take changed the level table", delay));
+        settle();
+        apb_read('h010, data);
+        check(data[IRQ_TAKE_DISCARDED] === 1'b1, $sformatf(
+              "TAKE_DISCARDED not raised by an APB reset %0d cycles into a take", delay));
+        check(data[IRQ_FRAME] === 1'b0, $sformatf(
+              "FRAME raised by a take across an APB reset %0d cycles into it", delay));
+        apb_write('h010, 32'h7FF);
+        irq_model = '0;
+        read_counters_exact("after an APB reset early in a take");
+      end
+      settle();
+    end
+    check(early_discards >= 4, $sformatf(
+          "only %0d takes were reset before their capture", early_discards));
+  endtask
+
   // Core reset in the middle of a take, with a COMMIT held behind it
   task automatic test_core_reset_during_take();
     repeat (12) begin
@@ -1355,6 +1423,7 @@ module tb_regs;
     test_enable_running();
     test_core_reset_reads();
     test_apb_reset_during_take();
+    test_apb_reset_before_capture();
     test_core_reset_midtraffic();
     test_core_reset_during_take();
     test_apb_reset_midtraffic();
@@ -1370,6 +1439,8 @@ module tb_regs;
     $display(
         "tb_regs: %s reads across a core reset returned zero %0d and the value %0d times, %0d discards",
         label, reset_read_zero, reset_read_value, discard_seen);
+    $display("tb_regs: %s %0d takes discarded by an APB reset before the capture", label,
+             early_discards);
     $display("tb_regs: %s TAKE_BUSY lasts up to %0d pclk cycles", label, busy_max);
     busy_max         = 0;
     commit_waited    = 0;
@@ -1378,6 +1449,7 @@ module tb_regs;
     reset_read_zero  = 0;
     reset_read_value = 0;
     discard_seen     = 0;
+    early_discards   = 0;
   endtask
 
   initial begin
