@@ -35,8 +35,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The testbench's aim is well under a minute per test. The design itself takes about 63% of the time (the eight FP32 lanes most of it), the bound checkers 26% and the reference model 11%.
    * - Simulator restarts under heavy load
      - With the machine loaded far beyond its core count, some top-level runs printed a note of the simulator starting anew and then ran past 20 minutes. Runs on a machine with free cores did not show it.
-   * - stream_out_restart_rows2 fails (known failure)
-     - When a frame's rows 0 and 1 reach the stream after their slots, every slot of row 2 gets the background, although its pixels were in the buffer about 220 cycles before the slots were reached. This happens with and without a restart. After a restart with every pixel in time, slot (1, 0) also gets an underflow cycle and the background, so two slots are filled instead of one (``make test-stream_out_restart_rows2``).
    * - top_take_discard_early fails (known failure)
      - An APB reset four core cycles after a take point, before the acknowledge, is not discarded. TAKE_DISCARDED stays clear and FRAMES does not count the take, but the reset values become the active copy. The next frame shows their background (zero) from about slot (190, 0) on, every one of its slots is counted as underflow (32,768 per eye), and TIMING_ERROR is raised, although ENABLE is low. An APB reset with the acknowledge high is discarded as specified (``make test-top_take_discard``). The failure was measured with ``make KNOWN_TIMEOUT=1500 test-top_take_discard_early``, because the 30 s limit of known failures ends the run before the reset.
    * - Level tolerance widens many pixel checks
