@@ -142,7 +142,7 @@ The box is loose where the arc is wide, because it bounds the sine and cosine of
 
 The take of the configuration, the counter reads and the events cross between ``pclk`` and ``clk`` through four-phase request and acknowledge handshakes. Multi-bit data (the committed copy, a counter index and its value) is held stable by its sender from before the request until the acknowledge, and is sampled once. Each side keeps a synchronized copy of the other side's reset. Both halves of an event pair are held in reset while either reset is asserted. In the take and counter pairs the acknowledging half is held in reset by either reset, and the requester withdraws its request when it sees the other side in reset. A proof of the pair showed why this matters: with each half reset only by its own domain, the acknowledging side can still answer a request that a reset has withdrawn, and the requester then takes that stale acknowledge as the answer to its next request. Events cross with a handshake rather than a toggle, because a toggle left at one by a reset of one side alone would raise a false event.
 
-A take is accepted only if the acknowledge stays high for four core cycles after the capture. An APB reset during the capture therefore discards the copy instead of displaying a configuration whose fields were partly reset.
+A take is accepted only if the acknowledge stays high for four core cycles after the capture. An APB reset during the capture therefore discards the copy instead of displaying a configuration whose fields were partly reset. An APB reset seen while the request still waits for its acknowledge discards the take as well, because the register side answers the standing request once its reset ends, with the committed copy at its reset values.
 
 7. Texel Fetch
 ==============
