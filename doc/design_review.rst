@@ -124,8 +124,8 @@ The plan was reviewed before design work by readers who had only the requirement
    * - S5
      - An APB reset during a take gives the core a copy with some fields reset, which it then displays.
      - Medium
-     - The core keeps its request up until the acknowledge has stayed high for four cycles after the capture, and discards the copy otherwise.
-     - regs_cdc (APB reset during a take), top_take_discard; top_take_discard_early fails (known issue)
+     - The core keeps its request up until the acknowledge has stayed high for four cycles after the capture, and discards the copy otherwise. An APB reset seen before the capture discards the take as well.
+     - regs_cdc (APB reset during a take and in each cycle before its capture), top_take_discard, top_take_discard_early
    * - S6
      - At a cylinder's opening one quad hits both the near and the far surface, and the derivative across them picks a tiny level.
      - Medium

@@ -35,8 +35,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The testbench's aim is well under a minute per test. The design itself takes about 63% of the time (the eight FP32 lanes most of it), the bound checkers 26% and the reference model 11%.
    * - Simulator restarts under heavy load
      - With the machine loaded far beyond its core count, some top-level runs printed a note of the simulator starting anew and then ran past 20 minutes. Runs on a machine with free cores did not show it.
-   * - top_take_discard_early fails (known failure)
-     - An APB reset four core cycles after a take point, before the acknowledge, is not discarded. TAKE_DISCARDED stays clear and FRAMES does not count the take, but the reset values become the active copy. The next frame shows their background (zero) from about slot (190, 0) on, every one of its slots is counted as underflow (32,768 per eye), and TIMING_ERROR is raised, although ENABLE is low. An APB reset with the acknowledge high is discarded as specified (``make test-top_take_discard``). The failure was measured with ``make KNOWN_TIMEOUT=1500 test-top_take_discard_early``, because the 30 s limit of known failures ends the run before the reset.
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
    * - CI takes about 11 minutes on 8 cores
