@@ -8,11 +8,14 @@ SHELL        := /bin/bash
 BUILD        := build
 NPROC        ?= $(shell nproc)
 TEST_LIST    := dv/tests.list
+LONG_LIST    := dv/tests_long.list
 # Wall-clock limit per test. Top-level tests take 40 to 130 s of processor
 # time each, and a full parallel run shares the cores among them.
 TEST_TIMEOUT  ?= 900
 # Known failures get a shorter limit, so that hung ones cannot stretch the run
 KNOWN_TIMEOUT ?= 30
+# Tests of the long list run one at a time, outside make test
+LONG_TIMEOUT  ?= 14400
 
 RTL_LIST   := rtl/slv_rtl.f
 CHECK_LIST := rtl/slv_check.f
@@ -69,10 +72,14 @@ lint-lib:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-TESTS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(TEST_LIST))
+TESTS      := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(TEST_LIST))
+LONG_TESTS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(LONG_LIST))
 
 # $(call test_field,name,first field[,last field])
-test_field = $(shell awk -v name=$1 '$$1 == name { for (i = $2; i <= $(or $3,$2) && i <= NF; i++) print $$i }' $(TEST_LIST))
+test_field = $(shell awk -v name=$1 '$$1 == name { for (i = $2; i <= $(or $3,$2) && i <= NF; i++) print $$i }' $(TEST_LIST) $(LONG_LIST))
+
+# $(call test_timeout,name)
+test_timeout = $(if $(filter $1,$(LONG_TESTS)),$(LONG_TIMEOUT),$(if $(filter yes,$(call test_field,$1,5)),$(KNOWN_TIMEOUT),$(TEST_TIMEOUT)))
 
 test:
 	@rm -rf $(BUILD)/test
@@ -80,7 +87,7 @@ test:
 	@dv/report_tests.sh $(BUILD)/test $(TESTS)
 
 test-%:
-	@$(if $(filter $*,$(TESTS)),,echo "no test named $* in $(TEST_LIST)"; exit 1)
+	@$(if $(filter $*,$(TESTS) $(LONG_TESTS)),,echo "no test named $* in $(TEST_LIST) or $(LONG_LIST)"; exit 1)
 	@$(MAKE) --no-print-directory $(BUILD)/test/$*/result
 	@dv/report_tests.sh $(BUILD)/test $*
 
@@ -88,7 +95,7 @@ unit:
 	@$(MAKE) --no-print-directory test-$(UNIT)
 
 $(BUILD)/test/%/result: FORCE
-	@dv/run_test.sh $* $(@D) $(if $(filter yes,$(call test_field,$*,5)),$(KNOWN_TIMEOUT),$(TEST_TIMEOUT)) $(call test_field,$*,5) \
+	@dv/run_test.sh $* $(@D) $(call test_timeout,$*) $(call test_field,$*,5) \
 	  $(call SIM_RUN,$(subst $(comma), ,$(call test_field,$*,3)),$(call test_field,$*,2),$(call test_field,$*,4),$(call test_field,$*,6,99))
 
 comma := ,
