@@ -186,6 +186,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Use case 1 at two and three lanes, at 64 KiB, and at 4 layers, 2 lanes, 8 KiB and 256 pixels
      - Parameters across their range
      - Parameter ranges, R4
+   * - top_uc1_layers8, top_uc4_full_load_cache16
+     - Use case 1 at 8 layers, and the full-load scene at 16 KiB
+     - Parameters across their range at the top level
+     - Parameter ranges
    * - top_uc2_pose_latency
      - One layer for a frame, then MAX_LAYERS layers
      - Pose handshake to first pixel of its slice at most 5,000 cycles, boundary to pixel the same with 1 and 16 layers, no underflow
@@ -194,6 +198,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Sixteen layers in four stacks of four, no cell with five, latency 100 to 425, ARREADY withheld 20% and R idle 10% of cycles
      - Zero underflow cycles, bytes per pixel and bus occupancy reported
      - Use case 4, R1, R3, R17
+   * - top_uc4_dense_load
+     - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel (LOD -0.21, level 0) through a rectilinear lens, rolled 0, 15, 30 and 45 degrees, RGBA8 and RGB10A2, the other layers behind the head, latency 100 to 425, ARREADY withheld 20% and R idle 10% of cycles
+     - Zero underflow cycles at the worst texel density, bytes per pixel, bus occupancy over the frame and the busiest 32 lines, most outstanding reads
+     - Use case 4, R1
    * - top_uc4_fifth_layer
      - Five overlapping translucent panels
      - Lowest layer dropped where five are listed, drops counted, no hang
@@ -239,6 +247,20 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Reset values, implemented bits, byte strobes, PSLVERR on read-only and unmapped offsets, W1C interrupt status, ``irq``, counter reads during a core reset, accesses in the first cycle after each reset
      - Registers, R15
 
+The test in the following table is registered in ``dv/tests_long.list``, which ``make test`` does not read. It runs alone with ``make test-top_full_frame``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Configuration
+     - What it checks
+     - Covers
+   * - top_full_frame
+     - 1920 x 1920 per eye on the 2,000 x 1,950 timing at the default build, LEAD_LINES 2 and LEAD_CYCLES 343 (a lead of 4,500 cycles), an opaque RGBA8 wall over both eyes and a translucent RGB10A2 panel over about half of each eye's width, both at about 0.9 level-0 texels per pixel at the lens centre, latency 100 to 425, one frame
+     - Every pixel of one full-size frame against the model, zero underflow cycles, bus figures and pose latency at full width, with a PROGRESS line every 160 rows
+     - Full-size frame, use case 2 at full width
+
 5. Cover Points
 ===============
 
@@ -268,7 +290,7 @@ Each test prints a COVER line for every cover point that it reached. The cover p
    * - read answered with an error
      - top_axi_errors
    * - AR held by ARREADY low
-     - top_uc4_full_load
+     - top_uc4_full_load, top_uc4_dense_load
    * - R beats of two IDs interleaved
      - Every test with texture traffic
 

@@ -39,6 +39,20 @@ module tb_top_full_frame #(
   ) u_env ();
 
   // ---------------------------------------------------------------------------
+  // Progress
+  // ---------------------------------------------------------------------------
+  // The run takes about an hour, so every fifth slice prints where it is
+  always @(posedge u_env.clk) begin
+    if (u_env.disp_line_start === 1'b1 && int'(u_env.disp_line_index) % 160 == 0 &&
+        int'(u_env.disp_line_index) < HEIGHT) begin
+      $display("PROGRESS frame %0d row %0d: cycle %0d, %0d pixels checked, underflow cycles %0d",
+               u_env.line_frame, u_env.disp_line_index, sb.cycle, sb.pixels_checked,
+               sb.underflow_cycles[0] + sb.underflow_cycles[1]);
+      $fflush();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Scene
   // ---------------------------------------------------------------------------
   // An opaque wall behind everything covers both eyes, and a translucent
