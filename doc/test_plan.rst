@@ -316,6 +316,10 @@ Every test prints FIGURE lines with the values in the following table, whether i
      - Smallest and largest over the slices whose first pixel arrived in its slot
    * - counter values
      - Each counter with its expected range
+   * - busiest slice
+     - Read beats over cycles in the busiest 32 displayed lines of the produced frame (top_uc4_dense_load)
+   * - first underflow, UNDERFLOW lines
+     - Display slot at which an underflow cycle was counted (top_uc4_dense_load, top_full_frame)
 
 7. Interpretations
 ==================

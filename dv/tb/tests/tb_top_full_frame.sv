@@ -52,6 +52,25 @@ module tb_top_full_frame #(
     end
   end
 
+  // Underflow cycles, each at the slot on the display when the count moves
+  int underflow_seen[EYES] = '{0, 0};
+
+  always @(posedge u_env.clk) begin
+    for (int e = 0; e < EYES; e++) begin
+      if (sb.underflow_cycles[e] != underflow_seen[e]) begin
+        underflow_seen[e] = sb.underflow_cycles[e];
+        if (underflow_seen[e] <= 20)
+          $display(
+              "UNDERFLOW eye %0d near pixel (%0d, %0d) at cycle %0d",
+              e,
+              u_env.slot_col,
+              u_env.slot_row,
+              sb.cycle
+          );
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Scene
   // ---------------------------------------------------------------------------
