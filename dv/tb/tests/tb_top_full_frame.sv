@@ -41,7 +41,7 @@ module tb_top_full_frame #(
   // ---------------------------------------------------------------------------
   // Progress
   // ---------------------------------------------------------------------------
-  // The run takes about an hour, so every fifth slice prints where it is
+  // Every fifth slice prints where the long run is
   always @(posedge u_env.clk) begin
     if (u_env.disp_line_start === 1'b1 && int'(u_env.disp_line_index) % 160 == 0 &&
         int'(u_env.disp_line_index) < HEIGHT) begin
@@ -49,6 +49,20 @@ module tb_top_full_frame #(
                u_env.line_frame, u_env.disp_line_index, sb.cycle, sb.pixels_checked,
                sb.underflow_cycles[0] + sb.underflow_cycles[1]);
       $fflush();
+    end
+  end
+
+  // The scoreboard keeps a frame's row pairs until the frame ends, which at
+  // full size outgrows the machine's memory. Each row pair is released once
+  // the display has passed it, and a late lane sample rebuilds it.
+  always @(posedge u_env.clk) begin
+    longint key;
+    if (u_env.disp_line_start === 1'b1 && int'(u_env.disp_line_index) >= 4 &&
+        int'(u_env.disp_line_index) <= HEIGHT + 2 && u_env.disp_line_index[0] == 1'b0) begin
+      for (int e = 0; e < EYES; e++) begin
+        key = (longint'(u_env.line_frame) * 2 + e) * 4096 + int'(u_env.disp_line_index) - 4;
+        if (sb.rowpair.exists(key)) sb.rowpair.delete(key);
+      end
     end
   end
 
