@@ -96,6 +96,8 @@ A test is registered by one line of ``dv/tests.list``. Lines that start with ``#
    * - 6 onwards
      - ``NAME=VALUE`` parameters of the top module and ``+plusargs``, if any
 
+Tests that run too long for every landing are registered in ``dv/tests_long.list`` in the same fields. ``make test`` does not read that list, and ``make test-<name>`` runs any test of either list. A test of the long list has a wall-clock limit of ``LONG_TIMEOUT``, 14,400 s by default, whether or not it is a known failure.
+
 4.2 Results
 -----------
 
