@@ -22,7 +22,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - A cylinder whose radius does not contain the eye is listed in every cell
      - The projected bounding-volume test of the architecture is not built. The listing is conservative, so no pixel is lost, but such a cylinder takes a place in every cell and can push out a real layer.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
-     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses the last slots of the first row of slices that meet the panel, between rows 576 and 1,440 (the first near pixel (1756, 576)). That gives 30 underflow cycles and 5,139 background slots against a target of 0. The left eye has none. The right eye's transforms are written after the left eye's, and the slice setup takes 1,938 cycles against its 1,400-cycle budget, so the right eye starts its first row pair with little more than the 1,515-cycle head start, and the first misses on the panel's lines take the rest. With the lead at 4,800 cycles and a pose window of 200 the right eye still gave 8 underflow cycles. Every produced pixel was within 1 LSB of the model.
+     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses the last slots of the first row of slices that meet the panel, between rows 576 and 1,440 (the first near pixel (1756, 576)). That gives 30 underflow cycles and 5,139 background slots against a target of 0. The left eye has none. The likely cause is the head start. The right eye's transforms are written after the left eye's, and the slice setup takes 1,938 cycles against its 1,400-cycle budget, so the right eye starts its first row pair with little more than the 1,515-cycle head start, and the first misses on the panel's lines take the rest. With the lead at 4,800 cycles and a pose window of 200 the right eye still gave 8 underflow cycles. Every produced pixel was within 1 LSB of the model.
    * - CI runs lint, test and elab only
      - Coverage (``make coverage``), formal proofs (``make formal``) and mutants (``make mutants``) run outside CI, although every unit now runs at the top level. Line and branch coverage has not been measured against the 90% target over the whole suite, and the test plan's cover points are printed per test but not merged.
    * - Three mutants survive (``make mutants``)
