@@ -20,7 +20,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
      - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, with slow memory and read backpressure, give 4 underflow cycles against a target of 0. The first row pair of the frame misses its slots from about pixel (65, 0), and the rest of the frame shows the background (130,162 slots), because the engine is no faster than the bus and late pixels are discarded. The scene reads 20.45 bytes per pixel, about 1.7 times the texels in view, so the bus is 87.0% occupied over the frame and 90.2% over rows 0 to 31, with 128 reads outstanding, while the memory model leaves R idle on 10% of cycles. Without read backpressure (plusargs ``+r_gap=0 +ar_stall=0``) the scene reads 22.67 bytes per pixel at 96.5% occupancy and the first row pair is late in the same way. The architecture's budget puts this density at about 80% of the bus. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
-     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses the last slots of the first row of slices that meet the panel, between rows 576 and 1,440 (the first near pixel (1756, 576)). That gives 30 underflow cycles and 5,139 background slots against a target of 0. The left eye has none. The likely cause is the head start. The right eye's transforms are written after the left eye's, and the slice setup takes 1,938 cycles against its 1,400-cycle budget, so the right eye starts its first row pair with little more than the 1,515-cycle head start, and the first misses on the panel's lines take the rest. With the lead at 4,800 cycles and a pose window of 200 the right eye still gave 8 underflow cycles. Every produced pixel was within 1 LSB of the model.
+     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses the last slots of the first row of slices that meet the panel, between rows 576 and 1,280 (the first near pixel (1757, 576)). That gives 32 underflow cycles and 5,095 background slots against a target of 0. The left eye has none. The likely cause is the head start. The right eye's transforms are written after the left eye's, and the slice setup takes 1,938 cycles against its 1,400-cycle budget, so the right eye starts its first row pair with little more than the 1,515-cycle head start, and the first misses on the panel's lines take the rest. With the lead at 4,800 cycles and a pose window of 200, a run before the binner's two-stage edge products still gave 8 underflow cycles in the right eye, against 30 at the 4,500-cycle lead. Every produced pixel was within 1 LSB of the model.
    * - CI runs lint, test and elab only
      - Coverage (``make coverage``), formal proofs (``make formal``) and mutants (``make mutants``) run outside CI, although every unit now runs at the top level. Line and branch coverage has not been measured against the 90% target over the whole suite, and the test plan's cover points are printed per test but not merged.
    * - Three mutants survive (``make mutants``)
