@@ -5,7 +5,7 @@ Silvester-LCE Design Review
 1. Findings
 ===========
 
-The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, and the protocol models added M1 to M3. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
+The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, the protocol models added M1 to M3, and the top-level geometry tests added V1. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -45,7 +45,7 @@ The plan was reviewed before design work by readers who had only the requirement
      - A floor quad whose horizon crosses a slice, or a wide cylinder seen from near its axis, is listed in cells it does not cover and pushes out a real layer.
      - High
      - Quads are clipped at a near plane, projected and tested with separating axes. Cylinders are tested by the clipped, projected bound of a box around the arc, and from inside also by angle and height range.
-     - binner_lanes4 (floor quad, rotated quads, wide cylinder beside four layers), binner_outside (cylinders seen from outside, the eye on and across the radius, cylinders partly behind the eye)
+     - binner_lanes4 (floor quad, rotated quads, wide cylinder beside four layers), binner_outside (cylinders seen from outside, the eye on and across the radius, cylinders partly behind the eye), top_quad_edge_behind (floor and wall across the eye plane), top_cylinders_beside_stack (drum and wall clear of a stack of four)
    * - R7
      - A magnified panel where one line serves many quads: counts that rose per lookup and fell per sample went below zero.
      - High
@@ -130,7 +130,7 @@ The plan was reviewed before design work by readers who had only the requirement
      - At a cylinder's opening one quad hits both the near and the far surface, and the derivative across them picks a tiny level.
      - Medium
      - Derivatives are taken only between pixels on the same surface, with a level per surface.
-     - lane_geometry (cylinders with the eye outside, per-surface derivatives)
+     - lane_geometry (cylinders with the eye outside, per-surface derivatives), top_uc3_random_cylinders (drums with their openings turned at random)
    * - M1
      - A hit on a line filled long ago carried that fill's sequence number, which the release count lapped, so the FIFO head waited forever.
      - High
@@ -146,3 +146,8 @@ The plan was reviewed before design work by readers who had only the requirement
      - High
      - That hit becomes a miss.
      - ``make model`` (tag_pipeline), ``make formal`` (slv_fetch_tag), fetch_default
+   * - V1
+     - A wall of radius 2 m seen from 0.7 m off its axis and 1.972 m above its rim: cell (5, 6) of the left eye has its corner rays 9 mm above the rim, so the range test rules the wall out, yet eight pixel centres of the cell's bottom row hit it, because the depth to the far side peaks between the corner rays.
+     - Medium
+     - The height range also takes the heights where the corner rays cross the vertical plane that touches the cylinder at corner 0's far hit, which bound every ray of the cell. A cell whose corners do not all face that plane is listed.
+     - top_cylinder_rim, binner_lanes4 (wall seen from above its rim)

@@ -39,6 +39,9 @@ The parts of the testbench are listed in the following table. All of them sit in
    * - slv_tb_lane_probe.sv
      - Lane probe
      - Level and texel position of every lane sample
+   * - tests/tb_geom_image_check.sv
+     - Image check
+     - Layer, level, texel and line of every lane sample inside the layer's own mip chain, samples counted per layer, used by the geometry tests
    * - slv_tb_env.sv
      - Harness
      - Clocks, resets, the block, the models, scene helpers, counter checks, verdict
@@ -74,7 +77,7 @@ The model computes every output pixel of a produced frame and, for each kept lay
      - Bilinear interpolation of the grid words read back from the memory model
    * - Binning
      - 10
-     - Listing, opaque culling, four kept layers per cell, range of drops
+     - Listing from pixel-centre hits and from the separation of the quad's clipped polygon, the cylinder's clipped box bound and, for an eye inside the radius, its angle and height range, then opaque culling, four kept layers per cell, range of drops
    * - Intersection
      - 9.2, 9.3
      - Plane solve for quads, nearest inside root for cylinders
@@ -106,6 +109,8 @@ Where the specification lets a result vary, the model gives every allowed result
      - The listing may go either way, so the expected drops are a range
    * - Eye within 2^-20 r^2 of a cylinder's inside threshold
      - Only the box test's separation decides that the cylinder must not be listed
+   * - A corner ray of a cell within 10^-6 r |d_xz| of edge-on to the range test's tangent plane
+     - The range test's separation is zero, because rounding may find that corner edge-on
    * - Grid rows whose read failed
      - Rays are unknown, so tests that fail grid reads pause the pixel and sample checks for that frame
    * - Opaque cover within 2% of the rectangle's edge at a cell corner
@@ -268,6 +273,22 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Eight translucent panels across a band of rows over an opaque backdrop at LANES_PER_EYE 2, then the backdrop and one panel from the next frame
      - Background in the skipped slots, UNDERFLOW and LATE_SLICES as predicted, every slot in place, no slot filled in the next frame
      - R13, R4
+   * - top_cylinders_beside_stack
+     - Four translucent quads stacked over the upper left of the view and, at higher indices, a drum of 4 radians seen from 2.5 m low on the right and a wall of 2.2 radians around the viewer from about 15 degrees right of ahead to behind
+     - Neither cylinder is listed in the stacked cells, no quad pixel changes, both drop counters exactly zero as the model predicts
+     - Use case 3, use case 4, R6
+   * - top_uc3_random_cylinders, top_uc3_random_cylinders_s2, top_uc3_random_cylinders_s3
+     - Per seed, an opaque wall of just under 2 pi with its seam near straight ahead, a translucent wall of any angle with its seam anywhere, both around a viewer up to 0.55 radii off the axis, and two drums seen from outside with tilted axes, random formats and LOD bias, head turns up to 5 degrees and 4 cm per slice, seeds 1 to 3
+     - Cylinder intersection on both surfaces, seam wrap, level of every lane sample, every sample inside its layer's image, seam crossings and far-side hits printed per layer
+     - Use case 3, S6
+   * - top_cylinder_rim
+     - A head-locked wall of 3 radians, radius 2 m and height 0.8 m, with the eyes 0.7 m off its axis and 1.972 m above its rim
+     - The wall is listed in cell (5, 6) of the left eye, where its corner rays pass 9 mm above the rim and eight pixel centres of the bottom row hit it
+     - R6, listing of a cylinder seen from inside
+   * - top_quad_edge_behind
+     - Two head-locked quads in the vertical planes through the eye centres, a quad wholly behind the viewer facing it, an opaque floor and a translucent wall that both cross the eye plane
+     - No sample of a quad by the eye that lies in its plane, none of the quad behind, pixels against the model where a quad is clipped at the near plane, every sample inside its layer's image
+     - Quad corner cases, R6
    * - top_regs, top_regs_layers4
      - Register map at 16 and at 4 layers
      - Reset values, implemented bits, byte strobes, PSLVERR on read-only and unmapped offsets, W1C interrupt status, ``irq``, counter reads during a core reset, accesses in the first cycle after each reset
@@ -379,3 +400,4 @@ The specification leaves the following points open, and the testbench takes the 
 - No pose is taken in the first cycle after a core reset, because no window can be open before the core has seen a line start.
 - A take is in its handshake while STATUS reads see TAKE_BUSY. A test places a COMMIT in the middle of the span that such reads saw at the previous take point. APB resets start six cycles after the first read that saw it and come two cycles earlier at each further take, until one is discarded.
 - The transform bank of slice k - 2 is taken as free when the last lane sample of that slice has left both eyes, give or take 400 cycles, so LATE_SLICES is checked as a range around that prediction.
+- For an eye inside a cylinder's radius, the heights reached by a cell's corner rays do not bound the heights of the rays between them, because a ray's depth to the far side peaks inside the cell. The model therefore searches every pixel centre of a cell that the range test misses by less than 1/16 radian or metre, and a hit found there must be listed, as the listing rule of the specification requires.
