@@ -24,8 +24,10 @@ status=$?
 seconds=$(($(date +%s) - start))
 
 reason=""
-if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+if [ "$status" -eq 124 ] || { [ "$status" -eq 137 ] && [ "$seconds" -ge "$limit" ]; }; then
   reason="timed out after ${limit} s"
+elif [ "$status" -eq 137 ]; then
+  reason="killed after ${seconds} s"
 elif [ "$status" -ne 0 ]; then
   reason="exit status $status"
 elif grep -q '^FAIL' sim.log; then
