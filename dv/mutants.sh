@@ -10,7 +10,10 @@ set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants.tsv
+known=$root/dv/mutants_known.tsv
 folder=$root/build/mutants
+jobs=${NPROC:-$(nproc)}
+EQUIVALENCE_TIMEOUT=${EQUIVALENCE_TIMEOUT:-900}
 
 # -----------------------------------------------------------------------------
 # Fault operators, in the sed syntax of one substitution each
@@ -57,18 +60,43 @@ replace_line() {
   mv "$target.new" "$target"
 }
 
-# Reads the file list with the file's module as top
+# The file's module elaborates with the design, and the test's own sources
+# elaborate wherever they did before the fault
 builds() {
-  local copy=$1 file=$2
-  slang -q -F "$copy/rtl/slv_rtl.f" --top "$(basename "$file" .sv)" >/dev/null 2>&1
+  local copy=$1 file=$2 test=${3:-}
+  slang -q -F "$copy/rtl/slv_rtl.f" --top "$(basename "$file" .sv)" >/dev/null 2>&1 || return 1
+  [ -n "$test" ] || return 0
+  test_elaborates "$root" "$test" || return 0
+  test_elaborates "$copy" "$test"
+}
+
+test_elaborates() {
+  local tree=$1 test=$2
+  local top sources parameters
+  top=$(awk -v name="$test" '$1 == name { print $2 }' "$tree/dv/tests.list")
+  [ -n "$top" ] || return 1
+  mapfile -t sources < <(awk -v name="$test" '$1 == name { print $3 }' "$tree/dv/tests.list" |
+    tr ',' '\n' | grep -v '\.c$' | sed -e "s|^\(.*\.f\)$|-F\n$tree/\1|; t; s|^|$tree/|")
+  mapfile -t parameters < <(awk -v name="$test" \
+    '$1 == name { for (i = 6; i <= NF; i++) if ($i !~ /^\+/) print "-G" $i }' "$tree/dv/tests.list")
+  slang -q --timescale 1ns/1ps "${sources[@]}" --top "$top" "${parameters[@]}" >/dev/null 2>&1
+}
+
+# Next free row number
+next_id() {
+  awk -F '\t' '$1 ~ /^[0-9]+$/ && $1 > last { last = $1 } END { print last + 1 }' "$table"
+}
+
+# Rows of the table, without comments and the heading
+rows() {
+  awk -F '\t' '!/^#/ && $1 ~ /^[0-9]+$/' "$table"
 }
 
 draw() {
   local test=$1 count=$2
   shift 2
-  [ -f "$table" ] || printf 'id\tfile\tline\ttest\told\tnew\n' >"$table"
   local next scratch
-  next=$(wc -l <"$table")
+  next=$(next_id)
   scratch=$(mktemp -d)
   cp -r "$root/rtl" "$scratch/"
 
@@ -98,12 +126,15 @@ draw() {
 # -----------------------------------------------------------------------------
 # One row in its own copy of the repository
 # -----------------------------------------------------------------------------
+# The status is one of: caught, survived, equivalent, not equivalent, no build,
+# timed out, line gone. Only a test that ran to its own verdict can catch.
 run_row() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
   local copy=$folder/$id
   rm -rf "$copy"
   mkdir -p "$copy"
   git -C "$root" archive HEAD | tar -x -C "$copy"
+  local start=$SECONDS
 
   # A line that has moved is found again by its text, if that text is unique
   local status matches
@@ -115,32 +146,99 @@ run_row() {
     status="line gone"
   else
     replace_line "$copy/$file" "$line" "$new" "$copy/$file"
-    if ! builds "$copy" "$file"; then
+    if ! builds "$copy" "$file" "$test"; then
       status="no build"
-    elif make -C "$copy" --no-print-directory "test-$test" >"$copy/test.log" 2>&1; then
-      status="survived"
     else
-      status="caught"
+      make -C "$copy" --no-print-directory "test-$test" >"$copy/test.log" 2>&1
+      local result reason
+      result=$(cat "$copy/build/test/$test/result" 2>/dev/null)
+      reason=$(cut -d' ' -f4- <<<"$result")
+      case $result in
+        PASS*) status="survived" ;;
+        FAIL*"timed out"*) status="timed out" ;;
+        FAIL*) status="caught" ;;
+        *) status="no result" ;;
+      esac
+      if [ "$status" = survived ] && [ "$(known_verdict "$id")" = equivalent ]; then
+        prove_equivalent "$copy" "$file" "$id" && status="equivalent" || status="not equivalent"
+      fi
     fi
   fi
   echo "$status" >"$copy/status"
+  echo "$line" >"$copy/line"
+  echo "$((SECONDS - start))" >"$copy/seconds"
+}
+
+# Verdict of a row in the companion list, if it has one
+known_verdict() {
+  awk -F '\t' -v id="$1" '$1 == id { print $2 }' "$known"
+}
+
+# Sequential equivalence of the faulty unit with the original, at the
+# parameters of the row's test, by SymbiYosys through eqy
+prove_equivalent() {
+  local copy=$1 file=$2 id=$3
+  local top parameters sources
+  top=$(basename "$file" .sv)
+  parameters=$(awk -F '\t' -v id="$id" '$1 == id { print $4 }' "$known")
+  sources=$(sed -e 's|^|rtl/|' "$root/rtl/slv_rtl.f" | tr '\n' ' ')
+  local design
+  {
+    for design in gold gate; do
+      local tree=$root
+      [ "$design" = gate ] && tree=$copy
+      echo "[$design]"
+      echo "read_slang $(sed -e "s|rtl/|$tree/rtl/|g" <<<"$sources") --top $top $parameters"
+      echo "prep -top $top"
+      echo
+    done
+    echo "[strategy sat]"
+    echo "use sat"
+    echo "depth 5"
+  } >"$copy/equivalence.eqy"
+  (cd "$copy" && TMPDIR=/tmp timeout "$EQUIVALENCE_TIMEOUT" eqy -f equivalence.eqy >equivalence.log 2>&1) &&
+    grep -q 'DONE (PASS' "$copy/equivalence.log"
 }
 
 run() {
   mkdir -p "$folder"
   local ids=("$@")
-  awk -F '\t' 'NR > 1' "$table" | while IFS=$'\t' read -r id file line test old new; do
+  rows | while IFS=$'\t' read -r id file line test old new; do
     if [ "${#ids[@]}" -eq 0 ] || [[ " ${ids[*]} " == *" $id "* ]]; then
       printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
     fi
-  done | xargs -0 -n 6 -P "$(nproc)" bash -c "$(declare -f run_row replace_line builds); folder=$folder root=$root run_row \"\$@\"" _
+  done | xargs -0 -n 6 -P "$jobs" bash -c "$(declare -f run_row replace_line builds test_elaborates known_verdict prove_equivalent); folder=$folder root=$root known=$known EQUIVALENCE_TIMEOUT=$EQUIVALENCE_TIMEOUT run_row \"\$@\"" _
 
-  printf '%-4s %-34s %-22s %-10s %s\n' id line test status fault
-  awk -F '\t' 'NR > 1' "$table" | while IFS=$'\t' read -r id file line test old new; do
-    [ -f "$folder/$id/status" ] || continue
-    printf '%-4s %-34s %-22s %-10s %s  ->  %s\n' "$id" "$file:$line" "$test" \
-      "$(cat "$folder/$id/status")" "$old" "$new"
-  done
+  # Every row must be caught or proved equivalent, unless the companion list
+  # names it a known survivor or waives it
+  local failed=0 counted=0 status verdict summary
+  printf '%-4s %-36s %-22s %-14s %5s  %s\n' id line test status time fault
+  while IFS=$'\t' read -r id file line test old new; do
+    if [ "${#ids[@]}" -ne 0 ] && [[ " ${ids[*]} " != *" $id "* ]]; then
+      continue
+    fi
+    counted=$((counted + 1))
+    status=$(cat "$folder/$id/status" 2>/dev/null || echo "no result")
+    verdict=$(known_verdict "$id")
+    summary=$status
+    case $status in
+      caught | equivalent) ;;
+      survived)
+        case $verdict in
+          survives) summary="survived, known" ;;
+          waived) summary="survived, waived" ;;
+          *) failed=$((failed + 1)) ;;
+        esac
+        ;;
+      *) failed=$((failed + 1)) ;;
+    esac
+    printf '%-4s %-36s %-22s %-14s %4ss  %s  ->  %s\n' "$id" \
+      "$file:$(cat "$folder/$id/line" 2>/dev/null || echo "$line")" "$test" "$summary" \
+      "$(cat "$folder/$id/seconds" 2>/dev/null || echo '?')" "$old" "$new"
+    [ "$summary" = "line gone" ] && echo "error: row $id: no line of $file holds its old text, or more than one does"
+  done < <(rows)
+  echo "mutants: $((counted - failed)) of $counted rows caught, proved equivalent, known or waived"
+  [ "$failed" -eq 0 ]
 }
 
 case ${1:-} in
