@@ -96,37 +96,54 @@ comma := ,
 # -----------------------------------------------------------------------------
 # Line and branch coverage
 # -----------------------------------------------------------------------------
-# Every registered test is built again by Verilator with coverage points, and
-# the points in rtl/ outside the checkers are summed. No threshold is set yet.
-VERILATOR_COVER := verilator --binary --timing --assert --coverage-line --quiet \
-                   -Wno-fatal -Wno-lint -Wno-style -j 2
+# Tests with the same top, sources and parameters share one Verilator build,
+# named after the first of them, and each test runs on it with its own seed
+# and plusargs. C++ is compiled at -O1 in many small files, which builds
+# faster than Verilator's default and still runs at nearly full speed, and
+# ccache keeps the Verilator runtime, which every build compiles alike.
+COVER_TARGET     := 90
+COVER_EXCLUSIONS := dv/coverage_exclusions.tsv
+COVER_POINTS     := dv/cover_points.tsv
+COVER_TESTS      ?= $(TESTS)
+VERILATOR_COVER  := verilator --binary --timing --assert --coverage-line --quiet \
+                    -Wno-fatal -Wno-lint -Wno-style --prefix Vsim --build-jobs 1 \
+                    --output-split 20000 --output-split-cfuncs 2000 \
+                    -MAKEFLAGS "OBJCACHE=ccache OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# test:build pairs
+COVER_BUILDS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { key = $$2 " " $$3; \
+                  for (i = 6; i <= NF; i++) if ($$i !~ /^\+/) key = key " " $$i; \
+                  if (!(key in first)) first[key] = $$1; print $$1 ":" first[key] }' $(TEST_LIST))
+cover_build = $(patsubst $1:%,%,$(filter $1:%,$(COVER_BUILDS)))
+COVER_DIR   := $(BUILD)/coverage
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 
 coverage:
-	@rm -rf $(BUILD)/coverage
-	@$(MAKE) --no-print-directory -k -j$(NPROC) $(TESTS:%=$(BUILD)/coverage/%/coverage.dat) || true
-	@verilator_coverage --write $(BUILD)/coverage/all.dat $(BUILD)/coverage/*/coverage.dat
-	@grep -a -E "^# |f.$(CURDIR)/rtl/" $(BUILD)/coverage/all.dat \
-	  | grep -a -v "f.$(CURDIR)/rtl/check/" >$(BUILD)/coverage/rtl.dat
-	@echo "coverage of rtl/, annotated sources in $(BUILD)/coverage/annotated:"
-	@verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/rtl.dat \
-	  | grep -E '^ *(line|branch) '
+	@rm -rf $(COVER_DIR)
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(COVER_TESTS:%=$(COVER_DIR)/run/%/coverage.dat) || true
+	@for step in build run; do \
+	  cat $(COVER_DIR)/$$step/*/seconds 2>/dev/null | awk -v step=$$step \
+	    '{ sum += $$1; if ($$1 > most) most = $$1 } END { printf "coverage: %d %ss, %d s in all, longest %d s\n", NR, step, sum, most }'; \
+	done
+	@dv/coverage.py $(COVER_TARGET) $(COVER_EXCLUSIONS) $(COVER_POINTS) $(COVER_DIR)/report.txt \
+	  $(COVER_TESTS:%=$(COVER_DIR)/run/%/coverage.dat) -- $(COVER_TESTS:%=$(COVER_DIR)/run/%/sim.log)
 
-$(BUILD)/coverage/%/coverage.dat: FORCE
-	@rm -rf $(@D) && mkdir -p $(@D)
-	@cd $(@D) && $(VERILATOR_COVER) \
+$(COVER_DIR)/build/%/obj_dir/Vsim:
+	@mkdir -p $(COVER_DIR)/build/$*
+	@start=$$(date +%s); cd $(COVER_DIR)/build/$* && $(VERILATOR_COVER) \
 	  $(foreach s,$(subst $(comma), ,$(call test_field,$*,3)),$(if $(filter %.f,$s),-F $(abspath $s),$(abspath $s))) \
 	  --top-module $(call test_field,$*,2) $(addprefix -G,$(filter-out +%,$(call test_field,$*,6,99))) \
-	  >build.log 2>&1 || { echo "coverage $*: build failed, log in $(@D)/build.log"; exit 1; }
-	@cd $(@D) && timeout $(TEST_TIMEOUT) ./obj_dir/V$(call test_field,$*,2) \
-	  +verilator+seed+$(call test_field,$*,4) $(filter +%,$(call test_field,$*,6,99)) >sim.log 2>&1; \
-	  echo "coverage $*: $$(grep -m1 -E '^(PASS|FAIL)' sim.log || echo 'no result line')"
+	  >build.log 2>&1 || { echo "coverage build $*: failed, log in $(COVER_DIR)/build/$*/build.log"; exit 1; }; \
+	  echo $$(( $$(date +%s) - start )) >$(CURDIR)/$(COVER_DIR)/build/$*/seconds
 
-# -----------------------------------------------------------------------------
-# Mutants
-# -----------------------------------------------------------------------------
-# Runs every fault of dv/mutants.tsv against its test. Not part of CI yet.
-mutants:
-	@dv/mutants.sh run
+.SECONDEXPANSION:
+$(COVER_DIR)/run/%/coverage.dat: $(COVER_DIR)/build/$$(call cover_build,$$*)/obj_dir/Vsim
+	@mkdir -p $(@D)
+	@start=$$(date +%s); cd $(@D) && timeout $(TEST_TIMEOUT) $(CURDIR)/$< \
+	  +verilator+seed+$(call test_field,$*,4) +verilator+coverage+file+coverage.dat \
+	  $(filter +%,$(call test_field,$*,6,99)) >sim.log 2>&1 </dev/null; status=$$?; \
+	  echo $$(( $$(date +%s) - start )) >seconds; \
+	  echo "coverage run $*: $$(grep -m1 -E '^(PASS|FAIL)' sim.log || echo "no result line, exit status $$status")"
 
 # -----------------------------------------------------------------------------
 # Elaboration check
@@ -149,7 +166,7 @@ elab-lib:
 # One proof per task of a .sby file in formal/, all run in parallel. A proof
 # passes only on a PASS, so a failure, an error or an undecided result fails
 # the target. Yosys's ABC needs a short TMPDIR.
-FORMAL_TASKS   := slv_fetch_tag.prove slv_fifo.flops slv_fifo.flops_pow2 slv_fifo.ram \
+FORMAL_TASKS   := slv_fetch_tag.lines4 slv_fetch_tag.lines8 slv_fifo.flops slv_fifo.flops_pow2 slv_fifo.ram \
                   slv_handshake.prove slv_rr_arbiter.three slv_rr_arbiter.nine \
                   slv_stream_out.prove slv_stream_out.order
 FORMAL_TIMEOUT ?= 600
