@@ -126,7 +126,7 @@ coverage:
 	    '{ sum += $$1; if ($$1 > most) most = $$1 } END { printf "coverage: %d %ss, %d s in all, longest %d s\n", NR, step, sum, most }'; \
 	done
 	@dv/coverage.py $(COVER_TARGET) $(COVER_EXCLUSIONS) $(COVER_POINTS) $(COVER_DIR)/report.txt \
-	  $(COVER_TESTS:%=$(COVER_DIR)/run/%/coverage.dat) -- $(COVER_TESTS:%=$(COVER_DIR)/run/%/sim.log)
+	  $(COVER_TESTS:%=$(COVER_DIR)/run/%/coverage.dat) -- $(TESTS:%=$(BUILD)/test/%/sim.log)
 
 $(COVER_DIR)/build/%/obj_dir/Vsim:
 	@mkdir -p $(COVER_DIR)/build/$*

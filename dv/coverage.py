@@ -2,7 +2,7 @@
 # =============================================================================
 # coverage.py : merged line, branch and cover point report
 # =============================================================================
-"""Usage: dv/coverage.py TARGET EXCLUSIONS COVER_POINTS REPORT DAT... -- LOG...
+"""Usage: dv/coverage.py TARGET EXCLUSIONS COVER_POINTS REPORT DAT... -- TEST_LOG...
 
 Exits non-zero when the line or branch figure of rtl/ is below TARGET percent,
 when a required cover point was not reached, or when an input cannot be read.
@@ -103,7 +103,7 @@ def read_cover_hits(logs):
     for name in logs:
         path = Path(name)
         if not path.is_file():
-            fail(f"{name} is missing")
+            fail(f"{name} is missing, so the cover points cannot be merged (make test writes it)")
         for text in path.read_text(errors="replace").splitlines():
             match = re.match(r"^COVER (.*\S)\s+(\d+)$", text)
             if match:
