@@ -3,7 +3,8 @@
 # =============================================================================
 
 [tasks]
-prove
+lines4
+lines8
 
 [options]
 mode prove
@@ -13,7 +14,8 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang slv_pkg.sv slv_fifo.sv slv_fetch_tag.sv slv_fetch_fill.sv slv_fetch_tag_props.sv --top slv_fetch_tag_props
+lines4: read_slang slv_pkg.sv slv_fifo.sv slv_fetch_tag.sv slv_fetch_fill.sv slv_fetch_tag_props.sv --top slv_fetch_tag_props -G SLICE_LINES=4 -G LINE_VALUES_W=3
+lines8: read_slang slv_pkg.sv slv_fifo.sv slv_fetch_tag.sv slv_fetch_fill.sv slv_fetch_tag_props.sv --top slv_fetch_tag_props -G SLICE_LINES=8 -G LINE_VALUES_W=4
 prep -top slv_fetch_tag_props
 
 [files]

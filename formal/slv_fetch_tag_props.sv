@@ -399,6 +399,7 @@ module slv_fetch_tag_props
   // The shadow state and the design state agree entry by entry, which makes
   // every property above inductive.
   localparam int unsigned ORDER_PTR_W = (SLICE_LINES > 1) ? $clog2(SLICE_LINES) : 1;
+  localparam int unsigned ORDER_RAM_DEPTH = 16;
 
   localparam int unsigned SUM_W = PENDING_W + SLOT_W + 1;
 
@@ -433,9 +434,6 @@ module slv_fetch_tag_props
       assert (!u_tag.victim_valid_q ||
               (!queued[u_tag.victim_q] && (pending_now[u_tag.victim_q] == '0)));
       i_order_count : assert (u_fill.u_order_fifo.count == queue_count_q);
-      i_order_pointers :
-      assert (u_fill.u_order_fifo.g_flops.wr_ptr_q ==
-              u_fill.u_order_fifo.g_flops.rd_ptr_q + ORDER_PTR_W'(queue_count_q));
       if (!look_valid_s2) begin
         i_match_idle : assert (u_tag.match_s2 == '0);
       end
@@ -447,16 +445,78 @@ module slv_fetch_tag_props
       if (rst_n && (QUEUE_W'(entry) < queue_count_q)) begin
         i_entry_number :
         assert (u_tag.needed_q[queue_q[entry]] == released_q + FETCH_SEQ_W'(entry + 1));
-        i_entry_order :
-        assert (u_fill.u_order_fifo.g_flops.slot_q[u_fill.u_order_fifo.g_flops.rd_ptr_q +
-                                                    ORDER_PTR_W'(entry)] ==
-                FETCH_SLOT_W'(queue_q[entry]));
       end
     end
     for (genvar later = entry + 1; later < SLICE_LINES; later++) begin : g_later
       always_comb begin
         if (rst_n && (QUEUE_W'(later) < queue_count_q)) begin
           i_entry_distinct : assert (queue_q[entry] != queue_q[later]);
+        end
+      end
+    end
+  end
+
+  // Order queue of the fill unit, in register or RAM storage
+  if (SLICE_LINES < ORDER_RAM_DEPTH) begin : g_order_flops
+    always_comb begin
+      if (rst_n) begin
+        i_order_pointers :
+        assert (u_fill.u_order_fifo.g_flops.wr_ptr_q ==
+                u_fill.u_order_fifo.g_flops.rd_ptr_q + ORDER_PTR_W'(queue_count_q));
+      end
+    end
+    for (genvar entry = 0; entry < SLICE_LINES; entry++) begin : g_entry
+      always_comb begin
+        if (rst_n && (QUEUE_W'(entry) < queue_count_q)) begin
+          i_entry_order :
+          assert (u_fill.u_order_fifo.g_flops.slot_q[u_fill.u_order_fifo.g_flops.rd_ptr_q +
+                                                      ORDER_PTR_W'(entry)] ==
+                  FETCH_SLOT_W'(queue_q[entry]));
+        end
+      end
+    end
+  end else begin : g_order_ram
+    // Entries sit in the head queue first, then in the read under way, then
+    // in the RAM from its read pointer on
+    logic [QUEUE_W-1:0] head_count;
+    logic [QUEUE_W-1:0] ram_first;
+
+    assign head_count = QUEUE_W'(u_fill.u_order_fifo.g_ram.head_count_q);
+    assign ram_first  = head_count + QUEUE_W'(u_fill.u_order_fifo.g_ram.read_pending_q);
+
+    always_comb begin
+      if (rst_n) begin
+        i_order_split :
+        assert ((QUEUE_W + 1)'(ram_first) + (QUEUE_W + 1)'(u_fill.u_order_fifo.g_ram.ram_count_q) ==
+                (QUEUE_W + 1)'(queue_count_q));
+        i_head_room : assert (ram_first <= QUEUE_W'(2));
+        i_head_pointers :
+        assert (u_fill.u_order_fifo.g_ram.head_wr_ptr_q ==
+                (u_fill.u_order_fifo.g_ram.head_rd_ptr_q ^ head_count[0]));
+        i_ram_pointers :
+        assert (u_fill.u_order_fifo.g_ram.ram_wr_ptr_q ==
+                u_fill.u_order_fifo.g_ram.ram_rd_ptr_q +
+                ORDER_PTR_W'(u_fill.u_order_fifo.g_ram.ram_count_q));
+      end
+    end
+    for (genvar entry = 0; entry < SLICE_LINES; entry++) begin : g_entry
+      always_comb begin
+        if (rst_n && (QUEUE_W'(entry) < queue_count_q)) begin
+          if (QUEUE_W'(entry) < head_count) begin
+            i_entry_head :
+            assert (u_fill.u_order_fifo.g_ram.head_slot_q[
+                        u_fill.u_order_fifo.g_ram.head_rd_ptr_q ^ 1'(entry)] ==
+                    FETCH_SLOT_W'(queue_q[entry]));
+          end else if (QUEUE_W'(entry) < ram_first) begin
+            i_entry_read :
+            assert (u_fill.u_order_fifo.g_ram.ram_rd_data == FETCH_SLOT_W'(queue_q[entry]));
+          end else begin
+            i_entry_ram :
+            assert (u_fill.u_order_fifo.g_ram.u_ram.mem[
+                        u_fill.u_order_fifo.g_ram.ram_rd_ptr_q +
+                        ORDER_PTR_W'(QUEUE_W'(entry) - ram_first)] ==
+                    FETCH_SLOT_W'(queue_q[entry]));
+          end
         end
       end
     end
