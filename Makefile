@@ -146,6 +146,13 @@ $(COVER_DIR)/run/%/coverage.dat: $(COVER_DIR)/build/$$(call cover_build,$$*)/obj
 	  echo "coverage run $*: $$(grep -m1 -E '^(PASS|FAIL)' sim.log || echo "no result line, exit status $$status")"
 
 # -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+# Runs every fault of dv/mutants.tsv against its test, one row per core
+mutants:
+	@NPROC=$(NPROC) dv/mutants.sh run
+
+# -----------------------------------------------------------------------------
 # Elaboration check
 # -----------------------------------------------------------------------------
 elab: $(ELAB_BUILDS:%=elab-%) elab-lib
