@@ -5,7 +5,7 @@ Silvester-LCE Build Flow
 1. Overview
 ===========
 
-The Makefile at the top of the repository lints every shipped build, runs the registered tests in the simulator and checks that synthesis can read the design without structural faults. Continuous integration runs ``make lint test elab`` through ``.ci/run``. The tools behind each step, and their versions, are listed in ``tools/README.rst``. Everything a target writes goes below ``build/``, which is never committed.
+The Makefile at the top of the repository lints every shipped build, runs the registered tests in the simulator, checks that synthesis can read the design without structural faults, measures line and branch coverage, runs the formal proofs and runs the mutant table. Continuous integration runs all six steps through ``.ci/run``. The tools behind each step, and their versions, are listed in ``tools/README.rst``. Everything a target writes goes below ``build/``, which is never committed.
 
 2. Targets
 ==========
@@ -26,9 +26,11 @@ The make targets are listed in the following table.
    * - ``unit UNIT=<name>``
      - The same as ``test-<name>``
    * - ``coverage``
-     - Builds every registered test in Verilator with line and branch coverage, runs it and prints the totals over ``rtl/`` outside the checkers
+     - Runs every registered test in Verilator with line and branch coverage, reports each RTL file and fails below 90% or on an unreached cover point (section 4.3)
+   * - ``formal``
+     - Runs every proof of ``formal/`` (``doc/formal.rst``)
    * - ``mutants``
-     - Runs every fault of ``dv/mutants.tsv`` against its test and prints the results
+     - Runs every fault of ``dv/mutants.tsv`` against its test and fails on a survivor that is not listed as known (section 4.4)
    * - ``elab``
      - The synthesis reader checks the default and the smallest build, and each library module, for latches, combinational loops, undriven and multiply driven nets
    * - ``format``
@@ -125,12 +127,16 @@ Each test runs in its own folder ``build/test/<name>/``, where its log is kept a
 4.3 Coverage
 ------------
 
-``make coverage`` builds each registered test again in Verilator with coverage points, runs it with the same seed, arguments and parameters, and merges the results. Only points in ``rtl/`` outside ``rtl/check/`` are counted. The annotated sources are written to ``build/coverage/annotated/``, where ``%00`` marks a line or branch that was reached fewer than ten times. No threshold is applied yet, and a test that fails under Verilator still contributes its points.
+``make coverage`` runs every registered test again in Verilator with line and branch coverage points, with the same seed, arguments and parameters. Tests that share a top module, sources and parameters share one build, which is named after the first of them. C++ is compiled at ``-O1`` in files of about 20,000 statements, and ccache keeps the compiled Verilator runtime between builds in ``build/ccache``. The target prints the number and time of the builds and runs.
+
+``dv/coverage.py`` merges the points of all runs. A point in ``rtl/`` outside ``rtl/check/`` counts as hit when any instance in any run reached it, and the report gives the line and branch figures of each RTL file and of the whole of ``rtl/``. It is written to ``build/coverage/report.txt`` with every missed point. The target fails when either figure is below 90%, when a run left no coverage file (a build that failed, a crash or a time-out), when a line of a coverage file cannot be parsed, when a cover point of the test plan was not reached, or when an exclusion matches no point. A test that fails under Verilator still contributes its points, and its result line is printed.
+
+Points are left out only by a rule of ``dv/coverage_exclusions.tsv``, which gives the file, the exact text of the line and the reason. Code in a generate branch that no test builds has no points in Verilator, so it is neither hit nor missed. The cover points of the test plan are listed in ``dv/cover_points.tsv``. The report sums the COVER lines of all runs for each of them, and a point that need not be reached carries its reason in that file.
 
 4.4 Mutants
 -----------
 
-``dv/mutants.tsv`` holds one-line RTL faults, one a row, with the columns in the following table. Rows are drawn once by ``dv/mutants.sh draw TEST COUNT FILE...``, which picks COUNT lines at random among the lines of the files that a fault operator can change, and gives each line a fault from a fixed list of operators (comparison, logic and arithmetic operators swapped, a constant bit flipped, a negation dropped, or a value forced to zero). A fault that no longer builds is not drawn. The table is committed before its rows are run, and later draws only add rows.
+``dv/mutants.tsv`` holds one-line RTL faults, one a row. They are deliberate faults that measure the tests and never enter the product. The columns are given in the following table. Rows are drawn once by ``dv/mutants.sh draw TEST COUNT FILE...``, which picks COUNT lines with ``shuf`` among the lines of the files that a fault operator can change, and gives each line a fault from a fixed list of operators (comparison, logic and arithmetic operators swapped, a constant bit flipped, a negation dropped, or a value forced to zero). A fault that does not build is not drawn. The table is committed before its rows are run, later draws only add rows, and a row leaves the table only when its fault no longer builds or its line is gone.
 
 .. list-table::
    :header-rows: 1
@@ -146,7 +152,34 @@ Each test runs in its own folder ``build/test/<name>/``, where its log is kept a
    * - old, new
      - Text of the line before and after the fault, without indentation
 
-``make mutants`` applies each fault to its own copy of the repository under ``build/mutants/<id>/`` and runs its test there. A line that has moved is found again by its text where that text occurs once in the file. A row is reported as caught, survived, no build, or line gone (no line holds the old text). The target is not part of continuous integration yet.
+``make mutants`` applies each fault to its own copy of the committed tree under ``build/mutants/<id>/`` and runs its test there, one row per core. The old text is looked for at the row's line, and where the line has moved, at the one line of the file that holds exactly that text. Each row ends with one of the statuses in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Meaning
+     - Fails the target
+   * - caught
+     - The test ran and failed by a check, an assertion or its cycle watchdog
+     - No
+   * - survived
+     - The test passed
+     - Yes, unless ``dv/mutants_known.tsv`` lists the row as a known survivor or waives it
+   * - equivalent, not equivalent
+     - The row is listed as equivalent, survived its test, and the equivalence check (eqy) proved or failed to prove the faulty unit equal to the original at the listed parameters
+     - Only when not proved
+   * - no build
+     - The faulty file's module or the test's own sources no longer elaborate in slang
+     - Yes
+   * - timed out
+     - The test ran past its wall-clock limit, which is no catch
+     - Yes
+   * - line gone
+     - No line, or more than one, holds the old text, and the row is named in an error line
+     - Yes
+
+``dv/mutants_known.tsv`` gives each row that is not expected to be caught with its verdict and reason. At most two rows may be waived.
 
 5. Lint Waivers
 ===============
@@ -156,4 +189,4 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
 6. Continuous Integration
 =========================
 
-``.ci/run`` installs the Debian packages that the Makefile needs if any of their commands is missing, stops with a clear message if one of the preinstalled design tools is absent, and runs ``make -k lint test elab``, so every step runs even after another one has failed. It works with an empty or unset ``HOME``, exits with a non-zero status on any failure and repeats the test totals as its last line.
+``.ci/run`` installs the Debian packages that it and the Makefile need (among them python3, ccache and git) if any of their commands is missing, stops with a clear message if one of the preinstalled design tools or of the open proof and coverage tools is absent, and runs ``make -k`` on ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in turn, so every step runs even after another one has failed. It prints the time of each step and of the whole run, works with an empty or unset ``HOME``, exits with a non-zero status on any failure and repeats the test totals (``N passed, M failed``) as its last line.

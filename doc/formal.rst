@@ -5,16 +5,16 @@ Silvester-LCE Formal Proofs
 1. Method
 =========
 
-Each proof has a harness module in ``formal/`` that is the top of the proof. The harness instantiates the unit, leaves its inputs free except for the assumptions stated in section 4, and keeps its own shadow state written from the architecture and the interface specification. The proofs run in SymbiYosys on Yosys's SystemVerilog reader, which accepts no sequence operators, so the properties are immediate assertions evaluated in every cycle. Internal signals are read through hierarchical references. Most properties are also written as concurrent SVA in the unit's bound checker, so the simulator checks them on every test. Section 6 lists those that are not yet. The invariants of section 3.1 serve the proof alone.
+Each proof has a harness module in ``formal/`` that is the top of the proof. The harness instantiates the unit, leaves its inputs free except for the assumptions stated in section 4, and keeps its own shadow state written from the architecture and the interface specification. The proofs run in SymbiYosys on Yosys's SystemVerilog reader, which accepts no sequence operators, so the properties are immediate assertions evaluated in every cycle. Internal signals are read through hierarchical references. The properties are also written as concurrent SVA in the units' bound checkers, so the simulator checks them on every test, and section 6 lists where they stand. The invariants of section 3.1 serve the proof alone.
 
-The proofs are unbounded. The tag pipeline is proved by k-induction at depth 2, closed by the invariants listed with its properties. The other proofs use property-directed reachability (PDR), which needs no invariants. Every harness holds its reset in the first cycle and starts from arbitrary values in every register that has no reset.
+Every proof is unbounded, and none is a bounded check. The tag pipeline is proved by k-induction at depth 2, closed by the invariants listed with its properties. The other proofs use property-directed reachability (PDR), which needs no invariants. Every harness holds its reset in the first cycle and starts from arbitrary values in every register that has no reset.
 
-``make formal`` runs every proof in parallel and prints one line for each. A proof passes only on a PASS, so a failure, an error, a timeout or an undecided result fails the target. Logs and traces are written below ``build/formal/proofs``.
+``make formal`` runs every proof in parallel, one per core, and prints one line for each. It is part of continuous integration. A proof passes only on a PASS, so a failure, an error, a time-out (``FORMAL_TIMEOUT``, 600 s) or an undecided result fails the target. Logs and traces are written below ``build/formal/proofs``.
 
 2. Proofs
 =========
 
-The proofs, their sizes and their results are listed in the following table. Run times were measured on 8 cores with all proofs running at once, and the whole target took 3 minutes 22 seconds. On fewer cores the proofs share them, and the target takes longer.
+The proofs, their sizes and their results are listed in the following table. Run times were measured by ``make formal`` on 8 cores with all proofs running at once, before the tag pipeline proof at 8 lines was added, and the whole target took 3 minutes 22 seconds. The 8-line proof took 268 s on its own while the machine carried about five times as many jobs as cores, so its time on a quiet machine is shorter. On fewer cores the proofs share them, and the target takes longer.
 
 .. list-table::
    :header-rows: 1
@@ -26,13 +26,20 @@ The proofs, their sizes and their results are listed in the following table. Run
      - Kind
      - Result
      - Time
-   * - slv_fetch_tag.prove
+   * - slv_fetch_tag.lines4
      - slv_fetch_tag with slv_fetch_fill
      - SLICE_LINES = 4, line addresses 0 to 7, at most 1,020 pending pixel uses
      - smtbmc, bitwuzla
      - Full, k-induction at depth 2
      - PASS
      - 156 s
+   * - slv_fetch_tag.lines8
+     - slv_fetch_tag with slv_fetch_fill
+     - SLICE_LINES = 8, line addresses 0 to 15, at most 1,020 pending pixel uses
+     - smtbmc, bitwuzla
+     - Full, k-induction at depth 2
+     - PASS
+     - 268 s, loaded machine
    * - slv_fifo.flops
      - slv_fifo, register storage
      - DEPTH = 3, WIDTH = 4
@@ -90,7 +97,7 @@ The proofs, their sizes and their results are listed in the following table. Run
      - PASS
      - 198 s
 
-The tag pipeline is proved at 4 lines, below the smallest shipped slice of 16. The pipeline has the same structure at every size, and 4 lines already let a lookup, a hit on a pending line, an allocation and a release meet on one line in one cycle. At 4 lines the order queue of the fill unit uses register storage, while at 16 and more it uses the RAM variant, which ``slv_fifo.ram`` proves on its own.
+The tag pipeline is proved at 4 and 8 lines, below the smallest shipped slice of 16. The pipeline has the same structure at every size, and 4 lines already let a lookup, a hit on a pending line, an allocation and a release meet on one line in one cycle. At 16 lines and more the order queue of the fill unit moves to RAM storage, and the harness then adds invariants on the head queue, the read under way and the RAM contents. With them the induction step at depth 2 still fails on i_order_split and i_order_count, in a state where the head queue is empty while fills are queued and a release is due. Such a state is not reachable, because releases are four beats apart and the head queue refills within two cycles, but no invariant states this yet. 8 lines is therefore the largest size proved, and it is not run at 16 lines in CI. ``slv_fifo.ram`` proves the RAM variant of the queue on its own.
 
 3. Properties
 =============
@@ -163,6 +170,8 @@ The invariants that close the induction are listed in the following table. Each 
      - The pixel uses issued and not dropped equal those in the stages and lines
    * - i_queue_room
      - No more fills are in flight than there are lines
+   * - i_order_split, i_head_room, i_head_pointers, i_ram_pointers, i_entry_head, i_entry_read, i_entry_ram
+     - With RAM storage (16 lines and more), the queue is split between the head queue, the read under way and the RAM, and each part holds its stretch of the shadow queue
 
 3.2 FIFO
 --------
@@ -306,7 +315,7 @@ The proofs leave out what the following table lists.
    * - Proof
      - Left out
    * - slv_fetch_tag
-     - Slices of 16 lines and more, the request port of the fill unit, the bank data and the zero marks of errored lines
+     - Slices of 16 lines and more, which every shipped build has (section 2), the request port of the fill unit, the bank data and the zero marks of errored lines
    * - slv_fetch_tag
      - Progress of a stalled lookup, which needs the whole texel fetch
    * - slv_fifo
@@ -323,25 +332,56 @@ The proofs leave out what the following table lists.
 
 Without the cross reset of section 3.3, a reset of the requesting half alone breaks the four-phase order. The acknowledging half can answer the withdrawn request before it sees the request fall, and the requester, already idle, can raise a new request while that stale acknowledge is still high, and then take it as its own. The proof finds this in a trace of 47 steps. The configuration crossing avoids it by holding both halves in reset while either domain reset is asserted, so every instance of the pair must keep that structure.
 
-The properties without a concurrent counterpart in a bound checker are listed in the following table. The slot properties a_slot_user, a_slot_last and a_slot_pixel need the display's position, so the display pipe sink of the top-level testbench checks them in simulation instead.
+The concurrent assertion that holds each proof property in simulation is listed in the following table. The checkers are bound through ``rtl/slv_check.f``, which every unit test of these units and every top-level test compiles, so each assertion runs in the unit tests named in the table and in all top-level tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof property
+     - Concurrent assertion
+     - Unit tests
+   * - a_alloc_free
+     - a_victim_free (slv_fetch_tag_check)
+     - fetch_*
+   * - a_release_queued
+     - a_release_in_flight (slv_fetch_tag_check)
+     - fetch_*
+   * - Other properties of section 3.1
+     - Same name in slv_fetch_tag_check
+     - fetch_*
+   * - a_count, a_order, a_empty_exact
+     - Same name in slv_fifo_check, against a shadow queue of every entry
+     - lib_fifo_*
+   * - a_full, a_empty_none, a_head_shown
+     - a_full_count, a_empty_count, a_empty_bound (slv_fifo_check)
+     - lib_fifo_*
+   * - a_watched_inside
+     - Held by a_order, whose shadow queue follows every entry and not one chosen entry
+     - lib_fifo_*
+   * - a_request_after_release
+     - Same name in slv_handshake_req_check
+     - lib_handshake*
+   * - a_reset_idle, a_ack_bound
+     - Same names in slv_cfg_cdc_check
+     - regs_cdc*
+   * - Properties of section 3.4
+     - Same names in slv_rr_arbiter_check
+     - lib_rr_arbiter*, axi_read*
+   * - a_beat_held, a_padding, a_reset_quiet
+     - a_tvalid_held, a_tdata_padding, a_reset_quiet (slv_stream_out_check)
+     - stream_out_*
+
+The properties in the following table have no concurrent counterpart in a bound checker.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
-     - Checker that should hold it
-   * - a_tags_unique, a_alloc_unique, a_count_exact, a_result_wait_named, a_result_ready, a_result_line
-     - slv_fetch_tag_check
-   * - a_alloc_looked_up, a_released_count, a_fills_idle, a_result_once, a_result_fields, a_result_slot
-     - slv_fetch_tag_check
-   * - a_count, a_order, a_watched_inside
-     - slv_fifo_check
-   * - a_reset_idle, a_ack_bound, a_settle_req, a_settle_ack
-     - slv_cfg_cdc_check
-   * - a_wait_bound
-     - slv_rr_arbiter_check
-   * - a_reset_quiet, a_slot_served
-     - slv_stream_out_check
+     - Where it stands instead
+   * - a_settle_req, a_settle_ack
+     - Nowhere in simulation. They belong in slv_cfg_cdc_check.
+   * - a_slot_served, a_slot_user, a_slot_last, a_slot_pixel
+     - They need the display's position, so the display pipe sink of the top-level testbench and the stream output unit testbench check them
 
 7. Proof Sensitivity
 ====================

@@ -21,16 +21,16 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The projected bounding-volume test of the architecture is not built. The listing is conservative, so no pixel is lost, but such a cylinder takes a place in every cell and can push out a real layer.
    * - No full-size (1920 x 1920) frame test
      - Not written. All top-level tests run on 256 x 256 displays.
-   * - CI runs lint, test and elab only
-     - Coverage (``make coverage``), formal proofs (``make formal``) and mutants (``make mutants``) run outside CI, although every unit now runs at the top level. Line and branch coverage has not been measured against the 90% target over the whole suite, and the test plan's cover points are printed per test but not merged.
-   * - Three mutants survive (``make mutants``)
-     - Row 6 (the underflow run begun by a restart at line 0) needs a stream test of missing pixels right after a restart, and the specification does not yet say whether the background given to slot (0, 0) at a restart begins a run. Rows 21 (the AXI read's lane loop one lane longer) and 27 (the pending V_TOTAL flag set at reset) are held equivalent by reasoning but not proved: unused lane requesters are tied off by the top level, and after a core reset the active V_TOTAL is zero, which the flag would load over a zero. Rows 5 and 15 left the table because their line moved or the fault did not build, and rows 31 and 32 were drawn in their place.
+   * - Line and branch coverage leaves out most top-level tests (``make coverage``)
+     - CI measures coverage over every unit test and ``top_quad_world`` only, because one top-level build under coverage generates about 330 MB of C++ and took TOPBUILD. ``make coverage-full`` runs the whole suite. The figures of the CI set are given in ``doc/test_plan.rst``.
+   * - One mutant survives and one is waived (``make mutants``)
+     - Row 6 (the underflow run begun by a restart at line 0 forced off) survives ``stream_out_small``. The stream restart tests that catch it are not yet in the test list. Row 27 (the pending V_TOTAL flag set at reset) is waived, held equivalent by reasoning and not proved (``dv/mutants_known.tsv``). Row 21 is proved equivalent at four lanes by the equivalence check. Rows 5, 11 and 15 left the table because their lines are gone or no longer unique.
    * - Timing margin of the multiply-add's normalizing stage
      - Synthesis estimates the block at +43 ps and the routed lane at +41 ps at the slow corner, but the pessimistic wire timing shows -590 ps in ``slv_fp_fma`` (leading-zero shift, rounding and exponent correction in one stage), -229 ps in the filter's premultiply and -229 ps in the blend's factor product (``make synth``). Splitting the normalizing stage changes FP_FMA_LATENCY and every user of the unit.
    * - Layout and equivalence of the whole block
      - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The gate-level top-level test and the start from unknown values were not run.
-   * - Tag pipeline proof at four lines
-     - ``make formal`` proves the tag pipeline at four lines. The proof at 16 lines had not finished after 20 minutes.
+   * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
+     - At 16 lines the fill unit's order queue moves to RAM storage. The proof at 16 lines, with invariants on the head queue and the RAM, failed its induction step at depth 2 on the queue split (i_order_split, i_order_count) after 232 s, because the head queue may be empty for two cycles while fills are queued, and the invariants do not yet tie that to the four beats between releases. 8 lines is the largest size proved.
    * - Top-level tests take 40 to 130 s each
      - The testbench's aim is well under a minute per test. The design itself takes about 63% of the time (the eight FP32 lanes most of it), the bound checkers 26% and the reference model 11%.
    * - Simulator restarts under heavy load
@@ -39,5 +39,7 @@ Every failing test, missed target, open check and missing feature is listed in t
      - These are covered by the frame control and register unit tests only (``frame_ctrl``, ``regs_cdc``).
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
-   * - CI takes about 11 minutes on 8 cores
-     - ``.ci/run`` finished in 668 s on a clean clone (79 tests passed), against an aim of ten minutes. The top-level tests take most of it.
+   * - CI run time
+     - ``.ci/run`` with lint, test and elab finished in 668 s on a clean clone (79 tests passed). Coverage, proofs and mutants were timed only one by one on a machine shared far beyond its cores (``doc/build.rst``), and the whole run was not timed on a quiet machine.
+   * - Proof properties a_settle_req and a_settle_ack have no concurrent assertion
+     - The crossing's settling bound after reset is proved, but no bound checker holds it, so the simulator does not check it (``doc/formal.rst``, section 6).

@@ -242,7 +242,7 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
 5. Cover Points
 ===============
 
-Each test prints a COVER line for every cover point that it reached. The cover points are listed in the following table.
+Each test prints a COVER line for every cover point that it reached, and ``make coverage`` sums them over the whole suite run in Verilator. Every point must be reached by some test, except the sample of the reserved format 3, which no test uses. The full list of points, with the reason for each one that need not be reached, is kept in ``dv/cover_points.tsv``. The cover points are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -306,3 +306,45 @@ The specification leaves the following points open, and the testbench takes the 
 - The lane sample's line address identifies its layer through the texture address ranges.
 - A core reset leaves the stream's position unknown until the next line 0, and no slot is checked before it.
 - The first frame after an immediate take is produced when its slice 0 boundary comes at least 3,600 cycles after the take, and tests enable the engine early enough for that.
+
+8. Coverage, Proofs and Mutants
+===============================
+
+Three further measures of the tests run in continuous integration. Their mechanics are described in ``doc/build.rst`` and ``doc/formal.rst``, and their targets are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Make target
+     - Target
+   * - Line and branch coverage of ``rtl/`` outside the checkers, over every registered test
+     - ``make coverage``
+     - At least 90% of lines and of branches, every exclusion with its reason in ``dv/coverage_exclusions.tsv``
+   * - Cover points of section 5, over every registered test
+     - ``make coverage``
+     - Every point reached, or listed with its reason
+   * - Formal proofs of the tag pipeline, FIFO, four-phase crossing, arbiter and stream output
+     - ``make formal``
+     - Every proof concludes with PASS
+   * - Deliberate one-line faults of ``dv/mutants.tsv``, each against its own test
+     - ``make mutants``
+     - Every row caught or proved equivalent, except the rows of ``dv/mutants_known.tsv``
+
+Gaps in coverage are closed with tests. The rows of the mutant table that are not expected to be caught are listed in the following table. Their reasons are given in full in ``dv/mutants_known.tsv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Verdict
+   * - 6
+     - Underflow run begun by a restart at line 0 forced off
+     - Known survivor, until a stream test of missing pixels right after a restart is added
+   * - 21
+     - The AXI read's loop over used lanes runs one lane longer
+     - Equivalent at four lanes, the build of its test, proved by the equivalence check in ``make mutants``
+   * - 27
+     - The pending V_TOTAL flag set at reset
+     - Waived, held equivalent by reasoning and not proved

@@ -90,7 +90,7 @@ The results in the following table were measured by the make target named in eac
 
 ## Use
 
-The test command is `make lint test elab`, which `.ci/run` calls. The tools that run each step and their versions are listed in `tools/README.rst`.
+The test command is `make -k lint test elab coverage formal mutants`, which `.ci/run` runs one step at a time to time each. The tools that run each step and their versions are listed in `tools/README.rst`.
 
 | Target | Step |
 | --- | --- |
@@ -98,8 +98,9 @@ The test command is `make lint test elab`, which `.ci/run` calls. The tools that
 | `make test` | Unit and top-level tests, ends with a line `N passed, M failed` |
 | `make elab` | Whole-design read by synthesis, checks for latches, loops, undriven and multiply driven nets |
 | `make model` | Protocol models of the texel fill order and tag pipeline (outside CI) |
-| `make formal` | Formal proofs (outside CI), described in `doc/formal.rst` |
-| `make coverage`, `make mutants` | Line and branch coverage, planted faults (outside CI) |
+| `make coverage` | Line and branch coverage of the whole suite in Verilator, 90% target, merged cover points |
+| `make formal` | Formal proofs, described in `doc/formal.rst` |
+| `make mutants` | Deliberate one-line faults of `dv/mutants.tsv`, each against its own test |
 | `make synth`, `make pnr` | Synthesis of the block and each unit, layout of one unit (outside CI), described in `doc/synthesis.rst` |
 
 ## Documents
