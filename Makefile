@@ -32,7 +32,7 @@ BUILD_lanes3   := MAX_LAYERS=16 LANES_PER_EYE=3 CACHE_KIB=32 MAX_WIDTH=1920
 BUILD_cache64  := MAX_LAYERS=16 LANES_PER_EYE=4 CACHE_KIB=64 MAX_WIDTH=1920
 ELAB_BUILDS    := default smallest
 
-.PHONY: all lint test unit coverage mutants elab format model FORCE
+.PHONY: all lint test unit coverage coverage-full mutants elab format model FORCE
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -104,9 +104,12 @@ comma := ,
 COVER_TARGET     := 90
 COVER_EXCLUSIONS := dv/coverage_exclusions.tsv
 COVER_POINTS     := dv/cover_points.tsv
-COVER_TESTS      ?= $(TESTS)
+# Each top-level build takes far longer than a unit build, so only the tests
+# of COVER_TOP_TESTS join the unit tests here; coverage-full runs them all
+COVER_TOP_TESTS  ?= top_quad_world
+COVER_TESTS      ?= $(filter-out top_%,$(TESTS)) $(COVER_TOP_TESTS)
 VERILATOR_COVER  := verilator --binary --timing --assert --coverage-line --quiet \
-                    -Wno-fatal -Wno-lint -Wno-style --prefix Vsim --build-jobs 1 \
+                    -Wno-fatal -Wno-lint -Wno-style --prefix Vsim --build-jobs 2 \
                     --output-split 20000 --output-split-cfuncs 2000 \
                     -MAKEFLAGS "OBJCACHE=ccache OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
@@ -127,6 +130,9 @@ coverage:
 	done
 	@dv/coverage.py $(COVER_TARGET) $(COVER_EXCLUSIONS) $(COVER_POINTS) $(COVER_DIR)/report.txt \
 	  $(COVER_TESTS:%=$(COVER_DIR)/run/%/coverage.dat) -- $(TESTS:%=$(BUILD)/test/%/sim.log)
+
+coverage-full:
+	@$(MAKE) --no-print-directory coverage COVER_TESTS="$(TESTS)"
 
 $(COVER_DIR)/build/%/obj_dir/Vsim:
 	@mkdir -p $(COVER_DIR)/build/$*

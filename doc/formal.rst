@@ -97,7 +97,7 @@ The proofs, their sizes and their results are listed in the following table. Run
      - PASS
      - 198 s
 
-The tag pipeline is proved at 4 and 8 lines, below the smallest shipped slice of 16. The pipeline has the same structure at every size, and 4 lines already let a lookup, a hit on a pending line, an allocation and a release meet on one line in one cycle. At 16 lines and more the order queue of the fill unit moves to RAM storage, and the harness then adds invariants on the head queue, the read under way and the RAM contents. With them the induction step at depth 2 still fails on i_order_split and i_order_count, in a state where the head queue is empty while fills are queued and a release is due. Such a state is not reachable, because releases are four beats apart and the head queue refills within two cycles, but no invariant states this yet. 8 lines is therefore the largest size proved, and it is not run at 16 lines in CI. ``slv_fifo.ram`` proves the RAM variant of the queue on its own.
+The tag pipeline is proved at 4 and 8 lines, below the smallest shipped slice of 16. The pipeline has the same structure at every size, and 4 lines already let a lookup, a hit on a pending line, an allocation and a release meet on one line in one cycle. At 16 lines and more the order queue of the fill unit moves to RAM storage, and the harness then adds invariants on the head queue, the read under way and the RAM contents. With them the induction step at depth 2 still fails on i_order_split and i_order_count. The counterexample to induction has not been analysed. A likely cause is a start state in which the head queue is empty while fills are queued and a release is due, which releases four beats apart and a head queue that refills within two cycles would rule out, but which no invariant excludes yet. 8 lines is therefore the largest size proved, and it is not run at 16 lines in CI. ``slv_fifo.ram`` proves the RAM variant of the queue on its own.
 
 3. Properties
 =============
