@@ -98,9 +98,9 @@ comma := ,
 # -----------------------------------------------------------------------------
 # Tests with the same top, sources and parameters share one Verilator build,
 # named after the first of them, and each test runs on it with its own seed
-# and plusargs. C++ is compiled at -O1 in many small files, which builds
-# faster than Verilator's default and still runs at nearly full speed, and
-# ccache keeps the Verilator runtime, which every build compiles alike.
+# and plusargs. C++ is compiled at -O1, and at -O0 for the code that runs
+# once, to build faster than at Verilator's default. ccache keeps the
+# Verilator runtime, which every build compiles alike.
 COVER_TARGET     := 90
 COVER_EXCLUSIONS := dv/coverage_exclusions.tsv
 COVER_POINTS     := dv/cover_points.tsv
@@ -110,7 +110,6 @@ COVER_TOP_TESTS  ?= top_quad_world
 COVER_TESTS      ?= $(filter-out top_%,$(TESTS)) $(COVER_TOP_TESTS)
 VERILATOR_COVER  := verilator --binary --timing --assert --coverage-line --quiet \
                     -Wno-fatal -Wno-lint -Wno-style --prefix Vsim --build-jobs 2 \
-                    --output-split 20000 --output-split-cfuncs 2000 \
                     -MAKEFLAGS "OBJCACHE=ccache OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # test:build pairs

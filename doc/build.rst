@@ -127,7 +127,9 @@ Each test runs in its own folder ``build/test/<name>/``, where its log is kept a
 4.3 Coverage
 ------------
 
-``make coverage`` runs every registered test again in Verilator with line and branch coverage points, with the same seed, arguments and parameters. Tests that share a top module, sources and parameters share one build, which is named after the first of them. C++ is compiled at ``-O1`` in files of about 20,000 statements, and ccache keeps the compiled Verilator runtime between builds in ``build/ccache``. The target prints the number and time of the builds and runs.
+``make coverage`` runs every registered test again in Verilator with line and branch coverage points, with the same seed, arguments and parameters. Tests that share a top module, sources and parameters share one build, which is named after the first of them. C++ is compiled at ``-O1``, and at ``-O0`` for the code that runs once, to build faster than at Verilator's default. ccache keeps the compiled Verilator runtime between builds in ``build/ccache``. The target prints the number and time of the builds and runs.
+
+Each top-level build takes far longer than a unit build, so ``make coverage`` runs every unit test and only the top-level tests named in ``COVER_TOP_TESTS``, and ``make coverage-full`` runs every registered test. The cover points are read from the logs of the last ``make test`` (``build/test/<name>/sim.log``), which must therefore run first.
 
 ``dv/coverage.py`` merges the points of all runs. A point in ``rtl/`` outside ``rtl/check/`` counts as hit when any instance in any run reached it, and the report gives the line and branch figures of each RTL file and of the whole of ``rtl/``. It is written to ``build/coverage/report.txt`` with every missed point. The target fails when either figure is below 90%, when a run left no coverage file (a build that failed, a crash or a time-out), when a line of a coverage file cannot be parsed, when a cover point of the test plan was not reached, or when an exclusion matches no point. A test that fails under Verilator still contributes its points, and its result line is printed.
 

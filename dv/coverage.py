@@ -132,7 +132,8 @@ def main():
     missed = []
     for (relative, kind, line, _, comment, _), count in sorted(points.items()):
         text = source_line(cache, relative, line)
-        rule = next((r for r in exclusions if r["file"] == relative and r["text"] == text), None)
+        rule = next((r for r in exclusions
+                     if r["file"] == relative and r["text"] in (text, "*")), None)
         entry = totals[relative][kind]
         if rule:
             rule["used"] += 1
