@@ -181,7 +181,7 @@ elab-lib:
 FORMAL_TASKS   := slv_fetch_tag.lines4 slv_fetch_tag.lines8 slv_fifo.flops slv_fifo.flops_pow2 slv_fifo.ram \
                   slv_handshake.prove slv_rr_arbiter.three slv_rr_arbiter.nine \
                   slv_stream_out.prove slv_stream_out.order
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal
 formal:

@@ -9,7 +9,7 @@ Each proof has a harness module in ``formal/`` that is the top of the proof. The
 
 Every proof is unbounded, and none is a bounded check. The tag pipeline is proved by k-induction at depth 2, closed by the invariants listed with its properties. The other proofs use property-directed reachability (PDR), which needs no invariants. Every harness holds its reset in the first cycle and starts from arbitrary values in every register that has no reset.
 
-``make formal`` runs every proof in parallel, one per core, and prints one line for each. It is part of continuous integration. A proof passes only on a PASS, so a failure, an error, a time-out (``FORMAL_TIMEOUT``, 600 s) or an undecided result fails the target. Logs and traces are written below ``build/formal/proofs``.
+``make formal`` runs every proof in parallel, one per core, and prints one line for each. It is part of continuous integration. A proof passes only on a PASS, so a failure, an error, a time-out (``FORMAL_TIMEOUT``, 1,200 s) or an undecided result fails the target. Logs and traces are written below ``build/formal/proofs``.
 
 2. Proofs
 =========

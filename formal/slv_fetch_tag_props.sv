@@ -493,6 +493,13 @@ module slv_fetch_tag_props
         i_head_pointers :
         assert (u_fill.u_order_fifo.g_ram.head_wr_ptr_q ==
                 (u_fill.u_order_fifo.g_ram.head_rd_ptr_q ^ head_count[0]));
+        // A release needs its entry at the head, which the RAM refills
+        // within the beats of one fill
+        i_head_refill :
+        assert ((queue_count_q == '0) || (head_count != '0) ||
+                u_fill.u_order_fifo.g_ram.read_pending_q);
+        i_head_ready :
+        assert ((queue_count_q == '0) || (u_fill.beat_q == '0) || (head_count != '0));
         i_ram_pointers :
         assert (u_fill.u_order_fifo.g_ram.ram_wr_ptr_q ==
                 u_fill.u_order_fifo.g_ram.ram_rd_ptr_q +
