@@ -97,7 +97,7 @@ The proofs, their sizes and their results are listed in the following table. Run
      - PASS
      - 198 s
 
-The tag pipeline is proved at 4 and 8 lines, below the smallest shipped slice of 16. The pipeline has the same structure at every size, and 4 lines already let a lookup, a hit on a pending line, an allocation and a release meet on one line in one cycle. At 16 lines and more the order queue of the fill unit moves to RAM storage, and the harness then adds invariants on the head queue, the read under way and the RAM contents. With them the induction step at depth 2 still fails on i_order_split and i_order_count. The counterexample to induction has not been analysed. A likely cause is a start state in which the head queue is empty while fills are queued and a release is due, which releases four beats apart and a head queue that refills within two cycles would rule out, but which no invariant excludes yet. 8 lines is therefore the largest size proved, and it is not run at 16 lines in CI. ``slv_fifo.ram`` proves the RAM variant of the queue on its own.
+The tag pipeline is proved at 4 and 8 lines, below the smallest shipped slice of 16. The pipeline has the same structure at every size, and 4 lines already let a lookup, a hit on a pending line, an allocation and a release meet on one line in one cycle. At 16 lines and more the order queue of the fill unit moves to RAM storage, and the harness then adds invariants on the head queue, the read under way and the RAM contents. Without i_head_refill and i_head_ready the induction step at depth 2 failed in 232 s from a state that cannot be reached, with the head queue empty, one entry in the RAM, no read under way and the last beat of a fill due. These two invariants exclude it, because the RAM read starts as soon as the head empties and refills it before the first beat of the next fill. With them the induction step ran for 20 minutes on a loaded machine without an answer and was stopped. 8 lines is therefore the largest size proved, and the proof is not run at 16 lines in CI. ``slv_fifo.ram`` proves the RAM variant of the queue on its own.
 
 3. Properties
 =============
@@ -172,6 +172,8 @@ The invariants that close the induction are listed in the following table. Each 
      - No more fills are in flight than there are lines
    * - i_order_split, i_head_room, i_head_pointers, i_ram_pointers, i_entry_head, i_entry_read, i_entry_ram
      - With RAM storage (16 lines and more), the queue is split between the head queue, the read under way and the RAM, and each part holds its stretch of the shadow queue
+   * - i_head_refill, i_head_ready
+     - With RAM storage, an empty head queue with fills queued has a RAM read under way, and the head queue is not empty once a beat of the next fill has arrived
 
 3.2 FIFO
 --------

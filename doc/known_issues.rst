@@ -30,7 +30,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Layout and equivalence of the whole block
      - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The gate-level top-level test and the start from unknown values were not run.
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
-     - At 16 lines the fill unit's order queue moves to RAM storage. The proof at 16 lines, with invariants on the head queue and the RAM, failed its induction step at depth 2 on the queue split (i_order_split, i_order_count) after 232 s. The counterexample to induction has not been analysed, and a stronger invariant on the head queue is likely needed. 8 lines is the largest size proved.
+     - At 16 lines the fill unit's order queue moves to RAM storage. The proof at 16 lines, with invariants on the head queue and the RAM, ran its induction step for 20 minutes on a loaded machine without an answer and was stopped (``doc/formal.rst``, section 2). 8 lines is the largest size proved.
    * - Top-level tests take 40 to 130 s each
      - The testbench's aim is well under a minute per test. The design itself takes about 63% of the time (the eight FP32 lanes most of it), the bound checkers 26% and the reference model 11%.
    * - Simulator restarts under heavy load
