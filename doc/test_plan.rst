@@ -242,7 +242,7 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
 5. Cover Points
 ===============
 
-Each test prints a COVER line for every cover point that it reached, and ``make coverage`` sums them over the whole suite run in Verilator. Every point must be reached by some test, except the sample of the reserved format 3, which no test uses. The full list of points, with the reason for each one that need not be reached, is kept in ``dv/cover_points.tsv``. The cover points are listed in the following table.
+Each test prints a COVER line for every cover point that it reached, and ``make coverage`` sums them over the whole suite run in Verilator. Every point must be reached by some test, except the samples of the reserved format 3 and of straight alpha without texture alpha, which the filter unit test checks instead. The full list of points, with the reason for each one that need not be reached, is kept in ``dv/cover_points.tsv``. The cover points are listed in the following table.
 
 .. list-table::
    :header-rows: 1
