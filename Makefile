@@ -98,7 +98,8 @@ comma := ,
 # -----------------------------------------------------------------------------
 # Tests with the same top, sources and parameters share one Verilator build,
 # named after the first of them, and each test runs on it with its own seed
-# and plusargs. C++ is compiled at -O1, and at -O0 for the code that runs
+# and plusargs. Errors do not stop a run, so that a failing test still writes
+# its points and prints its own verdict. C++ is compiled at -O1, and at -O0 for the code that runs
 # once, to build faster than at Verilator's default. ccache keeps the
 # Verilator runtime, which every build compiles alike.
 COVER_TARGET     := 90
@@ -146,6 +147,7 @@ $(COVER_DIR)/run/%/coverage.dat: $(COVER_DIR)/build/$$(call cover_build,$$*)/obj
 	@mkdir -p $(@D)
 	@start=$$(date +%s); cd $(@D) && timeout $(TEST_TIMEOUT) $(CURDIR)/$< \
 	  +verilator+seed+$(call test_field,$*,4) +verilator+coverage+file+coverage.dat \
+	  +verilator+error+limit+1000 \
 	  $(filter +%,$(call test_field,$*,6,99)) >sim.log 2>&1 </dev/null; status=$$?; \
 	  echo $$(( $$(date +%s) - start )) >seconds; \
 	  echo "coverage run $*: $$(grep -m1 -E '^(PASS|FAIL)' sim.log || echo "no result line, exit status $$status")"
