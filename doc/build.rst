@@ -192,3 +192,37 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
 =========================
 
 ``.ci/run`` installs the Debian packages that it and the Makefile need (among them python3, ccache and git) if any of their commands is missing, stops with a clear message if one of the preinstalled design tools or of the open proof and coverage tools is absent, and runs ``make -k`` on ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in turn, so every step runs even after another one has failed. It prints the time of each step and of the whole run, works with an empty or unset ``HOME``, exits with a non-zero status on any failure and repeats the test totals (``N passed, M failed``) as its last line.
+
+The steps were timed one at a time with ``NPROC=2`` on a machine shared with seven other users, whose load averaged about 40 runnable jobs on its 8 cores, so the wall times in the following table are far above those of a quiet machine. The processor time is the better guide to the cost of a step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Command
+     - Wall time
+     - Processor time
+   * - lint, test, elab
+     - ``.ci/run`` before coverage, proofs and mutants joined it, 8 cores
+     - 668 s
+     - Not measured
+   * - coverage
+     - ``make coverage NPROC=2``, the 54 unit tests on 50 builds
+     - 4,661 s
+     - 2,670 s
+   * - coverage, one top-level test
+     - Build and run of ``top_quad_world`` with the same compiler settings
+     - 1,419 s and 246 s
+     - 431 s and 66 s
+   * - formal
+     - ``make formal NPROC=2``
+     - 897 s, with ``slv_fetch_tag.lines8`` stopped at the former 600 s limit
+     - Not measured
+   * - formal, 8-line tag pipeline proof alone
+     - ``make build/formal/proofs/slv_fetch_tag.lines8/result``
+     - 1,060 s
+     - 183 s
+   * - mutants
+     - ``make mutants NPROC=2``, 30 rows
+     - 346 s
+     - 181 s

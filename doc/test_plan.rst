@@ -331,7 +331,55 @@ Three further measures of the tests run in continuous integration. Their mechani
      - ``make mutants``
      - Every row caught or proved equivalent, except the rows of ``dv/mutants_known.tsv``
 
-Gaps in coverage are closed with tests. The rows of the mutant table that are not expected to be caught are listed in the following table. Their reasons are given in full in ``dv/mutants_known.tsv``.
+The figures in the following table were measured over the 54 unit tests and ``top_quad_world``, the set that ``make coverage`` runs, by merging the coverage files of those runs with ``dv/coverage.py``. The cover points were merged from the logs of ``top_quad_world``, ``top_late_pose``, ``top_underflow``, ``top_uc4_fifth_layer``, ``top_lod_clamp``, ``top_formats``, ``top_axi_errors``, ``top_uc4_full_load`` and ``top_uc1_world_panels``, which reach every point that is not listed with a reason. Adding ``top_uc1_smallest`` raised no figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Line coverage of ``rtl/``
+     - 90%
+     - 98.1% (967 of 986 points), with 3,863 points excluded, 3,834 of them entries of the constant tables
+   * - Branch coverage of ``rtl/``
+     - 90%
+     - 97.4% (1,147 of 1,178 points)
+   * - Cover points
+     - Every point reached or listed
+     - Every point reached, except the six listed with a reason
+
+Gaps in coverage are closed with tests. The points still missed lie in the files and lines of the following table, and no test for them has been written yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Missed
+   * - slv_regs.sv
+     - 107 to 114, 129, 164, 196
+     - The pose word function, the empty case default, and the branch past the right eye's pose words
+   * - slv_setup_operand.sv
+     - 115, 184 to 190
+     - The constant operand function, and a seed exponent at or above SEED_EXP_LIMIT
+   * - slv_binner.sv
+     - 119, 126, 137, 144, 147, 370, 477, 478
+     - Second slice job queued behind the first, the zero result of the halving function, both tangent clamps
+   * - slv_binner_arc.sv, slv_binner_cylinder.sv, slv_binner_prep.sv
+     - 56 to 59; 203; 65, 66, 71, 72
+     - Arc comparison with a zero or opposite-sign operand, zero and overflow results of the scaling functions
+   * - slv_frame_ctrl.sv
+     - 106, 165, 483
+     - Line counter at its limit, window search below one cycle, TAKE_START waiting for the frame start
+   * - slv_lane_level.sv, slv_raygen_walk.sv, slv_raygen_interp.sv, slv_blend.sv
+     - 376, 586; 190, 191; 41; 278
+     - Level count above LEVEL_LIMIT and level index past it, two walk branches, interpolation of zero, blend saturation
+   * - lib/slv_ram_1r1w.sv, lib/slv_ram_1rw.sv
+     - 49; 29
+     - Read address past DEPTH
+
+The rows of the mutant table that are not expected to be caught are listed in the following table. Their reasons are given in full in ``dv/mutants_known.tsv``.
 
 .. list-table::
    :header-rows: 1
