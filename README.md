@@ -63,6 +63,9 @@ The results in the following table were measured by the make target named in eac
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +43 ps estimated slack, 2.28 million cells | `make synth` |
 | Routed units, slow and fast corners | no negative slack | slv_axi_read, slv_filter and slv_lane met, no DRC error | `make pnr` |
+| Line and branch coverage of the RTL, unit tests and `top_quad_world` | 90% each | 98.1% of lines, 97.4% of branches | `make coverage` |
+| Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 27 caught, 1 proved equivalent, 1 known survivor, 1 waived | `make mutants` |
+| Formal proofs | every proof passes | 11 of 11, the tag pipeline at 8 lines | `make formal` |
 
 ## Build Parameters
 
