@@ -16,49 +16,38 @@ module slv_binner_arc
     input slv_ray_t               in_tangent,
     input slv_mat34_t             in_bound,
     input fp32_t                  in_radius,
-    input fp32_t                  in_half_angle,
-    input fp32_t                  in_aspect,
     input logic       [TAG_W-1:0] in_tag,
 
-    output logic                   out_valid,
-    output logic       [TAG_W-1:0] out_tag,
-    output arc_flags_t             out_flags
+    // Angle about the arc centre and height of the far hit, and whether the
+    // eye is inside the radius by the margin
+    output logic              out_valid,
+    output logic  [TAG_W-1:0] out_tag,
+    output fp32_t             out_angle,
+    output fp32_t             out_height,
+    output logic              out_eye_inside,
+
+    // Tangent plane terms, ahead of the angle
+    output logic                     terms_valid,
+    output logic         [TAG_W-1:0] terms_tag,
+    output plane_terms_t             terms
 );
 
   // ---------------------------------------------------------------------------
   // Stage times, in cycles from the inputs
   // ---------------------------------------------------------------------------
-  localparam int unsigned T_EYE = FP_MUL_LATENCY + 2 * FP_FMA_LATENCY;
-  localparam int unsigned T_SQUARES = T_EYE + FP_MUL_LATENCY + FP_FMA_LATENCY;
-  localparam int unsigned T_OFFSET = T_EYE + 2 * FP_FMA_LATENCY;
-  localparam int unsigned T_B_SQUARED = T_SQUARES + FP_MUL_LATENCY;
-  localparam int unsigned T_DISC_START = (T_OFFSET > T_B_SQUARED) ? T_OFFSET : T_B_SQUARED;
-  localparam int unsigned T_ROOT = T_DISC_START + FP_FMA_LATENCY + FP_SQRT_LATENCY;
-  localparam int unsigned T_Q = T_ROOT + FP_ADD_LATENCY;
-  localparam int unsigned T_T2 = T_Q + FP_RECIP_LATENCY + FP_MUL_LATENCY;
-  localparam int unsigned T_HIT = T_T2 + FP_FMA_LATENCY;
-  localparam int unsigned T_ANGLE = T_HIT + FP_ATAN2_LATENCY;
-  localparam int unsigned T_HEIGHT_LIMIT = FP_RECIP_LATENCY + FP_MUL_LATENCY + FP_ADD_LATENCY;
-  localparam int unsigned LATENCY = T_ANGLE + 1;
+  localparam int unsigned T_EYE = ARC_EYE_LATENCY;
+  localparam int unsigned T_SQUARES = ARC_SQUARES_LATENCY;
+  localparam int unsigned T_OFFSET = ARC_OFFSET_LATENCY;
+  localparam int unsigned T_B_SQUARED = ARC_B_SQUARED_LATENCY;
+  localparam int unsigned T_DISC_START = ARC_DISC_LATENCY;
+  localparam int unsigned T_ROOT = ARC_ROOT_LATENCY;
+  localparam int unsigned T_T2 = ARC_T2_LATENCY;
+  localparam int unsigned T_HIT = ARC_HIT_LATENCY;
+  localparam int unsigned T_TERMS = ARC_TERMS_LATENCY;
+  localparam int unsigned T_ANGLE = ARC_ANGLE_LATENCY;
+  localparam int unsigned LATENCY = ARC_LATENCY;
 
-  localparam fp32_t HALF_PI = 32'h3FC9_0FDB;
-
-  function automatic fp32_t negate(fp32_t value);
-    return {!value[31], value[30:0]};
-  endfunction
-
-  // a > b for FP32 values that are not NaN, zeros of either sign equal
-  function automatic logic greater(fp32_t a, fp32_t b);
-    logic a_zero;
-    logic b_zero;
-    a_zero = a[30:23] == '0;
-    b_zero = b[30:23] == '0;
-    if (a_zero && b_zero) return 1'b0;
-    if (a_zero) return b[31];
-    if (b_zero) return !a[31];
-    if (a[31] != b[31]) return !a[31];
-    return a[31] ? (a[30:0] < b[30:0]) : (a[30:0] > b[30:0]);
-  endfunction
+  localparam int unsigned INSIDE_EXP_SHIFT = 10;
 
   // ---------------------------------------------------------------------------
   // Ray direction and eye position in layer space
@@ -466,96 +455,122 @@ module slv_binner_arc
   );
 
   // ---------------------------------------------------------------------------
-  // Limits: half angle and half height, each grown by the margin
+  // Tangent plane terms: r^2 d_y and e_y d - d_y e in the xz plane
   // ---------------------------------------------------------------------------
-  fp32_t angle_limit;
-  fp32_t angle_limit_late;
-  fp32_t inverse_aspect;
-  fp32_t radius_angle;
-  fp32_t radius_angle_late;
-  fp32_t half_height;
-  fp32_t height_limit;
-  fp32_t height_limit_late;
-  logic  eye_inside_late;
+  fp32_t       rise;
+  fp32_t       rise_late;
+  fp32_t [1:0] moment_product;
+  fp32_t [1:0] moment;
+  fp32_t [2:0] moment_operands;
+  fp32_t [1:0] direction_terms;
+  fp32_t [1:0] hit_terms;
 
-  slv_fp_add u_angle_limit (
+  slv_fp_mul u_rise (
       .clk(clk),
       .en (1'b1),
-      .a  (in_half_angle),
-      .b  (NEAR_DISTANCE),
-      .y  (angle_limit)
+      .a  (radius_squared_late),
+      .b  (direction[1]),
+      .y  (rise)
   );
 
   slv_binner_align #(
       .WIDTH  (32),
-      .LATENCY(T_ANGLE - FP_ADD_LATENCY)
-  ) u_angle_limit_delay (
+      .LATENCY(T_TERMS - T_EYE - FP_MUL_LATENCY)
+  ) u_rise_delay (
       .clk     (clk),
-      .in_data (angle_limit),
-      .out_data(angle_limit_late)
-  );
-
-  slv_fp_recip u_inverse_aspect (
-      .clk(clk),
-      .en (1'b1),
-      .a  (in_aspect),
-      .y  (inverse_aspect)
-  );
-
-  slv_fp_mul u_radius_angle (
-      .clk(clk),
-      .en (1'b1),
-      .a  (in_radius),
-      .b  (in_half_angle),
-      .y  (radius_angle)
+      .in_data (rise),
+      .out_data(rise_late)
   );
 
   slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(FP_RECIP_LATENCY - FP_MUL_LATENCY)
-  ) u_radius_angle_delay (
+      .WIDTH  (96),
+      .LATENCY(FP_MUL_LATENCY)
+  ) u_moment_delay (
       .clk     (clk),
-      .in_data (radius_angle),
-      .out_data(radius_angle_late)
+      .in_data ({eye_hit[1], direction_hit[0], direction_hit[2]}),
+      .out_data(moment_operands)
   );
 
-  slv_fp_mul u_half_height (
-      .clk(clk),
-      .en (1'b1),
-      .a  (radius_angle_late),
-      .b  (inverse_aspect),
-      .y  (half_height)
-  );
+  for (genvar index = 0; index < 2; index++) begin : g_moment
+    slv_fp_mul u_moment_product (
+        .clk(clk),
+        .en (1'b1),
+        .a  (direction_hit[1]),
+        .b  (eye_hit[2*index]),
+        .y  (moment_product[index])
+    );
 
-  slv_fp_add u_height_limit (
-      .clk(clk),
-      .en (1'b1),
-      .a  (half_height),
-      .b  (NEAR_DISTANCE),
-      .y  (height_limit)
+    slv_fp_fma u_moment (
+        .clk(clk),
+        .en (1'b1),
+        .a  (moment_operands[2]),
+        .b  (moment_operands[1-index]),
+        .c  (negate(moment_product[index])),
+        .y  (moment[index])
+    );
+  end
+
+  slv_binner_align #(
+      .WIDTH  (64),
+      .LATENCY(T_TERMS - T_T2)
+  ) u_direction_terms_delay (
+      .clk     (clk),
+      .in_data ({direction_hit[0], direction_hit[2]}),
+      .out_data(direction_terms)
   );
 
   slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(T_ANGLE - T_HEIGHT_LIMIT)
-  ) u_height_limit_delay (
+      .WIDTH  (64),
+      .LATENCY(T_TERMS - T_HIT)
+  ) u_hit_terms_delay (
       .clk     (clk),
-      .in_data (height_limit),
-      .out_data(height_limit_late)
+      .in_data ({hit[0], hit[2]}),
+      .out_data(hit_terms)
   );
 
-  // The eye is inside where c = |e_xz|^2 - r^2 is negative
+  always_comb begin
+    terms             = '0;
+    terms.hit_x       = hit_terms[1];
+    terms.hit_z       = hit_terms[0];
+    terms.direction_x = direction_terms[1];
+    terms.direction_z = direction_terms[0];
+    terms.rise        = rise_late;
+    terms.moment_x    = moment[0];
+    terms.moment_z    = moment[1];
+  end
+
+  logic        eye_inside_late;
+
+  // The eye is inside where c = |e_xz|^2 - r^2 is below -2^-10 r^2; both
+  // magnitudes are compared as positive FP32 values
+  logic [30:0] radius_squared_offset;
+  logic [30:0] inside_margin;
+  logic        eye_inside;
+
+  slv_binner_align #(
+      .WIDTH  (31),
+      .LATENCY(T_OFFSET - T_EYE)
+  ) u_radius_offset_delay (
+      .clk     (clk),
+      .in_data (radius_squared_late[30:0]),
+      .out_data(radius_squared_offset)
+  );
+
+  assign inside_margin = (radius_squared_offset[30:23] <= 8'(INSIDE_EXP_SHIFT)) ? '0 :
+      {radius_squared_offset[30:23] - 8'(INSIDE_EXP_SHIFT), radius_squared_offset[22:0]};
+  assign eye_inside = quad_c[31] && (quad_c[30:23] != '0) && (quad_c[30:0] > inside_margin);
+
   slv_binner_align #(
       .WIDTH  (1),
       .LATENCY(T_ANGLE - T_OFFSET)
   ) u_inside_delay (
       .clk     (clk),
-      .in_data (quad_c[31] && (quad_c[30:23] != '0)),
+      .in_data (eye_inside),
       .out_data(eye_inside_late)
   );
 
   // ---------------------------------------------------------------------------
-  // Flags and tag
+  // Results and tag
   // ---------------------------------------------------------------------------
   logic [LATENCY-1:0] valid_q;
 
@@ -567,25 +582,32 @@ module slv_binner_arc
     end
   end
 
-  assign out_valid = valid_q[LATENCY-1];
+  assign out_valid   = valid_q[LATENCY-1];
+
+  assign terms_valid = valid_q[T_TERMS-1];
 
   slv_binner_align #(
       .WIDTH  (TAG_W),
-      .LATENCY(LATENCY)
-  ) u_tag_delay (
+      .LATENCY(T_TERMS)
+  ) u_terms_tag_delay (
       .clk     (clk),
       .in_data (in_tag),
+      .out_data(terms_tag)
+  );
+
+  slv_binner_align #(
+      .WIDTH  (TAG_W),
+      .LATENCY(LATENCY - T_TERMS)
+  ) u_tag_delay (
+      .clk     (clk),
+      .in_data (terms_tag),
       .out_data(out_tag)
   );
 
   always_ff @(posedge clk) begin
-    out_flags.eye_inside <= eye_inside_late;
-    out_flags.right      <= greater(angle, angle_limit_late);
-    out_flags.left       <= greater(negate(angle_limit_late), angle);
-    out_flags.back_right <= greater(angle, HALF_PI);
-    out_flags.back_left  <= greater(negate(HALF_PI), angle);
-    out_flags.above      <= greater(height, height_limit_late);
-    out_flags.below      <= greater(negate(height_limit_late), height);
+    out_angle      <= angle;
+    out_height     <= height;
+    out_eye_inside <= eye_inside_late;
   end
 
 endmodule

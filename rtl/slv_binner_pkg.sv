@@ -36,6 +36,93 @@ package slv_binner_pkg;
   localparam int unsigned QUAD_EDGES = 4;
   localparam int unsigned EDGES = QUAD_EDGES + 1;
 
+  // ---------------------------------------------------------------------------
+  // Corner phases of a layer record
+  // ---------------------------------------------------------------------------
+  // A quad takes one phase per edge of its rectangle, a cylinder's box one
+  // phase per vertical edge
+  localparam int unsigned PHASES = 4;
+  localparam int unsigned PHASE_W = $clog2(PHASES);
+
+  // ---------------------------------------------------------------------------
+  // Latencies
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PREP_CORNER_LATENCY = 3 * FP_FMA_LATENCY;
+  localparam int unsigned PREP_EDGE_LATENCY = FP_MUL_LATENCY + FP_FMA_LATENCY;
+  localparam int unsigned PREP_PROJECT_LATENCY = FP_RECIP_LATENCY + FP_MUL_LATENCY;
+  localparam int unsigned PREP_CLIP_LATENCY = FP_ADD_LATENCY + FP_RECIP_LATENCY + FP_MUL_LATENCY +
+      FP_FMA_LATENCY;
+  localparam int unsigned PREP_DOT_LATENCY = FP_MUL_LATENCY + 2 * FP_FMA_LATENCY;
+  localparam int unsigned PREP_NEAR_LATENCY = PREP_DOT_LATENCY + FP_ADD_LATENCY;
+  localparam int unsigned PREP_BRANCH_LATENCY =
+      (PREP_CLIP_LATENCY > PREP_EDGE_LATENCY && PREP_CLIP_LATENCY > PREP_PROJECT_LATENCY) ?
+      PREP_CLIP_LATENCY : (PREP_EDGE_LATENCY > PREP_PROJECT_LATENCY) ? PREP_EDGE_LATENCY :
+      PREP_PROJECT_LATENCY;
+  localparam int unsigned PREP_ALIGN_LATENCY =
+      (PREP_CORNER_LATENCY + PREP_BRANCH_LATENCY > PREP_NEAR_LATENCY) ?
+      PREP_CORNER_LATENCY + PREP_BRANCH_LATENCY : PREP_NEAR_LATENCY;
+
+  // Alignment, scaling, fixed point, phase box, record
+  localparam int unsigned PREP_LATENCY = PREP_ALIGN_LATENCY + 1 + FP_TO_FIXED_LATENCY + 2;
+
+  // Selection, operands, arithmetic, write
+  localparam int unsigned EXTENT_LATENCY =
+      (FP_RECIP_LATENCY + FP_ADD_LATENCY > FP_FMA_LATENCY + 1) ?
+      FP_RECIP_LATENCY + FP_MUL_LATENCY + FP_ADD_LATENCY + 3 :
+      FP_FMA_LATENCY + 1 + FP_MUL_LATENCY + 3;
+
+  // Range pipeline: eye and direction, quadratic, far root, hit, angle
+  localparam int unsigned ARC_EYE_LATENCY = FP_MUL_LATENCY + 2 * FP_FMA_LATENCY;
+  localparam int unsigned ARC_SQUARES_LATENCY = ARC_EYE_LATENCY + FP_MUL_LATENCY + FP_FMA_LATENCY;
+  localparam int unsigned ARC_OFFSET_LATENCY = ARC_EYE_LATENCY + 2 * FP_FMA_LATENCY;
+  localparam int unsigned ARC_B_SQUARED_LATENCY = ARC_SQUARES_LATENCY + FP_MUL_LATENCY;
+  localparam int unsigned ARC_DISC_LATENCY = (ARC_OFFSET_LATENCY > ARC_B_SQUARED_LATENCY) ?
+      ARC_OFFSET_LATENCY : ARC_B_SQUARED_LATENCY;
+  localparam int unsigned ARC_ROOT_LATENCY = ARC_DISC_LATENCY + FP_FMA_LATENCY + FP_SQRT_LATENCY;
+  localparam int unsigned ARC_Q_LATENCY = ARC_ROOT_LATENCY + FP_ADD_LATENCY;
+  localparam int unsigned ARC_T2_LATENCY = ARC_Q_LATENCY + FP_RECIP_LATENCY + FP_MUL_LATENCY;
+  localparam int unsigned ARC_HIT_LATENCY = ARC_T2_LATENCY + FP_FMA_LATENCY;
+  localparam int unsigned ARC_TERMS_LATENCY = ARC_T2_LATENCY + FP_MUL_LATENCY + FP_FMA_LATENCY;
+  localparam int unsigned ARC_ANGLE_LATENCY = ARC_HIT_LATENCY + FP_ATAN2_LATENCY;
+  localparam int unsigned ARC_LATENCY = ARC_ANGLE_LATENCY + 1;
+
+  // Tangent plane test: lookup, plane products, flags
+  localparam int unsigned PLANE_PRODUCT_LATENCY =
+      (2 * FP_FMA_LATENCY > 2 * FP_MUL_LATENCY + FP_FMA_LATENCY) ?
+      2 * FP_FMA_LATENCY : 2 * FP_MUL_LATENCY + FP_FMA_LATENCY;
+  localparam int unsigned PLANE_LATENCY = 1 + PLANE_PRODUCT_LATENCY + 1;
+
+  // ---------------------------------------------------------------------------
+  // FP32 sign helpers
+  // ---------------------------------------------------------------------------
+  function automatic fp32_t negate(fp32_t value);
+    return {!value[31], value[30:0]};
+  endfunction
+
+  // a > b for FP32 values that are not NaN, zeros of either sign equal
+  function automatic logic greater(fp32_t a, fp32_t b);
+    logic a_zero;
+    logic b_zero;
+    a_zero = a[30:23] == '0;
+    b_zero = b[30:23] == '0;
+    if (a_zero && b_zero) return 1'b0;
+    if (a_zero) return b[31];
+    if (b_zero) return !a[31];
+    if (a[31] != b[31]) return !a[31];
+    return a[31] ? (a[30:0] < b[30:0]) : (a[30:0] > b[30:0]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Layer extents
+  // ---------------------------------------------------------------------------
+  // Half extents along x and y in the layer's own space, in metres, and the
+  // far face of a cylinder's box; a quad has zero depth
+  typedef struct packed {
+    fp32_t half_x;
+    fp32_t half_y;
+    fp32_t far_z;
+  } extent_t;
+
   typedef logic signed [TANGENT_W-1:0] tangent_t;
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [OFFSET_W-1:0] offset_t;
@@ -55,14 +142,21 @@ package slv_binner_pkg;
   } box_t;
 
   // Everything the per-cell test needs about one layer
+  // A cylinder's record is its box's bound, and the range test also decides
   typedef struct packed {
-    logic               always_listed;
+    logic               cylinder;
     logic               never_listed;
     logic               opaque;
     logic [LAYER_W-1:0] layer;
     box_t               bound;
     edge_t [EDGES-1:0]  edge_line;
   } layer_record_t;
+
+  // Half angle and half height of a cylinder's arc, each grown by the margin
+  typedef struct packed {
+    fp32_t angle;
+    fp32_t height;
+  } limit_t;
 
   // Where one corner ray meets a cylinder seen from inside, against the arc
   // grown by the margin
@@ -75,6 +169,34 @@ package slv_binner_pkg;
     logic above;
     logic below;
   } arc_flags_t;
+
+  // What the tangent plane test needs of one corner ray: its far hit and
+  // direction in the xz plane, r^2 d_y and e_y d - d_y e in the xz plane
+  typedef struct packed {
+    fp32_t hit_x;
+    fp32_t hit_z;
+    fp32_t direction_x;
+    fp32_t direction_z;
+    fp32_t rise;
+    fp32_t moment_x;
+    fp32_t moment_z;
+  } plane_terms_t;
+
+  // One corner ray against the plane that touches the cylinder at the
+  // cell's first hit, against the height grown by the margin
+  typedef struct packed {
+    logic edge_on;
+    logic above;
+    logic below;
+  } plane_flags_t;
+
+  // A grid point's rays against its own upper hit's plane (lower row only)
+  // and against the plane of the point to its left (both rows)
+  typedef struct packed {
+    plane_flags_t own_lower;
+    plane_flags_t left_upper;
+    plane_flags_t left_lower;
+  } point_plane_t;
 
   // Lane jobs of a cell before they are written
   localparam int unsigned KEEP_LIMIT = 4;
