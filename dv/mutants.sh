@@ -159,6 +159,18 @@ run_row() {
         FAIL*) status="caught" ;;
         *) status="no result" ;;
       esac
+      # A row whose fault a later test was written for runs that test too
+      if [ "$status" = survived ] && [ "$(known_verdict "$id")" = test ]; then
+        local other
+        other=$(awk -F '\t' -v id="$id" '$1 == id { print $4 }' "$known")
+        make -C "$copy" --no-print-directory "test-$other" >>"$copy/test.log" 2>&1
+        case $(cat "$copy/build/test/$other/result" 2>/dev/null) in
+          PASS*) ;;
+          FAIL*"timed out"*) status="timed out" ;;
+          FAIL*) status="caught" ;;
+          *) status="no result" ;;
+        esac
+      fi
       if [ "$status" = survived ] && [ "$(known_verdict "$id")" = equivalent ]; then
         prove_equivalent "$copy" "$file" "$id" && status="equivalent" || status="not equivalent"
       fi
