@@ -181,7 +181,7 @@ Points are left out only by a rule of ``dv/coverage_exclusions.tsv``, which give
      - No line, or more than one, holds the old text, and the row is named in an error line
      - Yes
 
-``dv/mutants_known.tsv`` gives each row that is not expected to be caught with its verdict and reason. At most two rows may be waived.
+``dv/mutants_known.tsv`` gives each row that its own test is not expected to catch, with its verdict and reason. A row marked ``test`` names a later test written for its fault, which runs when the row's own test misses it. At most two rows may be waived.
 
 5. Lint Waivers
 ===============

@@ -451,7 +451,7 @@ The rows of the mutant table that are not expected to be caught are listed in th
      - Verdict
    * - 6
      - Underflow run begun by a restart at line 0 forced off
-     - Known survivor, until a stream test of missing pixels right after a restart is added
+     - Missed by ``stream_out_small``, which has no missing pixel right after a restart, so ``make mutants`` also runs ``stream_out_restart``, which was written for it
    * - 21
      - The AXI read's loop over used lanes runs one lane longer
      - Equivalent at four lanes, the build of its test, proved by the equivalence check in ``make mutants``
