@@ -98,15 +98,16 @@ comma := ,
 # -----------------------------------------------------------------------------
 # Tests with the same top, sources and parameters share one Verilator build,
 # named after the first of them, and each test runs on it with its own seed
-# and plusargs. Errors do not stop a run, so that a failing test still writes
-# its points and prints its own verdict. C++ is compiled at -O1, and at -O0 for the code that runs
-# once, to build faster than at Verilator's default. ccache keeps the
-# Verilator runtime, which every build compiles alike.
+# and plusargs. Errors do not stop a run, so that a failing test still
+# writes its points and prints its own verdict. C++ is compiled at -O1, and
+# at -O0 for the code that runs once, to build faster than at Verilator's
+# default. ccache keeps the Verilator runtime, which every build compiles
+# alike.
 COVER_TARGET     := 90
 COVER_EXCLUSIONS := dv/coverage_exclusions.tsv
 COVER_POINTS     := dv/cover_points.tsv
-# Each top-level build takes far longer than a unit build, so only the tests
-# of COVER_TOP_TESTS join the unit tests here; coverage-full runs them all
+# A top-level build takes about 7 minutes of processor time, so only the
+# tests of COVER_TOP_TESTS join the unit tests. coverage-full runs them all.
 COVER_TOP_TESTS  ?= top_quad_world
 COVER_TESTS      ?= $(filter-out top_%,$(TESTS)) $(COVER_TOP_TESTS)
 VERILATOR_COVER  := verilator --binary --timing --assert --coverage-line --quiet \
