@@ -224,5 +224,5 @@ The steps were timed one at a time with ``NPROC=2`` on a machine shared with sev
      - 183 s
    * - mutants
      - ``make mutants NPROC=2``, 30 rows
-     - 346 s
-     - 181 s
+     - 346 s, and 142 s in a later run with about 15 runnable jobs
+     - 181 s, and 175 s
