@@ -393,7 +393,7 @@ Three further measures of the tests run in continuous integration. Their mechani
      - ``make mutants``
      - Every row caught or proved equivalent, except the rows of ``dv/mutants_known.tsv``
 
-The figures in the following table were measured over the 54 unit tests and ``top_quad_world``, the set that ``make coverage`` runs, by merging the coverage files of those runs with ``dv/coverage.py``. The cover points were merged from the logs of ``top_quad_world``, ``top_late_pose``, ``top_underflow``, ``top_uc4_fifth_layer``, ``top_lod_clamp``, ``top_formats``, ``top_axi_errors``, ``top_uc4_full_load`` and ``top_uc1_world_panels``, which reach every point that is not listed with a reason. Adding ``top_uc1_smallest`` raised no figure.
+The figures in the following table were measured over the 54 unit tests then registered and ``top_quad_world``, the set that ``make coverage`` ran before the stream restart and binner tests were added, by merging the coverage files of those runs with ``dv/coverage.py``. The cover points were merged from the logs of ``top_quad_world``, ``top_late_pose``, ``top_underflow``, ``top_uc4_fifth_layer``, ``top_lod_clamp``, ``top_formats``, ``top_axi_errors``, ``top_uc4_full_load`` and ``top_uc1_world_panels``, which reach every point that is not listed with a reason. Adding ``top_uc1_smallest`` raised no figure.
 
 .. list-table::
    :header-rows: 1
