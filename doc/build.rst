@@ -215,9 +215,9 @@ The steps were timed one at a time with ``NPROC=2`` on a machine shared with sev
      - 1,419 s and 246 s
      - 431 s and 66 s
    * - formal
-     - ``make formal NPROC=2``
-     - 897 s, with ``slv_fetch_tag.lines8`` stopped at the former 600 s limit
-     - Not measured
+     - ``make formal NPROC=2``, 10 proofs
+     - 897 s, with ``slv_fetch_tag.lines8`` stopped at the former 600 s limit, and 141 s in a later run with about 15 runnable jobs, all proofs passing
+     - Not measured, and 249 s
    * - formal, 8-line tag pipeline proof alone
      - ``make build/formal/proofs/slv_fetch_tag.lines8/result``
      - 1,060 s

@@ -14,7 +14,7 @@ Every proof is unbounded, and none is a bounded check. The tag pipeline is prove
 2. Proofs
 =========
 
-The proofs, their sizes and their results are listed in the following table. Run times were measured by ``make formal`` on 8 cores with all proofs running at once, before the tag pipeline proof at 8 lines was added, and the whole target took 3 minutes 22 seconds. The 8-line proof took 268 s on its own while the machine carried about five times as many jobs as cores, so its time on a quiet machine is shorter. On fewer cores the proofs share them, and the target takes longer.
+The proofs, their sizes and their results are listed in the following table. Run times were measured by ``make formal`` on 8 cores with all proofs running at once, before the tag pipeline proof at 8 lines was added, and the whole target took 3 minutes 22 seconds. The 8-line proof took 141 s in a later run of the whole target with two proofs at a time, on a machine that carried about twice as many jobs as cores. On fewer cores the proofs share them, and the target takes longer.
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +39,7 @@ The proofs, their sizes and their results are listed in the following table. Run
      - smtbmc, bitwuzla
      - Full, k-induction at depth 2
      - PASS
-     - 268 s, loaded machine
+     - 141 s
    * - slv_fifo.flops
      - slv_fifo, register storage
      - DEPTH = 3, WIDTH = 4
