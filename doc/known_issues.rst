@@ -21,23 +21,29 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, with slow memory and read backpressure, give 4 underflow cycles against a target of 0. The first row pair of the frame misses its slots from about pixel (65, 0), and the rest of the frame shows the background (130,162 slots), because the engine is no faster than the bus and late pixels are discarded. The scene reads 20.45 bytes per pixel, about 1.7 times the texels in view, so the bus is 87.0% occupied over the frame and 90.2% over rows 0 to 31, with 128 reads outstanding, while the memory model leaves R idle on 10% of cycles. Without read backpressure (plusargs ``+r_gap=0 +ar_stall=0``) the scene reads 22.67 bytes per pixel at 96.5% occupancy and the first row pair is late in the same way. The architecture's budget puts this density at about 80% of the bus. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
      - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses the last slots of the first row of slices that meet the panel, between rows 576 and 1,280 (the first near pixel (1757, 576)). That gives 32 underflow cycles and 5,095 background slots against a target of 0. The left eye has none. The likely cause is the head start. The right eye's transforms are written after the left eye's, and the slice setup takes 1,938 cycles against its 1,400-cycle budget, so the right eye starts its first row pair with little more than the 1,515-cycle head start, and the first misses on the panel's lines take the rest. With the lead at 4,800 cycles and a pose window of 200, a run before the binner's two-stage edge products still gave 8 underflow cycles in the right eye, against 30 at the 4,500-cycle lead. Every produced pixel was within 1 LSB of the model.
-   * - CI runs lint, test and elab only
-     - Coverage (``make coverage``), formal proofs (``make formal``) and mutants (``make mutants``) run outside CI, although every unit now runs at the top level. Line and branch coverage has not been measured against the 90% target over the whole suite, and the test plan's cover points are printed per test but not merged.
-   * - Three mutants survive (``make mutants``)
-     - Row 6 (the underflow run begun by a restart at line 0) is caught by ``make test-stream_out_restart`` and ``make test-stream_out_restart_delay``, but its row still names stream_out_small, which has no missing pixel right after a restart, so ``make mutants`` reports it as surviving until the row names the new test. Rows 21 (the AXI read's lane loop one lane longer) and 27 (the pending V_TOTAL flag set at reset) are held equivalent by reasoning but not proved: unused lane requesters are tied off by the top level, and after a core reset the active V_TOTAL is zero, which the flag would load over a zero. Rows 5 and 15 left the table because their line moved or the fault did not build, and rows 31 and 32 were drawn in their place.
+   * - Line and branch coverage leaves out most top-level tests (``make coverage``)
+     - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because one top-level build under coverage generates about 330 MB of C++ and took 431 s of processor time (``top_quad_world``, whose run then took 66 s). The 37 top-level tests need 33 builds, about four hours of processor time in all. ``make coverage-full`` runs the whole suite, and it was not run. The figures of the CI set are given in ``doc/test_plan.rst``.
+   * - One mutant is waived (``make mutants``)
+     - Row 27 (the pending V_TOTAL flag set at reset) is waived, held equivalent by reasoning and not proved (``dv/mutants_known.tsv``). Row 21 is proved equivalent at four lanes by the equivalence check, and row 6 is caught by ``stream_out_restart``, which ``make mutants`` runs after the row's own test misses it. Rows 5, 11, 15, 16 and 32 left the table because their lines are gone or no longer unique, and rows 34 and 35 were drawn in place of the last two.
    * - Timing margin of the multiply-add's normalizing stage
      - Synthesis estimates the block at +43 ps and the routed lane at +41 ps at the slow corner, but the pessimistic wire timing shows -590 ps in ``slv_fp_fma`` (leading-zero shift, rounding and exponent correction in one stage), -229 ps in the filter's premultiply and -229 ps in the blend's factor product (``make synth``). Splitting the normalizing stage changes FP_FMA_LATENCY and every user of the unit.
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, although they have 298 ps of slack with pin loads alone and the layout estimate of the unit meets the clock with 25 ps to spare. The unit's worst paths, at -534 ps, are the normalizing stages of its multiply-adds.
    * - Layout and equivalence of the whole block
      - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The gate-level top-level test and the start from unknown values were not run.
-   * - Tag pipeline proof at four lines
-     - ``make formal`` proves the tag pipeline at four lines. The proof at 16 lines had not finished after 20 minutes.
+   * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
+     - At 16 lines the fill unit's order queue moves to RAM storage. The proof at 16 lines, with invariants on the head queue and the RAM, ran its induction step for 20 minutes on a loaded machine without an answer and was stopped (``doc/formal.rst``, section 2). 8 lines is the largest size proved.
    * - Top-level tests take 40 to 130 s each
      - The testbench's aim is well under a minute per test. The design itself takes about 63% of the time (the eight FP32 lanes most of it), the bound checkers 26% and the reference model 11%.
    * - Simulator restarts under heavy load
      - With the machine loaded far beyond its core count, some top-level runs printed a note of the simulator starting anew and then ran past 20 minutes. Runs on a machine with free cores did not show it.
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
-   * - CI takes about 11 minutes on 8 cores
-     - ``.ci/run`` finished in 668 s on a clean clone (79 tests passed), against an aim of ten minutes. The top-level tests take most of it.
+   * - CI run time
+     - ``.ci/run`` with lint, test and elab finished in 668 s on a clean clone (79 tests passed). Coverage, proofs and mutants were timed only one by one on a machine shared far beyond its cores (``doc/build.rst``), and the whole run was not timed on a quiet machine.
+   * - Proof properties a_settle_req and a_settle_ack have no concurrent assertion
+     - The crossing's settling bound after reset is proved, but no bound checker holds it, so the simulator does not check it (``doc/formal.rst``, section 6).
+   * - ``axi_read`` and ``axi_read_lanes2`` fail under Verilator (``make coverage``)
+     - With seed 1 (and 2) in Verilator, the stray-beat phase counts one protocol event fewer than the stray beats sent (75 for 76, and 39 for 40), while the same tests pass in the simulator. Verilator draws other random values, so this is either a fault that the simulator's stimulus misses or an ordering difference in the testbench. The runs still write their coverage.
+   * - 50 coverage points of the CI set are missed (``make coverage``)
+     - The figures meet the 90% targets, and the files and lines are listed in ``doc/test_plan.rst``, section 8. No tests for them have been written yet.

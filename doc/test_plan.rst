@@ -329,7 +329,7 @@ The test in the following table is registered in ``dv/tests_long.list``, which `
 5. Cover Points
 ===============
 
-Each test prints a COVER line for every cover point that it reached. The cover points are listed in the following table.
+Each test prints a COVER line for every cover point that it reached, and ``make coverage`` sums them over the whole suite run in Verilator. Every point must be reached by some test, except the samples of the reserved format 3 and of straight alpha without texture alpha, which the filter unit test checks instead. The full list of points, with the reason for each one that need not be reached, is kept in ``dv/cover_points.tsv``. The cover points are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -397,7 +397,98 @@ The specification leaves the following points open, and the testbench takes the 
 - The lane sample's line address identifies its layer through the texture address ranges.
 - A core reset leaves the stream's position unknown until the next line 0, and no slot is checked before it.
 - The first frame after an immediate take is produced when its slice 0 boundary comes at least 3,600 cycles after the take, and tests enable the engine early enough for that.
+
+Three further measures of the tests run in continuous integration. Their mechanics are described in ``doc/build.rst`` and ``doc/formal.rst``, and their targets are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Make target
+     - Target
+   * - Line and branch coverage of ``rtl/`` outside the checkers, over every registered test
+     - ``make coverage``
+     - At least 90% of lines and of branches, every exclusion with its reason in ``dv/coverage_exclusions.tsv``
+   * - Cover points of section 5, over every registered test
+     - ``make coverage``
+     - Every point reached, or listed with its reason
+   * - Formal proofs of the tag pipeline, FIFO, four-phase crossing, arbiter and stream output
+     - ``make formal``
+     - Every proof concludes with PASS
+   * - Deliberate one-line faults of ``dv/mutants.tsv``, each against its own test
+     - ``make mutants``
+     - Every row caught or proved equivalent, except the rows of ``dv/mutants_known.tsv``
+
+The figures in the following table were measured over the 54 unit tests then registered and ``top_quad_world``, the set that ``make coverage`` ran before the stream restart and binner tests were added, by merging the coverage files of those runs with ``dv/coverage.py``. The cover points were merged from the logs of ``top_quad_world``, ``top_late_pose``, ``top_underflow``, ``top_uc4_fifth_layer``, ``top_lod_clamp``, ``top_formats``, ``top_axi_errors``, ``top_uc4_full_load`` and ``top_uc1_world_panels``, which reach every point that is not listed with a reason. Adding ``top_uc1_smallest`` raised no figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Line coverage of ``rtl/``
+     - 90%
+     - 98.1% (967 of 986 points), with 3,863 points excluded, 3,834 of them entries of the constant tables
+   * - Branch coverage of ``rtl/``
+     - 90%
+     - 97.4% (1,147 of 1,178 points)
+   * - Cover points
+     - Every point reached or listed
+     - Every point reached, except the six listed with a reason
+
+Gaps in coverage are closed with tests. The points still missed lie in the files and lines of the following table, and no test for them has been written yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Missed
+   * - slv_regs.sv
+     - 107 to 114, 129, 164, 196
+     - The pose word function, the empty case default, and the branch past the right eye's pose words
+   * - slv_setup_operand.sv
+     - 115, 184 to 190
+     - The constant operand function, and a seed exponent at or above SEED_EXP_LIMIT
+   * - slv_binner.sv
+     - 119, 126, 137, 144, 147, 370, 477, 478
+     - Second slice job queued behind the first, the zero result of the halving function, both tangent clamps
+   * - slv_binner_arc.sv, slv_binner_cylinder.sv, slv_binner_prep.sv
+     - 56 to 59; 203; 65, 66, 71, 72
+     - Arc comparison with a zero or opposite-sign operand, zero and overflow results of the scaling functions
+   * - slv_frame_ctrl.sv
+     - 106, 165, 483
+     - Line counter at its limit, window search below one cycle, TAKE_START waiting for the frame start
+   * - slv_lane_level.sv, slv_raygen_walk.sv, slv_raygen_interp.sv, slv_blend.sv
+     - 376, 586; 190, 191; 41; 278
+     - Level count above LEVEL_LIMIT and level index past it, two walk branches, interpolation of zero, blend saturation
+   * - lib/slv_ram_1r1w.sv, lib/slv_ram_1rw.sv
+     - 49; 29
+     - Read address past DEPTH
+
+The rows of the mutant table that are not expected to be caught are listed in the following table. Their reasons are given in full in ``dv/mutants_known.tsv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Verdict
+   * - 6
+     - Underflow run begun by a restart at line 0 forced off
+     - Missed by ``stream_out_small``, which has no missing pixel right after a restart, so ``make mutants`` also runs ``stream_out_restart``, which was written for it
+   * - 21
+     - The AXI read's loop over used lanes runs one lane longer
+     - Equivalent at four lanes, the build of its test, proved by the equivalence check in ``make mutants``
+   * - 27
+     - The pending V_TOTAL flag set at reset
+     - Waived, held equivalent by reasoning and not proved
+=======
 - No pose is taken in the first cycle after a core reset, because no window can be open before the core has seen a line start.
 - A take is in its handshake while STATUS reads see TAKE_BUSY. A test places a COMMIT in the middle of the span that such reads saw at the previous take point. APB resets start six cycles after the first read that saw it and come two cycles earlier at each further take, until one is discarded.
 - The transform bank of slice k - 2 is taken as free when the last lane sample of that slice has left both eyes, give or take 400 cycles, so LATE_SLICES is checked as a range around that prediction.
 - For an eye inside a cylinder's radius, the heights reached by a cell's corner rays do not bound the heights of the rays between them, because a ray's depth to the far side peaks inside the cell. The model therefore searches every pixel centre of a cell that the range test misses by less than 1/16 radian or metre, and a hit found there must be listed, as the listing rule of the specification requires.
+
+8. Coverage, Proofs and Mutants
+========================

@@ -65,6 +65,9 @@ The results in the following table were measured by the make target named in eac
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +43 ps estimated slack, 2.28 million cells | `make synth` |
 | Routed units, slow and fast corners | no negative slack | slv_axi_read, slv_filter and slv_lane met, no DRC error | `make pnr` |
+| Line and branch coverage of the RTL, unit tests and `top_quad_world` | 90% each | 98.1% of lines, 97.4% of branches | `make coverage` |
+| Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught (row 6 by `stream_out_restart`), 1 proved equivalent, 1 waived | `make mutants` |
+| Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
 
 ## Build Parameters
 
@@ -92,7 +95,7 @@ The results in the following table were measured by the make target named in eac
 
 ## Use
 
-The test command is `make lint test elab`, which `.ci/run` calls. The tools that run each step and their versions are listed in `tools/README.rst`.
+The test command is `make -k lint test elab coverage formal mutants`, which `.ci/run` runs one step at a time to time each. The tools that run each step and their versions are listed in `tools/README.rst`.
 
 | Target | Step |
 | --- | --- |
@@ -100,8 +103,9 @@ The test command is `make lint test elab`, which `.ci/run` calls. The tools that
 | `make test` | Unit and top-level tests, ends with a line `N passed, M failed` |
 | `make elab` | Whole-design read by synthesis, checks for latches, loops, undriven and multiply driven nets |
 | `make model` | Protocol models of the texel fill order and tag pipeline (outside CI) |
-| `make formal` | Formal proofs (outside CI), described in `doc/formal.rst` |
-| `make coverage`, `make mutants` | Line and branch coverage, planted faults (outside CI) |
+| `make coverage` | Line and branch coverage of the whole suite in Verilator, 90% target, merged cover points |
+| `make formal` | Formal proofs, described in `doc/formal.rst` |
+| `make mutants` | Deliberate one-line faults of `dv/mutants.tsv`, each against its own test |
 | `make synth`, `make pnr` | Synthesis of the block and each unit, layout of one unit (outside CI), described in `doc/synthesis.rst` |
 
 ## Documents
