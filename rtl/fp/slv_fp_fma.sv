@@ -217,23 +217,23 @@ module slv_fp_fma
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: normalize
+  // Stage 6: leading-zero count and coarse shift
   // ---------------------------------------------------------------------------
-  fp_norm_t normalized;
+  fp_norm_t coarse;
 
-  assign normalized = fp_normalize64({sum_s5, (64 - SUM_W)'(0)});
+  assign coarse = fp_normalize_coarse64({sum_s5, (64 - SUM_W)'(0)});
 
-  round_sig_t  round_sig_s6;
-  wide_exp_t   exponent_s6;
-  logic        sign_s6;
-  fp_special_e special_s6;
-  logic        special_sign_s6;
+  logic        [SUM_W-1:0] coarse_sig_s6;
+  wide_exp_t               exponent_s6;
+  logic                    sign_s6;
+  fp_special_e             special_s6;
+  logic                    special_sign_s6;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      round_sig_s6 <= fp_round_sig64(normalized.value);
-      exponent_s6  <= big_exponent_s5 + wide_exp_t'(1) - wide_exp_t'(normalized.count);
-      sign_s6      <= sign_s5;
+      coarse_sig_s6 <= coarse.value[63-:SUM_W];
+      exponent_s6   <= big_exponent_s5 + wide_exp_t'(1) - wide_exp_t'(coarse.count);
+      sign_s6       <= sign_s5;
       if (special_s5 == FP_SPECIAL_NONE && sum_s5 == '0) begin
         special_s6      <= FP_SPECIAL_ZERO;
         special_sign_s6 <= 1'b0;
@@ -245,14 +245,38 @@ module slv_fp_fma
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: round, pack
+  // Stage 7: fine shift, rounding significand, exponent
+  // ---------------------------------------------------------------------------
+  // Only the sum is kept, because the coarse steps shift in zeros below it
+  fp_norm_t normalized;
+
+  assign normalized = fp_normalize_fine64('{count: '0, value: {coarse_sig_s6, (64 - SUM_W)'(0)}});
+
+  round_sig_t  round_sig_s7;
+  wide_exp_t   exponent_s7;
+  logic        sign_s7;
+  fp_special_e special_s7;
+  logic        special_sign_s7;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      round_sig_s7    <= fp_round_sig64(normalized.value);
+      exponent_s7     <= exponent_s6 - wide_exp_t'(normalized.count);
+      sign_s7         <= sign_s6;
+      special_s7      <= special_s6;
+      special_sign_s7 <= special_sign_s6;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 8: round, pack
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (en) begin
-      if (special_s6 == FP_SPECIAL_NONE) begin
-        y <= fp_round_pack(sign_s6, exponent_s6, round_sig_s6);
+      if (special_s7 == FP_SPECIAL_NONE) begin
+        y <= fp_round_pack(sign_s7, exponent_s7, round_sig_s7);
       end else begin
-        y <= fp_special_value(special_s6, special_sign_s6);
+        y <= fp_special_value(special_s7, special_sign_s7);
       end
     end
   end

@@ -66,7 +66,8 @@ package slv_fp_pkg;
     logic [63:0] value;
   } fp_norm_t;
 
-  function automatic fp_norm_t fp_normalize64(logic [63:0] value);
+  // Coarse steps of 32, 16 and 8 bits, count[5:3]
+  function automatic fp_norm_t fp_normalize_coarse64(logic [63:0] value);
     fp_norm_t result;
     result.value = value;
     result.count = '0;
@@ -82,6 +83,13 @@ package slv_fp_pkg;
       result.count[3] = 1'b1;
       result.value = {result.value[55:0], 8'd0};
     end
+    return result;
+  endfunction
+
+  // Fine steps of 4, 2 and 1 bits after the coarse steps, count[2:0]
+  function automatic fp_norm_t fp_normalize_fine64(fp_norm_t coarse);
+    fp_norm_t result;
+    result = coarse;
     if (result.value[63:60] == '0) begin
       result.count[2] = 1'b1;
       result.value = {result.value[59:0], 4'd0};
@@ -95,6 +103,10 @@ package slv_fp_pkg;
       result.value = {result.value[62:0], 1'b0};
     end
     return result;
+  endfunction
+
+  function automatic fp_norm_t fp_normalize64(logic [63:0] value);
+    return fp_normalize_fine64(fp_normalize_coarse64(value));
   endfunction
 
   // Rounding significand from a normalized 64-bit value
