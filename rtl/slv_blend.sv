@@ -24,6 +24,8 @@ module slv_blend
   localparam int unsigned QUAD_PIXELS = 4;
   localparam int unsigned FRAC = 18;
   localparam int unsigned FACTOR_W = FRAC + 1;
+  localparam int unsigned FACTOR_LOW_W = FACTOR_W / 2;
+  localparam int unsigned FACTOR_HIGH_W = FACTOR_W - FACTOR_LOW_W;
   localparam int unsigned COLOR_W = FRAC + 3;
   localparam int unsigned DITHER_W = COLOR_W + CHANNEL_W + 1;
   localparam int unsigned DITHER_SHIFT = FRAC - 5;
@@ -56,6 +58,14 @@ module slv_blend
     logic [FACTOR_W-1:0]              transmit;
     logic [CHANNELS-1:0][COLOR_W-1:0] color;
   } partial_t;
+
+  // Over product as two partial products, by the high and low bits of the factor
+  typedef struct packed {
+    logic [FACTOR_HIGH_W+FACTOR_W-1:0]              transmit_high;
+    logic [FACTOR_LOW_W+FACTOR_W-1:0]               transmit_low;
+    logic [CHANNELS-1:0][FACTOR_HIGH_W+COLOR_W-1:0] color_high;
+    logic [CHANNELS-1:0][FACTOR_LOW_W+COLOR_W-1:0]  color_low;
+  } split_product_t;
 
   typedef logic [CHANNELS-1:0][COLOR_W-1:0] color_t;
 
@@ -165,22 +175,30 @@ module slv_blend
   // ---------------------------------------------------------------------------
   logic           [STEPS-1:1]            valid_multiply;
   slv_pixel_tag_t [STEPS-1:1]            tag_multiply;
-  partial_t       [STEPS-1:1]            product_multiply;
+  split_product_t [STEPS-1:1]            product_multiply;
   layer_t         [STEPS-1:1][STEPS-2:0] rest_multiply;
 
+  // The multiply stage keeps two partial products, and the add stage sums them
+  // with the layer colour in one carry-save add, to keep both stages short.
   for (genvar step = 1; step < STEPS; step++) begin : g_step
-    partial_t product_next;
-    partial_t partial_next;
-    layer_t   layer;
+    split_product_t product_next;
+    partial_t       partial_next;
+    layer_t         layer;
+    partial_t       partial;
 
-    assign layer = rest_add[step-1][0];
+    assign layer   = rest_add[step-1][0];
+    assign partial = partial_add[step-1];
 
     always_comb begin
-      product_next.transmit = FACTOR_W'(((2 * FACTOR_W)'(layer.factor)
-                                         * partial_add[step-1].transmit) >> FRAC);
+      product_next.transmit_high = (FACTOR_HIGH_W + FACTOR_W)'(layer.factor[FACTOR_W-1:FACTOR_LOW_W])
+          * partial.transmit;
+      product_next.transmit_low = (FACTOR_LOW_W + FACTOR_W)'(layer.factor[FACTOR_LOW_W-1:0])
+          * partial.transmit;
       for (int channel = 0; channel < CHANNELS; channel++) begin
-        product_next.color[channel] = COLOR_W'(((FACTOR_W + COLOR_W)'(layer.factor)
-                                                * partial_add[step-1].color[channel]) >> FRAC);
+        product_next.color_high[channel] = (FACTOR_HIGH_W + COLOR_W)'(
+            layer.factor[FACTOR_W-1:FACTOR_LOW_W]) * partial.color[channel];
+        product_next.color_low[channel] = (FACTOR_LOW_W + COLOR_W)'(
+            layer.factor[FACTOR_LOW_W-1:0]) * partial.color[channel];
       end
     end
 
@@ -200,11 +218,18 @@ module slv_blend
       end
     end
 
+    // The colour enters above the dropped fraction, so the truncation is unchanged
     always_comb begin
-      partial_next.transmit = product_multiply[step].transmit;
+      logic [2*FACTOR_W-1:0] transmit_sum;
+      transmit_sum = ((2 * FACTOR_W)'(product_multiply[step].transmit_high) << FACTOR_LOW_W)
+          + (2 * FACTOR_W)'(product_multiply[step].transmit_low);
+      partial_next.transmit = FACTOR_W'(transmit_sum >> FRAC);
       for (int channel = 0; channel < CHANNELS; channel++) begin
-        partial_next.color[channel] = product_multiply[step].color[channel]
-            + COLOR_W'(rest_multiply[step][0].color[channel]);
+        logic [COLOR_W+FRAC-1:0] color_sum;
+        color_sum = ((COLOR_W + FRAC)'(product_multiply[step].color_high[channel]) << FACTOR_LOW_W)
+            + (COLOR_W + FRAC)'(product_multiply[step].color_low[channel])
+            + ((COLOR_W + FRAC)'(rest_multiply[step][0].color[channel]) << FRAC);
+        partial_next.color[channel] = COLOR_W'(color_sum >> FRAC);
       end
     end
 

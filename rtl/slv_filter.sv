@@ -20,7 +20,11 @@ module slv_filter
   localparam int unsigned ALPHA = 3;
   localparam int unsigned ROWS = 2;
   localparam int unsigned WEIGHT_W = FRAC_W + 1;
-  localparam int unsigned PRODUCT_W = FILTER_LINEAR_W + 2;
+  localparam int unsigned ALPHA_LOW_W = FILTER_LINEAR_W / 2;
+  localparam int unsigned ALPHA_HIGH_W = FILTER_LINEAR_W - ALPHA_LOW_W;
+  localparam int unsigned HIGH_PRODUCT_W = FILTER_LINEAR_W + ALPHA_HIGH_W;
+  localparam int unsigned LOW_PRODUCT_W = FILTER_LINEAR_W + ALPHA_LOW_W;
+  localparam int unsigned PRODUCT_W = 2 * FILTER_LINEAR_W;
   localparam int unsigned ROW_W = FILTER_LINEAR_W + FRAC_W;
   localparam int unsigned SUM_W = ROW_W + FRAC_W;
   localparam int unsigned SCALED_W = SUM_W - 10;
@@ -29,6 +33,7 @@ module slv_filter
 
   localparam logic [WEIGHT_W-1:0] WEIGHT_ONE = WEIGHT_W'(1) << FRAC_W;
   localparam logic [OUT_W-1:0] OUT_ROUND = OUT_W'(1) << (SCALED_FRAC_W - 1);
+  localparam logic [PRODUCT_W-1:0] PRODUCT_ROUND = PRODUCT_W'(1) << (FILTER_FRAC_W - 1);
 
   typedef logic [CHANNELS-1:0][FILTER_LINEAR_W-1:0] texel_linear_t;
 
@@ -102,25 +107,28 @@ module slv_filter
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: colour times alpha
+  // Stage 3: colour times the two halves of alpha
   // ---------------------------------------------------------------------------
-  logic                                                  valid_s3;
-  slv_pixel_tag_t                                        tag_s3;
-  sample_info_t                                          info_s3;
-  logic                                                  premultiply_s3;
-  logic           [FRAC_W-1:0]                           frac_x_s3;
-  logic           [FRAC_W-1:0]                           frac_y_s3;
-  texel_linear_t  [TEXELS-1:0]                           texel_s3;
-  logic           [TEXELS-1:0][ALPHA-1:0][PRODUCT_W-1:0] product_s3;
-  logic           [TEXELS-1:0][ALPHA-1:0][PRODUCT_W-1:0] product_next;
+  logic                                                       valid_s3;
+  slv_pixel_tag_t                                             tag_s3;
+  sample_info_t                                               info_s3;
+  logic                                                       premultiply_s3;
+  logic           [FRAC_W-1:0]                                frac_x_s3;
+  logic           [FRAC_W-1:0]                                frac_y_s3;
+  texel_linear_t  [TEXELS-1:0]                                texel_s3;
+  logic           [TEXELS-1:0][ALPHA-1:0][HIGH_PRODUCT_W-1:0] product_high_s3;
+  logic           [TEXELS-1:0][ALPHA-1:0][ LOW_PRODUCT_W-1:0] product_low_s3;
+  logic           [TEXELS-1:0][ALPHA-1:0][HIGH_PRODUCT_W-1:0] product_high_next;
+  logic           [TEXELS-1:0][ALPHA-1:0][ LOW_PRODUCT_W-1:0] product_low_next;
 
-  // Keep one bit below the result so that stage 4 can round
+  // The product is registered as two partial products to keep the stage short
   always_comb begin
     for (int texel = 0; texel < TEXELS; texel++) begin
       for (int channel = 0; channel < ALPHA; channel++) begin
-        product_next[texel][channel] = PRODUCT_W'((
-            (2 * FILTER_LINEAR_W)'(texel_s2[texel][channel]) * texel_s2[texel][ALPHA])
-            >> (FILTER_FRAC_W - 1));
+        product_high_next[texel][channel] = HIGH_PRODUCT_W'(texel_s2[texel][channel])
+            * texel_s2[texel][ALPHA][FILTER_LINEAR_W-1:ALPHA_LOW_W];
+        product_low_next[texel][channel] = LOW_PRODUCT_W'(texel_s2[texel][channel])
+            * texel_s2[texel][ALPHA][ALPHA_LOW_W-1:0];
       end
     end
   end
@@ -135,18 +143,19 @@ module slv_filter
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      tag_s3         <= tag_s2;
-      info_s3        <= info_s2;
-      premultiply_s3 <= premultiply_s2;
-      frac_x_s3      <= frac_x_s2;
-      frac_y_s3      <= frac_y_s2;
-      texel_s3       <= texel_s2;
-      product_s3     <= product_next;
+      tag_s3          <= tag_s2;
+      info_s3         <= info_s2;
+      premultiply_s3  <= premultiply_s2;
+      frac_x_s3       <= frac_x_s2;
+      frac_y_s3       <= frac_y_s2;
+      texel_s3        <= texel_s2;
+      product_high_s3 <= product_high_next;
+      product_low_s3  <= product_low_next;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: round the premultiplied colour
+  // Stage 4: sum and round the premultiplied colour
   // ---------------------------------------------------------------------------
   logic                        valid_s4;
   slv_pixel_tag_t              tag_s4;
@@ -161,8 +170,10 @@ module slv_filter
     if (premultiply_s3) begin
       for (int texel = 0; texel < TEXELS; texel++) begin
         for (int channel = 0; channel < ALPHA; channel++) begin
-          premultiplied_next[texel][channel] =
-              FILTER_LINEAR_W'((product_s3[texel][channel] + PRODUCT_W'(1)) >> 1);
+          logic [PRODUCT_W-1:0] product;
+          product = (PRODUCT_W'(product_high_s3[texel][channel]) << ALPHA_LOW_W)
+              + PRODUCT_W'(product_low_s3[texel][channel]) + PRODUCT_ROUND;
+          premultiplied_next[texel][channel] = FILTER_LINEAR_W'(product >> FILTER_FRAC_W);
         end
       end
     end
