@@ -157,13 +157,14 @@ module slv_filter
   // ---------------------------------------------------------------------------
   // Stage 4: sum and round the premultiplied colour
   // ---------------------------------------------------------------------------
-  logic                        valid_s4;
-  slv_pixel_tag_t              tag_s4;
-  sample_info_t                info_s4;
-  texel_linear_t  [TEXELS-1:0] texel_s4;
-  logic           [FRAC_W-1:0] frac_x_s4;
-  logic           [FRAC_W-1:0] frac_y_s4;
-  texel_linear_t  [TEXELS-1:0] premultiplied_next;
+  logic                          valid_s4;
+  slv_pixel_tag_t                tag_s4;
+  sample_info_t                  info_s4;
+  texel_linear_t  [  TEXELS-1:0] texel_s4;
+  logic           [WEIGHT_W-1:0] weight_left_s4;
+  logic           [WEIGHT_W-1:0] weight_right_s4;
+  logic           [  FRAC_W-1:0] frac_y_s4;
+  texel_linear_t  [  TEXELS-1:0] premultiplied_next;
 
   always_comb begin
     premultiplied_next = texel_s3;
@@ -192,7 +193,8 @@ module slv_filter
       tag_s4 <= tag_s3;
       info_s4 <= info_s3;
       texel_s4 <= premultiplied_next;
-      frac_x_s4 <= frac_x_s3;
+      weight_left_s4 <= WEIGHT_ONE - WEIGHT_W'(frac_x_s3);
+      weight_right_s4 <= WEIGHT_W'(frac_x_s3);
       frac_y_s4 <= frac_y_s3;
     end
   end
@@ -204,18 +206,15 @@ module slv_filter
   slv_pixel_tag_t                                         tag_s5;
   sample_info_t                                           info_s5;
   logic           [    ROWS-1:0][CHANNELS-1:0][ROW_W-1:0] row_s5;
-  logic           [  FRAC_W-1:0]                          frac_y_s5;
+  logic           [WEIGHT_W-1:0]                          weight_top_s5;
+  logic           [WEIGHT_W-1:0]                          weight_bottom_s5;
   logic           [    ROWS-1:0][CHANNELS-1:0][ROW_W-1:0] row_next;
-  logic           [WEIGHT_W-1:0]                          weight_left;
-  logic           [WEIGHT_W-1:0]                          weight_right;
 
   always_comb begin
-    weight_right = WEIGHT_W'(frac_x_s4);
-    weight_left  = WEIGHT_ONE - weight_right;
     for (int row = 0; row < ROWS; row++) begin
       for (int channel = 0; channel < CHANNELS; channel++) begin
-        row_next[row][channel] = ROW_W'(texel_s4[2*row][channel]) * ROW_W'(weight_left)
-            + ROW_W'(texel_s4[2*row+1][channel]) * ROW_W'(weight_right);
+        row_next[row][channel] = ROW_W'(texel_s4[2*row][channel]) * ROW_W'(weight_left_s4)
+            + ROW_W'(texel_s4[2*row+1][channel]) * ROW_W'(weight_right_s4);
       end
     end
   end
@@ -233,7 +232,8 @@ module slv_filter
       tag_s5 <= tag_s4;
       info_s5 <= info_s4;
       row_s5 <= row_next;
-      frac_y_s5 <= frac_y_s4;
+      weight_top_s5 <= WEIGHT_ONE - WEIGHT_W'(frac_y_s4);
+      weight_bottom_s5 <= WEIGHT_W'(frac_y_s4);
     end
   end
 
@@ -245,15 +245,11 @@ module slv_filter
   sample_info_t                             info_s6;
   logic           [CHANNELS-1:0][SUM_W-1:0] sum_s6;
   logic           [CHANNELS-1:0][SUM_W-1:0] sum_next;
-  logic           [WEIGHT_W-1:0]            weight_top;
-  logic           [WEIGHT_W-1:0]            weight_bottom;
 
   always_comb begin
-    weight_bottom = WEIGHT_W'(frac_y_s5);
-    weight_top    = WEIGHT_ONE - weight_bottom;
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      sum_next[channel] = SUM_W'(row_s5[0][channel]) * SUM_W'(weight_top)
-          + SUM_W'(row_s5[1][channel]) * SUM_W'(weight_bottom);
+      sum_next[channel] = SUM_W'(row_s5[0][channel]) * SUM_W'(weight_top_s5)
+          + SUM_W'(row_s5[1][channel]) * SUM_W'(weight_bottom_s5);
     end
   end
 

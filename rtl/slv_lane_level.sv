@@ -30,7 +30,8 @@ module slv_lane_level
   // Stage numbers, in cycles from the point
   // ---------------------------------------------------------------------------
   localparam int unsigned S_WRAP = FP_ADD_LATENCY;
-  localparam int unsigned S_SQUARE = S_WRAP + FP_ADD_LATENCY;
+  localparam int unsigned S_WRAP_ADD = S_WRAP + 1;
+  localparam int unsigned S_SQUARE = S_WRAP_ADD + FP_ADD_LATENCY;
   localparam int unsigned S_LENGTH = S_SQUARE + FP_MUL_LATENCY;
   localparam int unsigned S_DERIVATIVE = S_LENGTH + FP_FMA_LATENCY;
   localparam int unsigned S_COMBINE = S_DERIVATIVE + 1;
@@ -219,11 +220,20 @@ module slv_lane_level
     end
   end
 
+  // The wrap compare and the add's own compare do not fit in one clock
+  fp32_t du_q;
+  fp32_t wrap_addend_q;
+
+  always_ff @(posedge clk) begin
+    du_q          <= du;
+    wrap_addend_q <= wrap_addend;
+  end
+
   slv_fp_add u_du_wrapped (
       .clk(clk),
       .en (1'b1),
-      .a  (du),
-      .b  (wrap_addend),
+      .a  (du_q),
+      .b  (wrap_addend_q),
       .y  (du_wrapped)
   );
 

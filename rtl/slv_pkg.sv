@@ -494,7 +494,7 @@ package slv_pkg;
       FP_SQRT_LATENCY + FP_ADD_LATENCY + FP_RECIP_LATENCY + FP_MUL_LATENCY + 1 +
       FP_FMA_LATENCY + FP_ATAN2_LATENCY + FP_FMA_LATENCY + 1;
   localparam int unsigned LANE_LEVEL_LATENCY = 2 * FP_ADD_LATENCY + FP_MUL_LATENCY +
-      FP_FMA_LATENCY + FP_LOG2_LATENCY + 11;
+      FP_FMA_LATENCY + FP_LOG2_LATENCY + 12;
   localparam int unsigned LANE_LATENCY = LANE_POINT_LATENCY + LANE_LEVEL_LATENCY;
 
   // Point of a pixel on its layer, in level 0 texels

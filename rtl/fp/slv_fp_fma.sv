@@ -31,8 +31,8 @@ module slv_fp_fma
   fp_special_e             special;
   logic                    special_sign;
 
-  assign sig_a = fp_significand(a);
-  assign sig_b = fp_significand(b);
+  assign sig_a = fp_normal_significand(a);
+  assign sig_b = fp_normal_significand(b);
   assign product_sign = a[31] ^ b[31];
   assign product_inf = fp_is_inf(a) || fp_is_inf(b);
   assign product_zero = fp_is_zero(a) || fp_is_zero(b);
@@ -93,10 +93,37 @@ module slv_fp_fma
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: partial product sum
+  // Stage 2: partial product sum, alignment for both product exponents
   // ---------------------------------------------------------------------------
+  // Exponent order and alignment shift, for a product below 2 (index 0) and
+  // at or above 2 (index 1), decided before the product is known
+  typedef struct packed {
+    logic               product_above;
+    logic               exponents_equal;
+    logic [SHIFT_W-1:0] shift_addend;
+    logic [SHIFT_W-1:0] shift_product;
+  } align_case_t;
+
+  function automatic logic [SHIFT_W-1:0] align_shift(wide_exp_t difference);
+    return (difference > wide_exp_t'(ALIGN_W)) ? SHIFT_W'(ALIGN_W) : difference[SHIFT_W-1:0];
+  endfunction
+
+  align_case_t [1:0] align_case;
+
+  always_comb begin
+    for (int carry = 0; carry < 2; carry++) begin
+      wide_exp_t difference;
+      difference = product_exponent_s1 + wide_exp_t'(carry) - wide_exp_t'(addend_exponent_s1);
+      align_case[carry].product_above = difference > 0;
+      align_case[carry].exponents_equal = difference == 0;
+      align_case[carry].shift_addend = align_shift(difference);
+      align_case[carry].shift_product = align_shift(-difference);
+    end
+  end
+
   logic        [PRODUCT_W-1:0] product_s2;
   wide_exp_t                   product_exponent_s2;
+  align_case_t [          1:0] align_case_s2;
   logic                        product_sign_s2;
   logic                        product_zero_s2;
   logic        [    SIG_W-1:0] addend_sig_s2;
@@ -110,6 +137,7 @@ module slv_fp_fma
       product_s2 <= {partial_hh_s1, partial_ll_s1} +
           (PRODUCT_W'(partial_hl_s1) << HALF_W) + (PRODUCT_W'(partial_lh_s1) << HALF_W);
       product_exponent_s2 <= product_exponent_s1;
+      align_case_s2 <= align_case;
       product_sign_s2 <= product_sign_s1;
       product_zero_s2 <= product_zero_s1;
       addend_sig_s2 <= addend_sig_s1;
@@ -123,25 +151,27 @@ module slv_fp_fma
   // ---------------------------------------------------------------------------
   // Stage 3: normalize the product by one, order the operands by magnitude
   // ---------------------------------------------------------------------------
-  logic      [PRODUCT_W-1:0] product_norm;
-  wide_exp_t                 product_norm_exponent;
-  logic      [PRODUCT_W-1:0] addend_wide;
-  logic                      product_larger;
-  wide_exp_t                 exponent_diff;
+  logic                        product_carry;
+  align_case_t                 align;
+  logic        [PRODUCT_W-1:0] product_norm;
+  wide_exp_t                   product_norm_exponent;
+  logic        [PRODUCT_W-1:0] addend_wide;
+  logic                        significand_above;
+  logic                        product_larger;
 
-  assign product_norm = product_s2[PRODUCT_W-1] ? product_s2 : {product_s2[PRODUCT_W-2:0], 1'b0};
-  assign product_norm_exponent = product_exponent_s2 + wide_exp_t'(product_s2[PRODUCT_W-1]);
+  assign product_carry = product_s2[PRODUCT_W-1];
+  assign align = align_case_s2[product_carry];
+  assign product_norm = product_carry ? product_s2 : {product_s2[PRODUCT_W-2:0], 1'b0};
+  assign product_norm_exponent = product_exponent_s2 + wide_exp_t'(product_carry);
   assign addend_wide = {addend_sig_s2, SIG_W'(0)};
 
+  // Both significand compares run beside the normalizing select
+  assign significand_above = product_carry ? (product_s2 >= addend_wide) :
+      ({product_s2[PRODUCT_W-2:0], 1'b0} >= addend_wide);
+
   // A zero product never wins, a zero addend always loses
-  assign product_larger = !product_zero_s2 && (!addend_sig_s2[SIG_W-1] || $signed(
-      {product_norm_exponent, product_norm}
-  ) >= $signed(
-      {wide_exp_t'(addend_exponent_s2), addend_wide}
-  ));
-  assign exponent_diff = product_larger ?
-      product_norm_exponent - wide_exp_t'(addend_exponent_s2) :
-      wide_exp_t'(addend_exponent_s2) - product_norm_exponent;
+  assign product_larger = !product_zero_s2 && (!addend_sig_s2[SIG_W-1] || align.product_above ||
+      (align.exponents_equal && significand_above));
 
   logic        [PRODUCT_W-1:0] big_sig_s3;
   logic        [PRODUCT_W-1:0] small_sig_s3;
@@ -156,8 +186,7 @@ module slv_fp_fma
     if (en) begin
       big_sig_s3 <= product_larger ? product_norm : addend_wide;
       small_sig_s3 <= product_zero_s2 ? '0 : (product_larger ? addend_wide : product_norm);
-      shift_s3        <= (exponent_diff > wide_exp_t'(ALIGN_W)) ? SHIFT_W'(ALIGN_W) :
-          exponent_diff[SHIFT_W-1:0];
+      shift_s3 <= product_larger ? align.shift_addend : align.shift_product;
       big_exponent_s3 <= product_larger ? product_norm_exponent : wide_exp_t'(addend_exponent_s2);
       sign_s3 <= product_larger ? product_sign_s2 : addend_sign_s2;
       subtract_s3 <= product_sign_s2 ^ addend_sign_s2;

@@ -23,8 +23,8 @@ module slv_fp_mul
   logic        [SIG_W-1:0] sig_b;
   fp_special_e             special;
 
-  assign sig_a = fp_significand(a);
-  assign sig_b = fp_significand(b);
+  assign sig_a = fp_normal_significand(a);
+  assign sig_b = fp_normal_significand(b);
 
   always_comb begin
     if (fp_is_nan(

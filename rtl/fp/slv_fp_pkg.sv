@@ -58,6 +58,14 @@ package slv_fp_pkg;
     return fp_is_zero(value) ? '0 : {1'b1, value[22:0]};
   endfunction
 
+  // Hidden bit always set, for multiplier operands whose zero case is flagged
+  // beside the product. The zero test then stays off the multiplier's path.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SIG_W-1:0] fp_normal_significand(fp32_t value);
+    return {1'b1, value[22:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ---------------------------------------------------------------------------
   // Leading-zero count and left shift, MSB of the result set unless zero
   // ---------------------------------------------------------------------------
