@@ -457,6 +457,50 @@ The time from the latched handshake to the first pixel slot of its slice is at m
 
 Setup for slice k writes transform bank k mod 2. It starts at the boundary if that bank is free, which is when both eyes have finished slice k - 2. Otherwise it starts when the bank frees and uses the newest slice pose, and the boundary counts one late slice. At most one setup waits. A boundary that passes while a setup is already waiting also counts one late slice and is otherwise ignored.
 
+The setup runs the full program of the build's MAX_LAYERS whatever the number of enabled layers, and writes the left eye's transforms before the right eye's. Its time from start to the last transform of each eye was measured by the make targets in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - MAX_LAYERS
+     - Left eye written (cycles)
+     - Both eyes written (cycles)
+     - Make target
+   * - 16
+     - 998
+     - 1,946
+     - ``make test-setup_layers16``
+   * - 4
+     - 314
+     - 578
+     - ``make test-setup_layers4``
+
+The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start of its slice's first line, must cover the setup, the binner's first cell list, the pixel pipeline and the head start of the first row pair. The terms for MAX_LAYERS 16 and a display 1,920 pixels wide whose active line lasts 2,325 core cycles are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+     - Source
+   * - Setup, both eyes written
+     - 1,946
+     - Measured (``make test-setup_layers16``)
+   * - First cell list after the transforms
+     - 205
+     - Measured with sixteen cylinders (``make test-binner_lanes4``)
+   * - Ray generator, lane, texel fetch with one miss at 425 cycles of memory latency, filter and blend
+     - 700
+     - Allowance
+   * - Head start of the first row pair, produced in 3,840 cycles while its first row is shown in 2,325
+     - 1,515
+     - Derived
+   * - Lead, at least
+     - 4,366
+     -
+
+With this lead, a pose window of up to 634 cycles keeps the handshake-to-pixel time of section 8.3 within 5,000 cycles.
+
 9. Geometry
 ===========
 

@@ -13,8 +13,6 @@ Every failing test, missed target, open check and missing feature is listed in t
 
    * - Item
      - Reason
-   * - Slice setup takes 1,938 cycles at MAX_LAYERS 16 against the 1,400-cycle target (``make test-setup_layers16``)
-     - The binner's eye-from-layer record adds 21 operations per layer and eye to the 36 of the lanes' transform, about 1,914 operations on the one multiply-add. The pose-to-pixel figure stays within 5,000 cycles (3,370 to 3,701 cycles in ``make test-top_quad_world``).
    * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. Full rate is measured at 32 and 64 KiB and with three lanes.
    * - A cylinder whose radius does not contain the eye is listed in every cell
