@@ -513,14 +513,16 @@ module slv_lane_level
   assign height_level = ((height_round >> level_round) == '0) ? TEX_DIM_W'(1) :
       height_round >> level_round;
 
-  // The rounded value fits the position, its top bits only repeat the sign
+  // The rounded value fits the position, its top bits only repeat the sign.
+  // The shift comes before the add, and the rounding half and the half-texel
+  // offset join in one constant, so one adder follows the shifter.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic signed [POSITION_W-1:0] level_position(logic signed [FIXED_W-1:0] value,
                                                                   logic [LEVEL_W-1:0] level);
-    logic signed [FIXED_W:0] rounded;
-    rounded = ((FIXED_W + 1)'(value) + ((FIXED_W + 1)'(1) << (SHIFT_BASE - 1 + int'(level)))) >>>
-        (SHIFT_BASE + int'(level));
-    return POSITION_W'(rounded) - POSITION_W'(1 << (FRAC_W - 1));
+    logic signed [FIXED_W:0] halves;
+    halves = ((FIXED_W + 1)'(value) >>> (SHIFT_BASE - 1 + int'(level))) +
+        (FIXED_W + 1)'(1 - (1 << FRAC_W));
+    return POSITION_W'(halves >>> 1);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

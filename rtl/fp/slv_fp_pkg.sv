@@ -74,47 +74,82 @@ package slv_fp_pkg;
     logic [63:0] value;
   } fp_norm_t;
 
-  // Coarse steps of 32, 16 and 8 bits, count[5:3]
-  function automatic fp_norm_t fp_normalize_coarse64(logic [63:0] value);
-    fp_norm_t result;
-    result.value = value;
-    result.count = '0;
-    if (result.value[63:32] == '0) begin
-      result.count[5] = 1'b1;
-      result.value = {result.value[31:0], 32'd0};
+  // Leading zeros by a tree of pairs, 63 for a zero value. The count bits do
+  // not wait for the shift, so an exponent taken from them stays short.
+  function automatic logic [5:0] fp_leading_zeros64(logic [63:0] value);
+    logic [31:0]      zero_2;
+    logic [31:0][0:0] count_2;
+    logic [15:0]      zero_4;
+    logic [15:0][1:0] count_4;
+    logic [ 7:0]      zero_8;
+    logic [ 7:0][2:0] count_8;
+    logic [ 3:0]      zero_16;
+    logic [ 3:0][3:0] count_16;
+    logic [ 1:0]      zero_32;
+    logic [ 1:0][4:0] count_32;
+    for (int group = 0; group < 32; group++) begin
+      zero_2[group]  = !value[2*group+1] && !value[2*group];
+      count_2[group] = !value[2*group+1];
     end
-    if (result.value[63:48] == '0) begin
-      result.count[4] = 1'b1;
-      result.value = {result.value[47:0], 16'd0};
+    for (int group = 0; group < 16; group++) begin
+      zero_4[group]  = zero_2[2*group+1] && zero_2[2*group];
+      count_4[group] = zero_2[2*group+1] ? {1'b1, count_2[2*group]} : {1'b0, count_2[2*group+1]};
     end
-    if (result.value[63:56] == '0) begin
-      result.count[3] = 1'b1;
-      result.value = {result.value[55:0], 8'd0};
+    for (int group = 0; group < 8; group++) begin
+      zero_8[group]  = zero_4[2*group+1] && zero_4[2*group];
+      count_8[group] = zero_4[2*group+1] ? {1'b1, count_4[2*group]} : {1'b0, count_4[2*group+1]};
     end
-    return result;
+    for (int group = 0; group < 4; group++) begin
+      zero_16[group]  = zero_8[2*group+1] && zero_8[2*group];
+      count_16[group] = zero_8[2*group+1] ? {1'b1, count_8[2*group]} : {1'b0, count_8[2*group+1]};
+    end
+    for (int group = 0; group < 2; group++) begin
+      zero_32[group] = zero_16[2*group+1] && zero_16[2*group];
+      count_32[group] = zero_16[2*group+1] ? {1'b1, count_16[2*group]} :
+          {1'b0, count_16[2*group+1]};
+    end
+    return zero_32[1] ? {1'b1, count_32[0]} : {1'b0, count_32[1]};
   endfunction
 
-  // Fine steps of 4, 2 and 1 bits after the coarse steps, count[2:0]
-  function automatic fp_norm_t fp_normalize_fine64(fp_norm_t coarse);
-    fp_norm_t result;
-    result = coarse;
-    if (result.value[63:60] == '0) begin
-      result.count[2] = 1'b1;
-      result.value = {result.value[59:0], 4'd0};
-    end
-    if (result.value[63:62] == '0) begin
-      result.count[1] = 1'b1;
-      result.value = {result.value[61:0], 2'd0};
-    end
-    if (result.value[63] == 1'b0) begin
-      result.count[0] = 1'b1;
-      result.value = {result.value[62:0], 1'b0};
+  // Shift by the count, the earliest count bit first
+  function automatic logic [63:0] fp_shift_left64(logic [63:0] value, logic [5:0] count);
+    logic [63:0] result;
+    result = value;
+    for (int step = 5; step >= 0; step--) begin
+      if (count[step]) begin
+        result = result << (1 << step);
+      end
     end
     return result;
   endfunction
 
   function automatic fp_norm_t fp_normalize64(logic [63:0] value);
-    return fp_normalize_fine64(fp_normalize_coarse64(value));
+    fp_norm_t result;
+    logic [5:0] count;
+    count = fp_leading_zeros64(value);
+    result.count = {1'b0, count};
+    result.value = fp_shift_left64(value, count);
+    return result;
+  endfunction
+
+  // Whole bytes of the count, count[5:3]
+  function automatic fp_norm_t fp_normalize_coarse64(logic [63:0] value);
+    fp_norm_t result;
+    logic [5:0] count;
+    count = fp_leading_zeros64(value) & 6'b111000;
+    result.count = {1'b0, count};
+    result.value = fp_shift_left64(value, count);
+    return result;
+  endfunction
+
+  // The rest of the count after the coarse step, count[2:0]
+  function automatic fp_norm_t fp_normalize_fine64(fp_norm_t coarse);
+    fp_norm_t result;
+    logic [5:0] count;
+    count = fp_leading_zeros64({coarse.value[63:56], 56'd0}) & 6'b000111;
+    result.count = coarse.count | {1'b0, count};
+    result.value = fp_shift_left64(coarse.value, count);
+    return result;
   endfunction
 
   // Rounding significand from a normalized 64-bit value

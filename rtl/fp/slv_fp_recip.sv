@@ -350,16 +350,22 @@ module slv_fp_recip
   // ---------------------------------------------------------------------------
   // Stage 3: first step, y1 = y0 + y0 * (1 - m * y0)
   // ---------------------------------------------------------------------------
-  // One's complement stands in for 1 - m * y0, one unit low at 2^-35.
-  logic signed [     ERROR1_W-1:0] error1;
-  logic signed [SEED_W+ERROR1_W:0] correction1;
+  // One's complement stands in for 1 - m * y0, one unit low at 2^-35. The
+  // step is one product, y0 * (2^21 + error) / 2^9, so no add follows the
+  // multiplier. 2^21 plus the signed error is a concatenation.
+  localparam int unsigned SCALE1_W = ERROR1_W + 7;
+
+  logic [       ERROR1_W-1:0] error1;
+  logic [       SCALE1_W-1:0] scale1;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [        FIRST_W:0] first;
+  logic [SEED_W+SCALE1_W-1:0] step1;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [        FIRST_W-1:0] first;
 
   assign error1 = ~product1_s2[28-:ERROR1_W];
-  assign correction1 = $signed({1'b0, seed_s2}) * error1;
-  assign first = $signed({1'b0, seed_s2, 12'd0}) + (FIRST_W + 1)'(correction1 >>> 9);
+  assign scale1 = {~error1[ERROR1_W-1], {6{error1[ERROR1_W-1]}}, error1};
+  assign step1  = (SEED_W + SCALE1_W)'(seed_s2) * scale1;
+  assign first  = step1[9+:FIRST_W];
 
   logic        [FIRST_W-1:0] first_s3;
   logic        [  SIG_W-1:0] sig_s3;
@@ -370,7 +376,7 @@ module slv_fp_recip
 
   always_ff @(posedge clk) begin
     if (en) begin
-      first_s3    <= first[FIRST_W-1:0];
+      first_s3    <= first;
       sig_s3      <= sig_s2;
       exponent_s3 <= exponent_s2;
       exact_s3    <= exact_s2;
