@@ -190,7 +190,7 @@ package slv_pkg;
   // Latencies of the FP32 units, in cycles from operands to result
   localparam int unsigned FP_ADD_LATENCY = 4;
   localparam int unsigned FP_MUL_LATENCY = 3;
-  localparam int unsigned FP_FMA_LATENCY = 8;
+  localparam int unsigned FP_FMA_LATENCY = 7;
   localparam int unsigned FP_RECIP_LATENCY = 8;
   localparam int unsigned FP_SQRT_LATENCY = 14;
   localparam int unsigned FP_ATAN2_LATENCY = 28;

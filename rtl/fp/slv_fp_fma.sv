@@ -274,38 +274,21 @@ module slv_fp_fma
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: fine shift, rounding significand, exponent
+  // Stage 7: fine shift, round, pack
   // ---------------------------------------------------------------------------
   // Only the sum is kept, because the coarse steps shift in zeros below it
-  fp_norm_t normalized;
+  fp_norm_t  normalized;
+  wide_exp_t exponent;
 
   assign normalized = fp_normalize_fine64('{count: '0, value: {coarse_sig_s6, (64 - SUM_W)'(0)}});
-
-  round_sig_t  round_sig_s7;
-  wide_exp_t   exponent_s7;
-  logic        sign_s7;
-  fp_special_e special_s7;
-  logic        special_sign_s7;
+  assign exponent   = exponent_s6 - wide_exp_t'(normalized.count);
 
   always_ff @(posedge clk) begin
     if (en) begin
-      round_sig_s7    <= fp_round_sig64(normalized.value);
-      exponent_s7     <= exponent_s6 - wide_exp_t'(normalized.count);
-      sign_s7         <= sign_s6;
-      special_s7      <= special_s6;
-      special_sign_s7 <= special_sign_s6;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 8: round, pack
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (en) begin
-      if (special_s7 == FP_SPECIAL_NONE) begin
-        y <= fp_round_pack(sign_s7, exponent_s7, round_sig_s7);
+      if (special_s6 == FP_SPECIAL_NONE) begin
+        y <= fp_round_pack(sign_s6, exponent, fp_round_sig64(normalized.value));
       end else begin
-        y <= fp_special_value(special_s7, special_sign_s7);
+        y <= fp_special_value(special_s6, special_sign_s6);
       end
     end
   end

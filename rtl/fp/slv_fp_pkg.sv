@@ -165,19 +165,29 @@ package slv_fp_pkg;
   // half an ulp of the smallest normal rounds up to it.
   function automatic fp32_t fp_round_pack(logic sign, wide_exp_t exponent, round_sig_t sig);
     logic                       increment;
-    logic      [       SIG_W:0] rounded;
-    wide_exp_t                  exponent_final;
+    logic      [     SIG_W-1:0] kept;
+    logic      [       SIG_W:0] kept_plus;
+    logic                       carry;
     logic      [FRACTION_W-1:0] fraction;
+    logic                       overflow;
+    logic                       underflow;
+    wide_exp_t                  exponent_plus;
+
+    // Both roundings and both exponents are formed before the round bit is known
     increment = sig[1] & (sig[0] | sig[2]);
-    rounded = {1'b0, sig[ROUND_SIG_W-1:2]} + (SIG_W + 1)'(increment);
-    exponent_final = exponent + wide_exp_t'(rounded[SIG_W]);
-    fraction = rounded[SIG_W] ? rounded[SIG_W-1:1] : rounded[SIG_W-2:0];
-    if (exponent_final >= wide_exp_t'(EXP_MAX)) begin
+    kept = sig[ROUND_SIG_W-1:2];
+    kept_plus = {1'b0, kept} + (SIG_W + 1)'(1);
+    exponent_plus = exponent + wide_exp_t'(1);
+    carry = increment & kept_plus[SIG_W];
+    fraction = increment ? kept_plus[FRACTION_W-1:0] : kept[FRACTION_W-1:0];
+    overflow = carry ? (exponent_plus >= wide_exp_t'(EXP_MAX)) : (exponent >= wide_exp_t'(EXP_MAX));
+    underflow = carry ? (exponent_plus <= 0) : (exponent <= 0);
+    if (overflow) begin
       return {sign, 8'hFF, 23'd0};
-    end else if (exponent_final <= 0) begin
+    end else if (underflow) begin
       return {sign, 31'd0};
     end else begin
-      return {sign, exponent_final[EXP_W-1:0], fraction};
+      return {sign, carry ? exponent_plus[EXP_W-1:0] : exponent[EXP_W-1:0], fraction};
     end
   endfunction
 
