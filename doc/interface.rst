@@ -467,12 +467,12 @@ The setup runs the full program of the build's MAX_LAYERS whatever the number of
      - Both eyes written (cycles)
      - Make target
    * - 16
-     - 998
-     - 1,946
+     - 990
+     - 1,938
      - ``make test-setup_layers16``
    * - 4
-     - 314
-     - 578
+     - 306
+     - 570
      - ``make test-setup_layers4``
 
 The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start of its slice's first line, must cover the setup, the binner's first cell list, the pixel pipeline and the head start of the first row pair. The terms for MAX_LAYERS 16 and a display 1,920 pixels wide whose active line lasts 2,325 core cycles are given in the following table.
@@ -484,10 +484,10 @@ The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start 
      - Cycles
      - Source
    * - Setup, both eyes written
-     - 1,946
+     - 1,938
      - Measured (``make test-setup_layers16``)
    * - First cell list after the transforms
-     - 205
+     - 199
      - Measured with sixteen cylinders (``make test-binner_lanes4``)
    * - Ray generator, lane, texel fetch with one miss at 425 cycles of memory latency, filter and blend
      - 700
@@ -496,10 +496,10 @@ The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start 
      - 1,515
      - Derived
    * - Lead, at least
-     - 4,366
+     - 4,352
      -
 
-With this lead, a pose window of up to 634 cycles keeps the handshake-to-pixel time of section 8.3 within 5,000 cycles.
+With this lead, a pose window of up to 648 cycles keeps the handshake-to-pixel time of section 8.3 within 5,000 cycles.
 
 9. Geometry
 ===========

@@ -59,7 +59,7 @@ The results in the following table were measured by the make target named in eac
 | Texel coordinate error at the lane outputs | at most 1/64 texel | 0.0039 texel, no level mismatch | `make test-top_uc1_world_panels` |
 | Pose handshake to first pixel of its slice | at most 5,000 cycles, same for 1 and 16 layers | at most 3,733 cycles; boundary to first pixel 3,235 to 3,236 cycles for both | `make test-top_uc2_pose_latency` |
 | Underflow cycles at full load (16 layers, 256 x 256, latency 100 to 425 cycles, read backpressure) | 0 | 0, at 3.63 bytes per pixel and 15.5% bus occupancy | `make test-top_uc4_full_load` |
-| Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | 1,946 cycles | `make test-setup_layers16` |
+| Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | 1,938 cycles | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +43 ps estimated slack, 2.28 million cells | `make synth` |
 | Routed units, slow and fast corners | no negative slack | slv_axi_read, slv_filter and slv_lane met, no DRC error | `make pnr` |
