@@ -168,12 +168,12 @@ module slv_filter
 
   always_comb begin
     premultiplied_next = texel_s3;
-    if (premultiply_s3) begin
-      for (int texel = 0; texel < TEXELS; texel++) begin
-        for (int channel = 0; channel < ALPHA; channel++) begin
-          logic [PRODUCT_W-1:0] product;
-          product = (PRODUCT_W'(product_high_s3[texel][channel]) << ALPHA_LOW_W)
-              + PRODUCT_W'(product_low_s3[texel][channel]) + PRODUCT_ROUND;
+    for (int texel = 0; texel < TEXELS; texel++) begin
+      for (int channel = 0; channel < ALPHA; channel++) begin
+        logic [PRODUCT_W-1:0] product;
+        product = (PRODUCT_W'(product_high_s3[texel][channel]) << ALPHA_LOW_W)
+            + PRODUCT_W'(product_low_s3[texel][channel]) + PRODUCT_ROUND;
+        if (premultiply_s3) begin
           premultiplied_next[texel][channel] = FILTER_LINEAR_W'(product >> FILTER_FRAC_W);
         end
       end

@@ -85,7 +85,7 @@ package slv_fp_pkg;
     logic [ 7:0][2:0] count_8;
     logic [ 3:0]      zero_16;
     logic [ 3:0][3:0] count_16;
-    logic [ 1:0]      zero_32;
+    logic             zero_upper_32;
     logic [ 1:0][4:0] count_32;
     for (int group = 0; group < 32; group++) begin
       zero_2[group]  = !value[2*group+1] && !value[2*group];
@@ -104,11 +104,11 @@ package slv_fp_pkg;
       count_16[group] = zero_8[2*group+1] ? {1'b1, count_8[2*group]} : {1'b0, count_8[2*group+1]};
     end
     for (int group = 0; group < 2; group++) begin
-      zero_32[group] = zero_16[2*group+1] && zero_16[2*group];
       count_32[group] = zero_16[2*group+1] ? {1'b1, count_16[2*group]} :
           {1'b0, count_16[2*group+1]};
     end
-    return zero_32[1] ? {1'b1, count_32[0]} : {1'b0, count_32[1]};
+    zero_upper_32 = zero_16[3] && zero_16[2];
+    return zero_upper_32 ? {1'b1, count_32[0]} : {1'b0, count_32[1]};
   endfunction
 
   // Shift by the count, the earliest count bit first
