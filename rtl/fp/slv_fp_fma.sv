@@ -252,6 +252,7 @@ module slv_fp_fma
 
   assign coarse = fp_normalize_coarse64({sum_s5, (64 - SUM_W)'(0)});
 
+  // Only the sum is kept, because the coarse steps shift in zeros below it
   logic        [SUM_W-1:0] coarse_sig_s6;
   wide_exp_t               exponent_s6;
   logic                    sign_s6;
@@ -276,7 +277,6 @@ module slv_fp_fma
   // ---------------------------------------------------------------------------
   // Stage 7: fine shift, round, pack
   // ---------------------------------------------------------------------------
-  // Only the sum is kept, because the coarse steps shift in zeros below it
   fp_norm_t  normalized;
   wide_exp_t exponent;
 
