@@ -127,12 +127,12 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - 3620
      - 220
    * - ``slv_setup``
-     - 18,984
-     - 5,660
-     - 8
-     - -118
+     - 19,037
+     - 5,685
+     - 9
+     - -50
      - no clock
-     - 231
+     - 223
    * - ``slv_frame_ctrl``
      - 3,420
      - 557
@@ -141,12 +141,12 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 262
    * - ``slv_lane``
-     - 139,898
-     - 24,417
-     - 0
-     - -427
+     - 140,783
+     - 24,880
+     - 5
+     - -238
      - no clock
-     - 42
+     - 167
    * - ``slv_texel_fetch``
      - 187,924
      - 46,655
@@ -169,26 +169,26 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 206
    * - ``slv_raygen``
-     - 28,337
-     - 4,190
-     - 1
-     - -276
+     - 28,358
+     - 4,264
+     - 8
+     - -87
      - no clock
      - 184
    * - ``slv_filter``
-     - 25,551
-     - 3,370
-     - 30
-     - -80
+     - 28,657
+     - 3,835
+     - 4
+     - -93
      - no clock
-     - 229
+     - 224
    * - ``slv_blend``
-     - 16,700
-     - 2,503
-     - 10
-     - -87
+     - 18,429
+     - 2,708
+     - 2
+     - -98
      - no clock
-     - 236
+     - 242
    * - ``slv_stream_out``
      - 2,394
      - 12,716
@@ -220,7 +220,7 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
 
 The block holds 2,280,964 cells, of which 580,112 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block takes about 40 minutes on eight threads, and the lanes' floating-point units make up about a quarter of its gates.
 
-Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. With wires from the die area, the unit instances of the block in the following table have negative slack. Each path named there is the worst of its unit, and the lanes' and binners' paths recur in every instance.
+Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. The whole block was last synthesized before the timing changes described below, and its row and the following table belong to that run. With wires from the die area, the unit instances of the block in the table had negative slack. Each path named there was the worst of its unit, and the lanes' and binners' paths recurred in every instance.
 
 .. list-table::
    :header-rows: 1
@@ -254,7 +254,33 @@ Every design meets the clock by the layout estimate, and every design has positi
      - 404
      - ``sum_s5`` to ``round_sig_s6`` of the multiply-add, as in the lane
 
-The wire slack is far too pessimistic. Routed alone (section 6), the filter has 252 ps of setup slack where its wire slack is -80 ps, and the lane, whose wire slack is the worst, has 41 ps (108 ps between registers, on the first partial products of a multiply-add). The lanes are therefore the units with the least margin. They, the binners and the ray generators share the normalizing stage of ``slv_fp_fma``, and splitting that stage in two (leading-zero count and a first shift, then the last shifts, the rounding and the exponent) adds one clock to the multiply-add latency and gives the most margin for layout of the whole block.
+The normalizing stage of ``slv_fp_fma`` is split in two. The first stage takes the leading-zero count from a tree of bit pairs and shifts by whole bytes, and the second makes the last shift of up to seven bits, rounds and packs, so the multiply-add keeps its latency of seven cycles. The rounding forms both roundings and both exponents before the round bit is known. The multiplier operands of the multiply-add and of the multiply leave out the zero test, whose result travels beside the product, and the multiply-add orders its operands and sets the alignment shift for both product ranges in the stage before the product is known. The add and the arctangent use the same leading-zero tree. In the lane, the seam-wrap addend is registered before its add (one more cycle in LANE_LEVEL_LATENCY), the level position is shifted before its single add, and the first step of the reciprocal is one product. The filter's premultiply and the blend's over products are registered as two partial products, which the next stage sums (in the blend together with the layer colour), so neither latency changes. The filter's bilinear weights are registered a stage early.
+
+The worst remaining paths of these units built alone are listed in the following table (``make synth-slv_lane`` and the other unit targets).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Wire slack (ps)
+     - Worst path
+   * - ``slv_lane``
+     - -238
+     - ``exponent_diff_s1`` to ``sum_s2`` of an add in ``u_level``: alignment shift and add
+   * - ``slv_filter``
+     - -93
+     - ``texel_s2`` to ``product_high_s3``, with the vertical weights (``sum_s6``) within 6 ps of it
+   * - ``slv_blend``
+     - -98
+     - ``rest_add`` to ``product_multiply``, with ``base_s9`` within 10 ps of it
+   * - ``slv_raygen``
+     - -87
+     - ``exponent_diff_s1`` to ``sum_s2`` of an add in ``u_interp``, and the 52-bit add of its multiply-adds
+   * - ``slv_setup``
+     - -50
+     - ``sum_s5`` of the multiply-add: the 52-bit add
+
+These paths meet the layout estimate, for which synthesis sizes the cells, and synthesis builds their final adders as ripple carries where the estimate allows (the lane's reciprocal step has 40 full adders in series). The wire timing charges such paths in several stages of a unit alike, as in the filter, whose premultiply and vertical-weight stages lie within 6 ps of each other. The routed figure is therefore the measure of margin. Routed after these changes (``make pnr PNR_UNIT=slv_filter``), the filter has 200 ps of setup slack at the slow corner and 49 ps of hold slack, with no DRC error, where its wire slack is -93 ps. Its equivalence proof was stopped after the slack report. The lane, ray generator, blend and slice setup have not been routed after these changes.
 
 6. Layout of One Unit
 =====================
