@@ -280,7 +280,26 @@ The worst remaining paths of these units built alone are listed in the following
      - -50
      - ``sum_s5`` of the multiply-add: the 52-bit add
 
-These paths meet the layout estimate, for which synthesis sizes the cells, and synthesis builds their final adders as ripple carries where the estimate allows (the lane's reciprocal step has 40 full adders in series). The wire timing charges such paths in several stages of a unit alike, as in the filter, whose premultiply and vertical-weight stages lie within 6 ps of each other. The routed figure is therefore the measure of margin. Routed after these changes (``make pnr PNR_UNIT=slv_filter``), the filter has 200 ps of setup slack at the slow corner and 49 ps of hold slack, with no DRC error, where its wire slack is -93 ps. Its equivalence proof was stopped after the slack report. The lane, ray generator, blend and slice setup have not been routed after these changes.
+These paths meet the layout estimate, for which synthesis sizes the cells, and synthesis builds their final adders as ripple carries where the estimate allows (the lane's reciprocal step has 40 full adders in series). The wire timing charges such paths in several stages of a unit alike, as in the filter, whose premultiply and vertical-weight stages lie within 6 ps of each other. The routed figure is therefore the measure of margin. Two units were routed again after these changes, with the results in the following table. Both have no DRC error, and their equivalence proofs were stopped after the slack report. The ray generator, blend and slice setup have not been routed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Wire slack alone (ps)
+     - Routed setup WC (ps)
+     - Routed hold WC (ps)
+     - Make target
+   * - ``slv_lane``
+     - -238
+     - 62 (41 before)
+     - 25
+     - ``make pnr PNR_UNIT=slv_lane CORE_UTILIZATION=25``
+   * - ``slv_filter``
+     - -93
+     - 200 (252 before)
+     - 49
+     - ``make pnr PNR_UNIT=slv_filter``
 
 6. Layout of One Unit
 =====================
