@@ -280,7 +280,7 @@ The worst remaining paths of these units built alone are listed in the following
      - -50
      - ``sum_s5`` of the multiply-add: the 52-bit add
 
-These paths meet the layout estimate, for which synthesis sizes the cells, and synthesis builds their final adders as ripple carries where the estimate allows (the lane's reciprocal step has 40 full adders in series). The wire timing charges such paths in several stages of a unit alike, as in the filter, whose premultiply and vertical-weight stages lie within 6 ps of each other. The routed figure is therefore the measure of margin. Two units were routed again after these changes, with the results in the following table. Both have no DRC error, and their equivalence proofs were stopped after the slack report. The ray generator, blend and slice setup have not been routed.
+These paths meet the layout estimate, for which synthesis sizes the cells, and synthesis builds their final adders as ripple carries where the estimate allows (the lane's reciprocal step has 40 full adders in series). The wire timing charges such paths in several stages of a unit alike, as in the filter, whose premultiply and vertical-weight stages lie within 6 ps of each other. The routed figure is therefore the measure of margin. Four units were routed after these changes, with the results in the following table. All have no DRC error and positive slack at both corners. The proofs of the lane and the filter were stopped after the slack report. The slice setup has not been routed.
 
 .. list-table::
    :header-rows: 1
@@ -300,6 +300,16 @@ These paths meet the layout estimate, for which synthesis sizes the cells, and s
      - 200 (252 before)
      - 49
      - ``make pnr PNR_UNIT=slv_filter``
+   * - ``slv_raygen``
+     - -87
+     - 332
+     - 55
+     - ``make pnr PNR_UNIT=slv_raygen``
+   * - ``slv_blend``
+     - -98
+     - 282
+     - 46
+     - ``make pnr PNR_UNIT=slv_blend``
 
 6. Layout of One Unit
 =====================
