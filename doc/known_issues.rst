@@ -27,6 +27,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. Routed, the lane has 62 ps, the filter 200 ps, the ray generator 332 ps and the blend 282 ps of setup slack at the slow corner (``make pnr``), and the slice setup has not been routed.
    * - Whole block not synthesized after the timing changes
      - ``make synth-top`` was ended four times by the host's out-of-memory killer, at 5 to 9 GB of memory and at most ten minutes into the run. The block figures of ``doc/synthesis.rst`` section 5 (+43 ps estimated slack, 2.28 million cells) predate the split of the multiply-add's normalizing stage.
+   * - Routed ray generator not proved equal to its RTL
+     - The equivalence check of ``make pnr PNR_UNIT=slv_raygen`` finds a difference at ``raygen_lane_tag[16]`` five clocks after reset, at this revision and at the one before the timing changes. The cause has not been found.
    * - Layout and equivalence of the whole block
      - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The gate-level top-level test and the start from unknown values were not run.
    * - Tag pipeline proof at four lines
