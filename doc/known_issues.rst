@@ -24,9 +24,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Three mutants survive (``make mutants``)
      - Row 6 (the underflow run begun by a restart at line 0) needs a stream test of missing pixels right after a restart, and the specification does not yet say whether the background given to slot (0, 0) at a restart begins a run. Rows 21 (the AXI read's lane loop one lane longer) and 27 (the pending V_TOTAL flag set at reset) are held equivalent by reasoning but not proved: unused lane requesters are tied off by the top level, and after a core reset the active V_TOTAL is zero, which the flag would load over a zero. Rows 5 and 15 left the table because their line moved or the fault did not build, and rows 31 and 32 were drawn in their place.
    * - Negative wire slack in the datapath units
-     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. Routed, the lane has 62 ps, the filter 200 ps, the ray generator 332 ps and the blend 282 ps of setup slack at the slow corner (``make pnr``), and the slice setup has not been routed.
-   * - Whole block not synthesized after the timing changes
-     - ``make synth-top`` was ended four times by the host's out-of-memory killer, at 5 to 9 GB of memory and at most ten minutes into the run. The block figures of ``doc/synthesis.rst`` section 5 (+43 ps estimated slack, 2.28 million cells) predate the split of the multiply-add's normalizing stage.
+     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -403 ps, worst in the filters' vertical weights and then in the last stage of the binners' multiply-adds (``make synth-top``, +55 ps estimated). Routed, the lane has 62 ps, the filter 200 ps, the ray generator 332 ps and the blend 282 ps of setup slack at the slow corner (``make pnr``), and the slice setup has not been routed.
    * - Routed ray generator not proved equal to its RTL
      - The equivalence check of ``make pnr PNR_UNIT=slv_raygen`` finds a difference at ``raygen_lane_tag[16]`` five clocks after reset, at this revision and at the one before the timing changes. The cause has not been found.
    * - Layout and equivalence of the whole block

@@ -120,12 +120,12 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - Wire slack, pclk (ps)
      - Pin slack (ps)
    * - ``slv_top``
-     - 2,280,964
-     - 437,269
-     - 43
-     - -590
-     - 3620
-     - 220
+     - 2,582,195
+     - 492,263
+     - 55
+     - -403
+     - 3538
+     - 186
    * - ``slv_setup``
      - 19,037
      - 5,685
@@ -218,9 +218,9 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 498
 
-The block holds 2,280,964 cells, of which 580,112 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block takes about 40 minutes on eight threads, and the lanes' floating-point units make up about a quarter of its gates.
+The block holds 2,582,195 cells, of which 686,424 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 12 minutes on six threads and 9.3 GB of memory, and the lanes' floating-point units make up about a quarter of its gates.
 
-Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. The whole block was last synthesized before the timing changes described below, and its row and the following table belong to that run. With wires from the die area, the unit instances of the block in the table had negative slack. Each path named there was the worst of its unit, and the lanes' and binners' paths recurred in every instance.
+Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. The growth since then (about 106,000 registers) has not been traced to its units. With wires from the die area, 23 unit instances of the block have negative slack. The worst of each kind are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -229,30 +229,30 @@ Every design meets the clock by the layout estimate, and every design has positi
      - Wire slack (ps)
      - Pin slack (ps)
      - Worst path
-   * - Lane (``g_lane[1]`` of the right eye)
-     - -590
-     - 254
-     - ``sum_s5`` to ``exponent_s6`` and ``round_sig_s6`` of a fused multiply-add: the six-step leading-zero shift of the 64-bit sum, the rounding of the significand and the exponent correction in one stage
-   * - Binner (right eye)
-     - -454
-     - 349
-     - The same stage of the multiply-adds in ``u_prep``
+   * - Filter (``g_filter[3]`` of the left eye)
+     - -403
+     - 186
+     - ``sum_s6``, the vertical weights
+   * - Binner (left eye)
+     - -318
+     - 327
+     - The last stage of a multiply-add in ``u_prep``: fine shift, rounding and packing
+   * - Lane (``g_lane[3]`` of the left eye)
+     - -196
+     - 224
+     - A rotation step of the arctangent
+   * - Blend (left eye)
+     - -189
+     - 359
+     - ``rest_add`` to ``product_multiply``
    * - Ray generator (right eye)
-     - -331
-     - 336
-     - The same stage of the multiply-adds in ``u_interp``
-   * - Filter (``g_filter[0]`` of the left eye)
-     - -229
-     - 283
-     - ``texel_s2`` to ``product_s3``: the alpha select and the 16 x 16 premultiply product in one stage
-   * - Blend (right eye)
-     - -229
-     - 251
-     - ``rest_add`` to ``product_multiply``: the layer factor times the transmittance and colour of the partial result
+     - -109
+     - 407
+     - The first partial products of a multiply-add in ``u_interp``
    * - Slice setup
-     - -129
-     - 404
-     - ``sum_s5`` to ``round_sig_s6`` of the multiply-add, as in the lane
+     - -38
+     - 406
+     - The last stage of the multiply-add
 
 The normalizing stage of ``slv_fp_fma`` is split in two. The first stage takes the leading-zero count from a tree of bit pairs and shifts by whole bytes, and the second makes the last shift of up to seven bits, rounds and packs, so the multiply-add keeps its latency of seven cycles. The rounding forms both roundings and both exponents before the round bit is known. The multiplier operands of the multiply-add and of the multiply leave out the zero test, whose result travels beside the product, and the multiply-add orders its operands and sets the alignment shift for both product ranges in the stage before the product is known. The add and the arctangent use the same leading-zero tree. In the lane, the seam-wrap addend is registered before its add (one more cycle in LANE_LEVEL_LATENCY), the level position is shifted before its single add, and the first step of the reciprocal is one product. The filter's premultiply and the blend's over products are registered as two partial products, which the next stage sums (in the blend together with the layer colour), so neither latency changes. The filter's bilinear weights are registered a stage early.
 

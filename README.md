@@ -61,7 +61,7 @@ The results in the following table were measured by the make target named in eac
 | Underflow cycles at full load (16 layers, 256 x 256, latency 100 to 425 cycles, read backpressure) | 0 | 0, at 3.63 bytes per pixel and 15.5% bus occupancy | `make test-top_uc4_full_load` |
 | Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | 1,938 cycles | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
-| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +43 ps estimated slack, 2.28 million cells, measured before the timing changes of doc/synthesis.rst section 5 and not yet repeated | `make synth` |
+| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +55 ps estimated slack, -403 ps with wires, 2.58 million cells | `make synth-top` |
 | Routed units, slow and fast corners | no negative slack | slv_axi_read, slv_filter and slv_lane met, no DRC error | `make pnr` |
 
 ## Build Parameters
