@@ -99,7 +99,7 @@ The design point is a 2,000 x 1,950 total display at a 351 MHz pixel clock again
    * - Head start of the first row pair
      - 1,515 cycles
 
-The pose-to-pixel budget at MAX_LAYERS 16 is about 1,400 cycles of setup, 200 to the first cell list, 700 of pipeline including one cold miss, and the 1,515-cycle head start. A lead of 4,500 cycles and a pose window of up to 500 cycles keep the figure within 5,000 cycles.
+The pose-to-pixel budget at MAX_LAYERS 16 is 1,938 cycles of setup as measured (``make test-setup_layers16``), 200 to the first cell list, 700 of pipeline including one cold miss, and the 1,515-cycle head start. The lead must therefore be at least 4,352 cycles (section 8.4 of the specification), and a lead of 4,500 cycles with a pose window of up to 500 cycles keeps the figure within 5,000 cycles.
 
 4. Slice Setup
 ==============

@@ -120,19 +120,19 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - Wire slack, pclk (ps)
      - Pin slack (ps)
    * - ``slv_top``
-     - 2,280,964
-     - 437,269
-     - 43
-     - -590
-     - 3620
-     - 220
+     - 2,582,195
+     - 492,263
+     - 55
+     - -403
+     - 3538
+     - 186
    * - ``slv_setup``
-     - 18,984
-     - 5,660
-     - 8
-     - -118
+     - 19,037
+     - 5,685
+     - 9
+     - -50
      - no clock
-     - 231
+     - 223
    * - ``slv_frame_ctrl``
      - 3,420
      - 557
@@ -141,12 +141,12 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 262
    * - ``slv_lane``
-     - 139,898
-     - 24,417
-     - 0
-     - -427
+     - 140,783
+     - 24,880
+     - 5
+     - -238
      - no clock
-     - 42
+     - 167
    * - ``slv_texel_fetch``
      - 187,924
      - 46,655
@@ -169,26 +169,26 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 206
    * - ``slv_raygen``
-     - 28,337
-     - 4,190
-     - 1
-     - -276
+     - 28,358
+     - 4,264
+     - 8
+     - -87
      - no clock
      - 184
    * - ``slv_filter``
-     - 25,551
-     - 3,370
-     - 30
-     - -80
+     - 28,657
+     - 3,835
+     - 4
+     - -93
      - no clock
-     - 229
+     - 224
    * - ``slv_blend``
-     - 16,700
-     - 2,503
-     - 10
-     - -87
+     - 18,429
+     - 2,708
+     - 2
+     - -98
      - no clock
-     - 236
+     - 242
    * - ``slv_stream_out``
      - 2,394
      - 12,716
@@ -218,9 +218,9 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 498
 
-The block holds 2,280,964 cells, of which 580,112 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block takes about 40 minutes on eight threads, and the lanes' floating-point units make up about a quarter of its gates.
+The block holds 2,582,195 cells, of which 686,424 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 12 minutes on six threads and 9.3 GB of memory, and the lanes' floating-point units make up about a quarter of its gates.
 
-Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. With wires from the die area, the unit instances of the block in the following table have negative slack. Each path named there is the worst of its unit, and the lanes' and binners' paths recur in every instance.
+Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. The growth since then (about 106,000 registers) has not been traced to its units. With wires from the die area, 23 unit instances of the block have negative slack. The worst of each kind are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -229,32 +229,87 @@ Every design meets the clock by the layout estimate, and every design has positi
      - Wire slack (ps)
      - Pin slack (ps)
      - Worst path
-   * - Lane (``g_lane[1]`` of the right eye)
-     - -590
-     - 254
-     - ``sum_s5`` to ``exponent_s6`` and ``round_sig_s6`` of a fused multiply-add: the six-step leading-zero shift of the 64-bit sum, the rounding of the significand and the exponent correction in one stage
-   * - Binner (right eye)
-     - -454
-     - 349
-     - The same stage of the multiply-adds in ``u_prep``
+   * - Filter (``g_filter[3]`` of the left eye)
+     - -403
+     - 186
+     - ``sum_s6``, the vertical weights
+   * - Binner (left eye)
+     - -318
+     - 327
+     - The last stage of a multiply-add in ``u_prep``: fine shift, rounding and packing
+   * - Lane (``g_lane[3]`` of the left eye)
+     - -196
+     - 224
+     - A rotation step of the arctangent
+   * - Blend (left eye)
+     - -189
+     - 359
+     - ``rest_add`` to ``product_multiply``
    * - Ray generator (right eye)
-     - -331
-     - 336
-     - The same stage of the multiply-adds in ``u_interp``
-   * - Filter (``g_filter[0]`` of the left eye)
-     - -229
-     - 283
-     - ``texel_s2`` to ``product_s3``: the alpha select and the 16 x 16 premultiply product in one stage
-   * - Blend (right eye)
-     - -229
-     - 251
-     - ``rest_add`` to ``product_multiply``: the layer factor times the transmittance and colour of the partial result
+     - -109
+     - 407
+     - The first partial products of a multiply-add in ``u_interp``
    * - Slice setup
-     - -129
-     - 404
-     - ``sum_s5`` to ``round_sig_s6`` of the multiply-add, as in the lane
+     - -38
+     - 406
+     - The last stage of the multiply-add
 
-The wire slack is far too pessimistic. Routed alone (section 6), the filter has 252 ps of setup slack where its wire slack is -80 ps, and the lane, whose wire slack is the worst, has 41 ps (108 ps between registers, on the first partial products of a multiply-add). The lanes are therefore the units with the least margin. They, the binners and the ray generators share the normalizing stage of ``slv_fp_fma``, and splitting that stage in two (leading-zero count and a first shift, then the last shifts, the rounding and the exponent) adds one clock to the multiply-add latency and gives the most margin for layout of the whole block.
+The normalizing stage of ``slv_fp_fma`` is split in two. The first stage takes the leading-zero count from a tree of bit pairs and shifts by whole bytes, and the second makes the last shift of up to seven bits, rounds and packs, so the multiply-add keeps its latency of seven cycles. The rounding forms both roundings and both exponents before the round bit is known. The multiplier operands of the multiply-add and of the multiply leave out the zero test, whose result travels beside the product, and the multiply-add orders its operands and sets the alignment shift for both product ranges in the stage before the product is known. The add and the arctangent use the same leading-zero tree. In the lane, the seam-wrap addend is registered before its add (one more cycle in LANE_LEVEL_LATENCY), the level position is shifted before its single add, and the first step of the reciprocal is one product. The filter's premultiply and the blend's over products are registered as two partial products, which the next stage sums (in the blend together with the layer colour), so neither latency changes. The filter's bilinear weights are registered a stage early.
+
+The worst remaining paths of these units built alone are listed in the following table (``make synth-slv_lane`` and the other unit targets).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Wire slack (ps)
+     - Worst path
+   * - ``slv_lane``
+     - -238
+     - ``exponent_diff_s1`` to ``sum_s2`` of an add in ``u_level``: alignment shift and add
+   * - ``slv_filter``
+     - -93
+     - ``texel_s2`` to ``product_high_s3``, with the vertical weights (``sum_s6``) within 6 ps of it
+   * - ``slv_blend``
+     - -98
+     - ``rest_add`` to ``product_multiply``, with ``base_s9`` within 10 ps of it
+   * - ``slv_raygen``
+     - -87
+     - ``exponent_diff_s1`` to ``sum_s2`` of an add in ``u_interp``, and the 52-bit add of its multiply-adds
+   * - ``slv_setup``
+     - -50
+     - ``sum_s5`` of the multiply-add: the 52-bit add
+
+These paths meet the layout estimate, for which synthesis sizes the cells, and synthesis builds their final adders as ripple carries where the estimate allows (the lane's reciprocal step has 40 full adders in series). The wire timing charges such paths in several stages of a unit alike, as in the filter, whose premultiply and vertical-weight stages lie within 6 ps of each other. The routed figure is therefore the measure of margin. Four units were routed after these changes, with the results in the following table. All have no DRC error and positive slack at both corners. The proofs of the lane and the filter were stopped after the slack report, and that of the blend ended without an answer after 18 minutes, noting that the registers without reset start free. The proof of the ray generator finds its routed netlist unequal to the RTL at ``raygen_lane_tag[16]`` five clocks after reset, and it finds the same at the revision before these changes, so the cause lies outside them and has not been found. The slice setup has not been routed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Wire slack alone (ps)
+     - Routed setup WC (ps)
+     - Routed hold WC (ps)
+     - Make target
+   * - ``slv_lane``
+     - -238
+     - 62 (41 before)
+     - 25
+     - ``make pnr PNR_UNIT=slv_lane CORE_UTILIZATION=25``
+   * - ``slv_filter``
+     - -93
+     - 200 (252 before)
+     - 49
+     - ``make pnr PNR_UNIT=slv_filter``
+   * - ``slv_raygen``
+     - -87
+     - 332
+     - 55
+     - ``make pnr PNR_UNIT=slv_raygen``
+   * - ``slv_blend``
+     - -98
+     - 282
+     - 46
+     - ``make pnr PNR_UNIT=slv_blend``
 
 6. Layout of One Unit
 =====================

@@ -30,7 +30,8 @@ module slv_lane_level
   // Stage numbers, in cycles from the point
   // ---------------------------------------------------------------------------
   localparam int unsigned S_WRAP = FP_ADD_LATENCY;
-  localparam int unsigned S_SQUARE = S_WRAP + FP_ADD_LATENCY;
+  localparam int unsigned S_WRAP_ADD = S_WRAP + 1;
+  localparam int unsigned S_SQUARE = S_WRAP_ADD + FP_ADD_LATENCY;
   localparam int unsigned S_LENGTH = S_SQUARE + FP_MUL_LATENCY;
   localparam int unsigned S_DERIVATIVE = S_LENGTH + FP_FMA_LATENCY;
   localparam int unsigned S_COMBINE = S_DERIVATIVE + 1;
@@ -219,11 +220,20 @@ module slv_lane_level
     end
   end
 
+  // The wrap compare and the add's own compare do not fit in one clock
+  fp32_t du_q;
+  fp32_t wrap_addend_q;
+
+  always_ff @(posedge clk) begin
+    du_q          <= du;
+    wrap_addend_q <= wrap_addend;
+  end
+
   slv_fp_add u_du_wrapped (
       .clk(clk),
       .en (1'b1),
-      .a  (du),
-      .b  (wrap_addend),
+      .a  (du_q),
+      .b  (wrap_addend_q),
       .y  (du_wrapped)
   );
 
@@ -503,14 +513,16 @@ module slv_lane_level
   assign height_level = ((height_round >> level_round) == '0) ? TEX_DIM_W'(1) :
       height_round >> level_round;
 
-  // The rounded value fits the position, its top bits only repeat the sign
+  // The rounded value fits the position, its top bits only repeat the sign.
+  // The shift comes before the add, and the rounding half and the half-texel
+  // offset join in one constant, so one adder follows the shifter.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic signed [POSITION_W-1:0] level_position(logic signed [FIXED_W-1:0] value,
                                                                   logic [LEVEL_W-1:0] level);
-    logic signed [FIXED_W:0] rounded;
-    rounded = ((FIXED_W + 1)'(value) + ((FIXED_W + 1)'(1) << (SHIFT_BASE - 1 + int'(level)))) >>>
-        (SHIFT_BASE + int'(level));
-    return POSITION_W'(rounded) - POSITION_W'(1 << (FRAC_W - 1));
+    logic signed [FIXED_W:0] halves;
+    halves = ((FIXED_W + 1)'(value) >>> (SHIFT_BASE - 1 + int'(level))) +
+        (FIXED_W + 1)'(1 - (1 << FRAC_W));
+    return POSITION_W'(halves >>> 1);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
