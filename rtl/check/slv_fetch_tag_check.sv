@@ -389,31 +389,54 @@ module slv_fetch_tag_check
   // ---------------------------------------------------------------------------
   // Pending counts
   // ---------------------------------------------------------------------------
-  for (genvar line = 0; line < SLICE_LINES; line++) begin : g_line
-    a_count_exact :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        PENDING_W'(count_q[line]) == pending_now[line])
-    else
-      $error(
-          "%m: count of line %0d is %0d, results less drops %0d",
-          line,
-          $sampled(
-              count_q[line]
-          ),
-          $sampled(
-              pending_now[line]
-          )
-      );
+  // The lines are checked as vectors, one assertion each, because a property
+  // per line costs the simulator far more than the comparison itself. The
+  // first failing line is named.
+  logic [SLICE_LINES-1:0] count_wrong;
+  logic [SLICE_LINES-1:0] count_below_zero;
+  logic [SLICE_LINES-1:0] count_wraps;
+  logic [     SLOT_W-1:0] wrong_line;
+  logic [     SLOT_W-1:0] below_zero_line;
+  logic [     SLOT_W-1:0] wraps_line;
 
-    a_count_floor :
-    assert property (@(posedge clk) disable iff (!rst_n) drop_lines[line] |-> (count_q[line] != '0))
-    else $error("%m: count of line %0d below zero", line);
-
-    a_count_ceiling :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (lookup_s2 && hit_lines[line]) |-> (32'(count_q[line]) + 32'(uses) < 2 ** FETCH_COUNT_W))
-    else $error("%m: count of line %0d wraps", line);
+  always_comb begin
+    wrong_line      = '0;
+    below_zero_line = '0;
+    wraps_line      = '0;
+    for (int line = SLICE_LINES - 1; line >= 0; line--) begin
+      count_wrong[line] = PENDING_W'(count_q[line]) != pending_now[line];
+      count_below_zero[line] = drop_lines[line] && (count_q[line] == '0);
+      count_wraps[line] = lookup_s2 && hit_lines[line]
+          && (32'(count_q[line]) + 32'(uses) >= 2 ** FETCH_COUNT_W);
+      if (count_wrong[line] !== 1'b0) wrong_line = SLOT_W'(line);
+      if (count_below_zero[line] !== 1'b0) below_zero_line = SLOT_W'(line);
+      if (count_wraps[line] !== 1'b0) wraps_line = SLOT_W'(line);
+    end
   end
+
+  a_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) count_wrong == '0)
+  else
+    $error(
+        "%m: count of line %0d is %0d, results less drops %0d",
+        $sampled(
+            wrong_line
+        ),
+        $sampled(
+            count_q[wrong_line]
+        ),
+        $sampled(
+            pending_now[wrong_line]
+        )
+    );
+
+  a_count_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) count_below_zero == '0)
+  else $error("%m: count of line %0d below zero", $sampled(below_zero_line));
+
+  a_count_ceiling :
+  assert property (@(posedge clk) disable iff (!rst_n) count_wraps == '0)
+  else $error("%m: count of line %0d wraps", $sampled(wraps_line));
 
 endmodule
 

@@ -18,21 +18,32 @@ module slv_lane_check
     input slv_sample_t                  lane_fetch_sample
 );
 
-  // Pixels in flight, for the latency check
+  localparam int unsigned SLOT_W = $clog2(LANE_LATENCY);
+
+  // Pixels in flight, for the latency check. The tags sit in a ring written
+  // every cycle, so that the entry about to be written is the one from
+  // LANE_LATENCY cycles before. It replaces a shift register of the same
+  // length, which the simulator would move whole every cycle.
   logic           [LANE_LATENCY-1:0] pixel_valid;
-  slv_pixel_tag_t [LANE_LATENCY-1:0] pixel_tag;
+  slv_pixel_tag_t                    pixel_tag      [LANE_LATENCY];
+  logic           [      SLOT_W-1:0] pixel_slot_q;
+  slv_pixel_tag_t                    pixel_tag_late;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pixel_valid <= '0;
+      pixel_valid  <= '0;
+      pixel_slot_q <= '0;
     end else begin
-      pixel_valid <= {pixel_valid[LANE_LATENCY-2:0], raygen_lane_valid};
+      pixel_valid  <= {pixel_valid[LANE_LATENCY-2:0], raygen_lane_valid};
+      pixel_slot_q <= (32'(pixel_slot_q) == LANE_LATENCY - 1) ? '0 : pixel_slot_q + SLOT_W'(1);
     end
   end
 
   always_ff @(posedge clk) begin
-    pixel_tag <= {pixel_tag[LANE_LATENCY-2:0], raygen_lane_tag};
+    pixel_tag[pixel_slot_q] <= raygen_lane_tag;
   end
+
+  assign pixel_tag_late = pixel_tag[pixel_slot_q];
 
   a_valid_known :
   assert property (@(posedge clk) rst_n |-> !$isunknown(lane_fetch_valid))
@@ -74,7 +85,7 @@ module slv_lane_check
 
   a_tag_through :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_fetch_valid |-> (lane_fetch_tag == pixel_tag[LANE_LATENCY-1]))
+      lane_fetch_valid |-> (lane_fetch_tag == pixel_tag_late))
   else $error("%m: tag changed on its way through the lane");
 
   a_idle_sample_zero :
