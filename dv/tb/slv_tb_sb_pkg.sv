@@ -134,12 +134,22 @@ package slv_tb_sb_pkg;
 
     int cover_count[string];
 
+    // Lane samples by format and alpha mode, counted without a name per sample
+    int sample_kinds[4][2][2];
+
     function void mark(input string name);
       if (cover_count.exists(name)) cover_count[name]++;
       else cover_count[name] = 1;
     endfunction
 
     function void report_cover();
+      string label;
+      foreach (sample_kinds[format, straight, alpha]) begin
+        if (sample_kinds[format][straight][alpha] == 0) continue;
+        label = $sformatf("sample of format %0d, straight %0d, texture alpha %0d", format, straight,
+                          alpha);
+        cover_count[label] = sample_kinds[format][straight][alpha];
+      end
       foreach (cover_count[name]) $display("COVER %-44s %0d", name, cover_count[name]);
     endfunction
 
@@ -631,12 +641,7 @@ package slv_tb_sb_pkg;
               desc.h0, int'(sample.level)
           ) - 1)
         mark("texel clamped at the far edge");
-      mark($sformatf(
-           "sample of format %0d, straight %0d, texture alpha %0d",
-           desc.format,
-           desc.straight_alpha,
-           desc.use_alpha
-           ));
+      sample_kinds[desc.format][desc.straight_alpha][desc.use_alpha]++;
       if (!wanted.in_rect && !wanted.near_edge) begin
         error($sformatf(
               "eye %0d lane %0d pixel (%0d, %0d) layer %0d: hit, expected a miss (u %f, v %f)",
