@@ -43,7 +43,7 @@ The parts of the testbench are listed in the following table. All of them sit in
      - Harness
      - Clocks, resets, the block, the models, scene helpers, counter checks, verdict
 
-The core clock runs 3.4 times faster than the APB clock. Only cycle counts matter, so the time unit is left at the default. The display of most tests is 256 x 256 with 288 slots per line, which gives about 349 core cycles per line, and 276 lines per frame. LEAD_LINES is 11, LEAD_CYCLES is 600 and POSE_WINDOW is 500, so the pose-to-pixel bound is about 3,740 cycles and the blanking meets the specification's minimum with 274 lines. The display starts 40 lines before the end of a frame, so the first produced frame follows about 14,000 cycles after the engine is enabled, and a test stops the engine in the middle of its last produced frame.
+The core clock runs 3.4 times faster than the APB clock. Only cycle counts matter, so the time unit is left at the default. The display of most tests is 256 x 256 with 288 slots per line, which gives about 349 core cycles per line, and 276 lines per frame. LEAD_LINES is 11, LEAD_CYCLES is 600 and POSE_WINDOW is 500, so the pose-to-pixel bound is about 3,740 cycles and the blanking meets the specification's minimum with 274 lines. The display starts 26 lines before the end of a frame and the engine is enabled two lines later, so slice 0's boundary of the next frame comes about 5,100 cycles after the take (the scoreboard counts on a produced frame above 3,600) and its first pixel about 8,400 cycles after it. A test stops the engine in the middle of its last produced frame.
 
 The line-start strobe and the TREADY of the line's first slot come in the same cycle. The plusarg ``+slot_delay=N`` moves every slot N cycles after its strobe, for a display whose pipe starts later.
 

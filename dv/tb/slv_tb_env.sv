@@ -548,7 +548,7 @@ module slv_tb_env
 
   // Start the display near the end of a frame and enable the engine, so
   // that the first produced frame follows soon.
-  task automatic start(input int first_line = 236);
+  task automatic start(input int first_line = 250);
     u_display.start(first_line);
     u_pose.active = 1'b1;
     wait_line(first_line + 2);
