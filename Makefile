@@ -190,6 +190,38 @@ include tools/pnr.mk
 include syn/syn.mk
 
 # -----------------------------------------------------------------------------
+# Gate level (outside CI)
+# -----------------------------------------------------------------------------
+# The smallest build is synthesized, then its netlist runs one top-level test
+# and a reset from unknown values, with the PDK's cell models in place of rtl/.
+include tools/gates.mk
+
+GATES_BUILD   := $(BUILD)/gates
+GATES_TIMEOUT ?= 10800
+GATES_CELLS   := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
+                 $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATES_DUT     := rtl/slv_pkg.sv $(GATES_BUILD)/synth/netlist.v syn/models/macro_models.f $(GATES_CELLS)
+GATES_TB      := $(GATES_DUT) dv/tb/slv_tb.f
+GATES_TESTS   := gates_reset_from_x gates_world_panels
+
+.PHONY: gates gates-synth
+gates: gates-synth
+	@$(MAKE) --no-print-directory -k -j2 $(GATES_TESTS:%=$(GATES_BUILD)/%/result) || true
+	@dv/report_tests.sh $(GATES_BUILD) $(GATES_TESTS)
+
+gates-synth:
+	@$(call SYN_RUN,$(GATES_BUILD)/synth,$(TOP),syn/slv_top.sdc,$(BUILD_smallest))
+
+# A known failure, as its RTL run top_reset_from_x: TUSER and TLAST are not reset
+$(GATES_BUILD)/gates_reset_from_x/result: FORCE
+	@dv/run_test.sh gates_reset_from_x $(@D) $(GATES_TIMEOUT) yes \
+	  $(call GATES_SIM_RUN,$(GATES_DUT) dv/tb/tb_reset_from_x.sv,tb_reset_from_x,1,,)
+
+$(GATES_BUILD)/gates_world_panels/result: FORCE
+	@dv/run_test.sh gates_world_panels $(@D) $(GATES_TIMEOUT) no \
+	  $(call GATES_SIM_RUN,$(GATES_TB) dv/tb/tests/tb_top_uc1_world_panels.sv,tb_top_uc1_world_panels,6,$(BUILD_smallest),SLV_TB_NETLIST)
+
+# -----------------------------------------------------------------------------
 # Protocol models (outside CI)
 # -----------------------------------------------------------------------------
 MODELS := fill_order tag_pipeline

@@ -33,6 +33,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - ``make formal`` proves the tag pipeline at four lines. The proof at 16 lines had not finished after 20 minutes.
    * - Top-level tests take 40 to 130 s each
      - The testbench's aim is well under a minute per test. The design itself takes about 63% of the time (the eight FP32 lanes most of it), the bound checkers 26% and the reference model 11%.
+   * - TUSER and TLAST unknown in and after reset (``make test-top_reset_from_x``, known failure, and ``gates_reset_from_x`` in ``make gates``)
+     - From unknown values, both streams' TUSER and TLAST stay unknown through a reset and 2,000 cycles after it, while TVALID is low, in the RTL and in the netlist of the smallest build alike. The stream output drives them from its head beat, taken from the beat queue or the pixel buffer read, and neither is reset. Every other control output (``pose_ready``, ARVALID, RREADY, TVALID, PREADY, PSLVERR, the interrupt) is known throughout.
    * - Simulator restarts under heavy load
      - With the machine loaded far beyond its core count, some top-level runs printed a note of the simulator starting anew and then ran past 20 minutes. Runs on a machine with free cores did not show it.
    * - No top-level test of a V_TOTAL switch, of a two-lane overload with late slices, of COMMIT held during a take or of an APB reset during a take
