@@ -28,11 +28,11 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Timing margin of the multiply-add's normalizing stage
      - Synthesis estimates the block at +43 ps and the routed lane at +41 ps at the slow corner, but the pessimistic wire timing shows -590 ps in ``slv_fp_fma`` (leading-zero shift, rounding and exponent correction in one stage), -229 ps in the filter's premultiply and -229 ps in the blend's factor product (``make synth``). Splitting the normalizing stage changes FP_FMA_LATENCY and every user of the unit.
    * - Layout and equivalence of the whole block
-     - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The gate-level top-level test and the start from unknown values were not run.
+     - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The gate-level runs of the smallest build (``make gates``) are given in their own rows.
    * - Tag pipeline proof at four lines
      - ``make formal`` proves the tag pipeline at four lines. The proof at 16 lines had not finished after 20 minutes.
-   * - Top-level tests take 40 to 130 s each
-     - The testbench's aim is well under a minute per test. The design itself takes about 63% of the time (the eight FP32 lanes most of it), the bound checkers 26% and the reference model 11%.
+   * - Top-level tests take 14 to 213 s each on the shared machine (``make test-top_<name>``)
+     - The testbench's aim is under a minute per test. After a shorter lead-in and cheaper checkers and scoreboard, user processor time of ``top_quad_world`` fell by 20% (130 s to 104 s), and a one-frame test still simulates about 105,000 core cycles with eight FP32 lanes. Wall-clock times were measured only with 20 to 48 runnable jobs on the 8 cores, where they vary by a factor of up to three; on an idle machine the fastest one-frame tests took 35 s before the changes. The share of the design, the checkers and the model was not measured again. Tests that run two to four frames (``top_grid_change``, ``top_reset_apb``, ``top_reset_core``, ``top_uc2_pose_latency``, ``top_axi_errors``, ``top_grid_errors``) take the longest and were not shortened.
    * - TUSER and TLAST unknown in and after reset (``make test-top_reset_from_x``, known failure, and ``gates_reset_from_x`` in ``make gates``)
      - From unknown values, both streams' TUSER and TLAST stay unknown through a reset and 2,000 cycles after it, while TVALID is low, in the RTL and in the netlist of the smallest build alike. The stream output drives them from its head beat, taken from the beat queue or the pixel buffer read, and neither is reset. Every other control output (``pose_ready``, ARVALID, RREADY, TVALID, PREADY, PSLVERR, the interrupt) is known throughout.
    * - Simulator restarts under heavy load

@@ -238,6 +238,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Register map at 16 and at 4 layers
      - Reset values, implemented bits, byte strobes, PSLVERR on read-only and unmapped offsets, W1C interrupt status, ``irq``, counter reads during a core reset, accesses in the first cycle after each reset
      - Registers, R15
+   * - top_reset_from_x
+     - Both resets held from time zero with every flop unknown, then 2,000 idle cycles with line strobes, also run on the netlist (``make gates``)
+     - ``pose_ready``, ARVALID, RREADY, each stream's TVALID, TUSER and TLAST, PREADY, PSLVERR and ``irq`` known in and after reset
+     - Reset from unknown state
 
 5. Cover Points
 ===============
@@ -306,3 +310,131 @@ The specification leaves the following points open, and the testbench takes the 
 - The lane sample's line address identifies its layer through the texture address ranges.
 - A core reset leaves the stream's position unknown until the next line 0, and no slot is checked before it.
 - The first frame after an immediate take is produced when its slice 0 boundary comes at least 3,600 cycles after the take, and tests enable the engine early enough for that.
+
+8. Run Time
+===========
+
+A top-level test simulates one produced frame of 256 x 256 pixels per eye, or two to four frames where it changes something between them, at 349 core cycles per line. A one-frame test runs about 300 lines (105,000 core cycles): 24 lines of lead-in from the engine's enable, 256 active lines, and 20 lines of blanking and 4 lines of the next frame in which every slot must carry the background. The testbench's aim is under a minute per test.
+
+The following measures were taken to shorten the tests without dropping a check.
+
+- The display starts at line 250 rather than 236, which removes 14 lines of lead-in from every test that uses ``start()`` with its default.
+- The tag pipeline's checker tests its per-line pending counts as three vectors with one assertion each, rather than three assertions for each of its 64 lines (128 at 64 KiB). The lines, the conditions and the message naming the first failing line are unchanged.
+- The lane checker keeps the tags of pixels in flight in a ring indexed by a counter, rather than a shift register of LANE_LATENCY tags moved every cycle. It compares the same tag, the one that entered LANE_LATENCY cycles before.
+- The scoreboard counts lane samples by format and alpha mode in an array and names the cover points once at the end, rather than formatting a name for every sample.
+
+User processor time of ``make test-top_quad_world`` fell from 130 s to 104 s, each measured once with the machine loaded by about 35 runnable jobs. Wall-clock times depend far more on the load than on these changes. The first tests of the run before the changes took 35 s and 36 s on an idle machine, and the same tests took up to three times longer under load. The times per test from ``build/test/*/result`` are given in the following table, before the changes at ``make -j2`` and after them at one test at a time beside the gate-level run, both with 20 to 48 runnable jobs on the 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Before (s)
+     - After (s)
+   * - top_axi_errors
+     - 260
+     - 122
+   * - top_blend4
+     - 84
+     - 118
+   * - top_cylinders
+     - 147
+     - 82
+   * - top_formats
+     - 73
+     - 119
+   * - top_grid_change
+     - 306
+     - 102
+   * - top_grid_errors
+     - 235
+     - 213
+   * - top_late_pose
+     - 154
+     - 100
+   * - top_lod_clamp
+     - 166
+     - 99
+   * - top_quad_head
+     - 35
+     - 100
+   * - top_quad_world
+     - 36
+     - 88
+   * - top_quad_world_min_blank
+     - 194
+     - 118
+   * - top_regs
+     - 31
+     - 20
+   * - top_regs_layers4
+     - 23
+     - 14
+   * - top_reset_apb
+     - 276
+     - 149
+   * - top_reset_core
+     - 238
+     - 132
+   * - top_reset_from_x
+     - new
+     - 7
+   * - top_uc1_cache64
+     - 147
+     - 135
+   * - top_uc1_lanes2
+     - 90
+     - 106
+   * - top_uc1_lanes3
+     - 93
+     - 122
+   * - top_uc1_smallest
+     - 41
+     - 75
+   * - top_uc1_world_panels
+     - 76
+     - 108
+   * - top_uc1_world_panels_s2
+     - 62
+     - 94
+   * - top_uc2_pose_latency
+     - 264
+     - 200
+   * - top_uc4_fifth_layer
+     - 155
+     - 81
+   * - top_uc4_full_load
+     - 108
+     - 136
+   * - top_underflow
+     - 194
+     - 85
+   * - Sum of the 25 tests run both times
+     - 3,488
+     - 2,718
+
+The share of the design, the checkers and the reference model in the time was not measured again, because a profiling run of the simulator ran more than four times slower than a plain one and was stopped. Tests in ``dv/tb/tests/`` that run two to four frames were left as they are.
+
+9. Gate-Level Runs
+==================
+
+``make gates`` synthesizes the smallest build (MAX_LAYERS 4, LANES_PER_EYE 2, CACHE_KIB 8, MAX_WIDTH 256) with the block's constraints, then runs the netlist in place of ``rtl/`` with the regular-threshold cell models of the layout flow's ASAP7 platform, its file of empty physical cells and the macro models of ``syn/models``. The cells run without timing, and every flop and macro word starts unknown. The target runs outside CI.
+
+For the netlist the testbench is compiled with the macro ``SLV_TB_NETLIST``. The block is then instantiated without parameters, and the lane probes are left out because their signals do not survive synthesis. The pixel stream, the counters and every port check are compared with the reference model as in the RTL run.
+
+The runs of the target are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Test
+     - Result
+   * - gates_reset_from_x
+     - ``tb_reset_from_x``, as ``top_reset_from_x``
+     - Known failure: TUSER and TLAST of both streams stay unknown, as in the RTL. The other eight control outputs are known from the first sampled cycle of reset on.
+   * - gates_world_panels
+     - ``tb_top_uc1_world_panels`` at seed 6 with the parameters of ``top_uc1_smallest``
+     - Not finished: stopped after 90 minutes (about 30 minutes of processor time) on the shared machine, with no result
+
+The netlist holds 1,529,069 cells, 416,130 of them registers, in 270,445 um\ :sup:`2`. Synthesis took 403 s of processor time (11 minutes at two threads on the shared machine), and the reset run took 37 s.

@@ -101,6 +101,7 @@ The test command is `make lint test elab`, which `.ci/run` calls. The tools that
 | `make formal` | Formal proofs (outside CI), described in `doc/formal.rst` |
 | `make coverage`, `make mutants` | Line and branch coverage, planted faults (outside CI) |
 | `make synth`, `make pnr` | Synthesis of the block and each unit, layout of one unit (outside CI), described in `doc/synthesis.rst` |
+| `make gates` | Synthesis of the smallest build, then a top-level test and a reset from unknown values on its netlist (outside CI), described in `doc/test_plan.rst` |
 
 ## Documents
 
