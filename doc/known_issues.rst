@@ -28,7 +28,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Timing margin of the multiply-add's normalizing stage
      - Synthesis estimates the block at +43 ps and the routed lane at +41 ps at the slow corner, but the pessimistic wire timing shows -590 ps in ``slv_fp_fma`` (leading-zero shift, rounding and exponent correction in one stage), -229 ps in the filter's premultiply and -229 ps in the blend's factor product (``make synth``). Splitting the normalizing stage changes FP_FMA_LATENCY and every user of the unit.
    * - Layout and equivalence of the whole block
-     - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The gate-level runs of the smallest build (``make gates``) are given in their own rows.
+     - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The netlist of the smallest build passes ``tb_top_uc1_world_panels`` at gate level (``make gates``), and its reset from unknown values is listed below.
    * - Tag pipeline proof at four lines
      - ``make formal`` proves the tag pipeline at four lines. The proof at 16 lines had not finished after 20 minutes.
    * - Top-level tests take 14 to 213 s each on the shared machine (``make test-top_<name>``)

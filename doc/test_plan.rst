@@ -435,6 +435,6 @@ The runs of the target are listed in the following table.
      - Known failure: TUSER and TLAST of both streams stay unknown, as in the RTL. The other eight control outputs are known from the first sampled cycle of reset on.
    * - gates_world_panels
      - ``tb_top_uc1_world_panels`` at seed 6 with the parameters of ``top_uc1_smallest``
-     - Not finished: stopped after 90 minutes (about 30 minutes of processor time) on the shared machine, with no result
+     - Passed: 131,072 pixels compared, all within 1 LSB, every counter as expected, in 3,162 s (1,322 s of user processor time) on the shared machine
 
-The netlist holds 1,529,069 cells, 416,130 of them registers, in 270,445 um\ :sup:`2`. Synthesis took 403 s of processor time (11 minutes at two threads on the shared machine), and the reset run took 37 s.
+The netlist holds 1,529,069 cells, 416,130 of them registers, in 270,445 um\ :sup:`2`. Synthesis took 403 s of processor time (11 minutes at two threads on the shared machine), and the reset run took 37 s. These figures come from the synthesis step and the two runs of the target started one by one, with the same parameters and command lines; the target has not yet been run end to end in one call.
