@@ -5,7 +5,7 @@ Silvester-LCE Design Review
 1. Findings
 ===========
 
-The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, and the protocol models added M1 to M3. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
+The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, the protocol models added M1 to M3, and the top-level geometry tests added V1. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -44,8 +44,8 @@ The plan was reviewed before design work by readers who had only the requirement
    * - R6
      - A floor quad whose horizon crosses a slice, or a wide cylinder seen from near its axis, is listed in cells it does not cover and pushes out a real layer.
      - High
-     - Quads are clipped at a near plane, projected and tested with separating axes. Cylinders seen from inside are tested by angle and height range.
-     - binner_lanes4 (floor quad, rotated quads, wide cylinder beside four layers)
+     - Quads are clipped at a near plane, projected and tested with separating axes. Cylinders are tested by the clipped, projected bound of a box around the arc, and from inside also by angle and height range.
+     - binner_lanes4 (floor quad, rotated quads, wide cylinder beside four layers), binner_outside (cylinders seen from outside, the eye on and across the radius, cylinders partly behind the eye), top_quad_edge_behind (floor and wall across the eye plane), top_cylinders_beside_stack (drum and wall clear of a stack of four)
    * - R7
      - A magnified panel where one line serves many quads: counts that rose per lookup and fell per sample went below zero.
      - High
@@ -65,7 +65,7 @@ The plan was reviewed before design work by readers who had only the requirement
      - One underflow cycle delays every later pixel by a slot, and the lag never shrinks.
      - High
      - The stream is locked to the display's slots, fills an empty slot with the background, discards late pixels and restarts at every line 0.
-     - stream_out_small (whole missing row pair), top_underflow
+     - stream_out_small (whole missing row pair), stream_out_restart (missing pixels right after a restart), top_underflow
    * - R11
      - A core reset while software has half-written the pending table reloads a torn configuration, and frame control cannot find its place after the reset.
      - High
@@ -75,22 +75,22 @@ The plan was reviewed before design work by readers who had only the requirement
      - A commit that changes V_TOTAL from 1950 to 280 puts slice 0's boundary on a line the old frame never reaches.
      - Medium
      - A new V_TOTAL applies from the next line 0.
-     - frame_ctrl (V_TOTAL 1950 to 280 and back)
+     - frame_ctrl (V_TOTAL 1950 to 280 and back), top_vtotal_switch
    * - R13
      - With two lanes and four layers per cell the engine falls a slice behind, a waiting setup's pose is overwritten and a request is lost.
      - Medium
      - Setup starts when its bank frees with the newest pose, every unserved boundary counts a late slice, and at most one setup waits.
-     - frame_ctrl (busy bank, late slices, one waiting setup)
+     - frame_ctrl (busy bank, late slices, one waiting setup), top_lanes2_overload
    * - R14
      - ENABLE was shadowed, yet an APB reset was expected to stop the core through it.
      - Low
      - ENABLE crosses as a synchronized level.
-     - frame_ctrl (ENABLE falling mid-frame), regs_cdc
+     - frame_ctrl (ENABLE falling mid-frame), regs_cdc, top_enable_toggle
    * - R15
      - After a short reset of one side, the other side's old acknowledge is taken as new.
      - Medium
      - Four-phase handshakes, and no new request before the acknowledge has fallen.
-     - regs_cdc (resets during reads and takes, access in the first cycle after each reset), lib_handshake, ``make formal`` (slv_handshake)
+     - regs_cdc (resets during reads and takes, access in the first cycle after each reset), top_reset_core, top_reset_apb, lib_handshake, ``make formal`` (slv_handshake)
    * - R16
      - R beats arrive after a core reset for reads issued before it.
      - Low
@@ -125,12 +125,12 @@ The plan was reviewed before design work by readers who had only the requirement
      - An APB reset during a take gives the core a copy with some fields reset, which it then displays.
      - Medium
      - The core keeps its request up until the acknowledge has stayed high for four cycles after the capture, and discards the copy otherwise.
-     - regs_cdc (APB reset during a take)
+     - regs_cdc (APB reset during a take), top_take_discard; top_take_discard_early fails (known issue)
    * - S6
      - At a cylinder's opening one quad hits both the near and the far surface, and the derivative across them picks a tiny level.
      - Medium
      - Derivatives are taken only between pixels on the same surface, with a level per surface.
-     - lane_geometry (cylinders with the eye outside, per-surface derivatives)
+     - lane_geometry (cylinders with the eye outside, per-surface derivatives), top_uc3_random_cylinders (drums with their openings turned at random)
    * - M1
      - A hit on a line filled long ago carried that fill's sequence number, which the release count lapped, so the FIFO head waited forever.
      - High
@@ -146,3 +146,8 @@ The plan was reviewed before design work by readers who had only the requirement
      - High
      - That hit becomes a miss.
      - ``make model`` (tag_pipeline), ``make formal`` (slv_fetch_tag), fetch_default
+   * - V1
+     - A wall of radius 2 m seen from 0.7 m off its axis and 1.972 m above its rim: cell (5, 6) of the left eye has its corner rays 9 mm above the rim, so the range test rules the wall out, yet eight pixel centres of the cell's bottom row hit it, because the depth to the far side peaks between the corner rays.
+     - Medium
+     - None yet. The range test needs a height bound that holds between a cell's corner rays.
+     - top_cylinder_rim (known failure)

@@ -505,9 +505,26 @@ The display is divided into cells of 32 x 32 pixels. For each slice, eye, cell a
 
 For a quad, the layer's rectangle is transformed into eye space, clipped against the near plane z = -2^-10, and projected to the tangent plane. The cell's region is the axis-aligned bounding box of its four corner tangent pairs, grown by the margin m = 2^-10 on every side. The layer is listed when the projected polygon and the grown box overlap. Because every pixel ray of the cell is a convex combination of its corner rays, a quad that any pixel centre of the cell hits in front of the near plane is always listed.
 
-A cylinder whose radius does not contain the eye is listed in every cell. Seen from inside the radius, a cylinder is listed when the range of angle and height that the cell's corner rays reach, grown by the margin, overlaps the arc and its height. For this test the margin is m radians of angle and m metres of height.
+A cylinder is first tested by a box that contains its arc. The box is taken in the cylinder's layer space before the scaling S, in metres, with the axis along y and the arc centred on -z. With radius r, half angle α = θ / 2 and aspect ratio a it is
 
-A test checks listings in two ways. A layer that the reference finds hit by any pixel centre of the cell must be listed or dropped. A layer whose separation from the cell's ungrown box exceeds 2 m must not be listed. Cases between the two are not checked.
+    |x| <= r min(α, 1),   -r <= z <= r min(α^2 / 2 - 1, 1),   |y| <= r α / a.
+
+The box is transformed into eye space and clipped against the near plane z = -2^-10. Its region in the tangent plane is the convex hull of the projections (x / -z, y / -z) of the box corners that lie at z <= -2^-10 and of the points where the box's twelve edges cross the near plane, which project to 2^10 (x, y). The cylinder's bound is the axis-aligned bounding box of that region. The box test passes when the bound and the cell's grown box overlap, edges included. A box that lies wholly behind the near plane has no region and fails the test. Tangent values beyond ±128 are clamped, which moves no point across any cell of a display.
+
+The eye is inside the radius when e_x^2 + e_z^2 < (1 - 2^-10) r^2, where e is the eye's position in the same layer space. For an eye inside the radius, the range test is applied as well. A cylinder seen from inside the radius is listed when both tests pass. A cylinder seen from outside the radius, or from a point on it or within the band 2^-10 r^2 inside it, is listed when the box test passes.
+
+The range test works in the same layer space. Corner k of the cell (k = 0 to 3) has the direction d_k = R^T (t_x, t_y, -1), where R holds the layer's axes, and meets the far side at P_k = e + s_k d_k, where s_k is the larger root of (P_kx)^2 + (P_kz)^2 = r^2. Its angle about the arc centre is φ_k = atan2(P_kx, -P_kz) and its height is y_k = P_ky. Corner 0 is the cell's upper left corner, and the order of the others does not matter. The height bound uses the vertical plane that touches the cylinder at P_0. Each corner ray meets that plane at the height
+
+    q_k = e_y + g d_ky / n_k,   with   n_k = P_0x d_kx + P_0z d_kz   and   g = r^2 - P_0x e_x - P_0z e_z,
+
+and q_0 = y_0. The range test passes when any n_k <= 0, which includes every cell whose corner directions span π or more about the axis. Otherwise it passes when both of the following ranges, grown by the margin, overlap the arc. The margin here is m radians of angle and m metres of height.
+
+* The angle range runs from the smallest to the largest φ_k. Where some φ_k exceeds π/2 and another lies below -π/2, the range runs through the back of the arc instead, from the smallest positive φ_k to π and from -π to the largest negative φ_k.
+* The height range runs from the smallest to the largest of the eight values y_k and q_k.
+
+Both tests are conservative. The box contains the arc, because |sin φ| <= min(α, 1) and cos φ >= 1 - α^2 / 2 for |φ| <= α, and every hit in front of the near plane lies in the clipped box. The angle range holds every pixel ray's hit angle, because the far hit's angle turns monotonically with the ray's direction about the axis. The corner heights alone do not bound the hit heights, because the distance to the far side can peak between the corner rays. A pixel ray d = Σ w_k d_k, with weights w_k >= 0 that sum to one, passes through a convex combination of the four hits P_k, which lies inside the cylinder and so no farther along the ray than the far hit. When every n_k is positive, the ray also passes through the convex combination of the four plane points e + g d_k / n_k with weights proportional to w_k n_k, and the cylinder lies wholly on the eye's side of the plane, so that point is no nearer than the far hit. The far hit lies between the two points, and its height lies between theirs, which are within the height range. A cylinder that any pixel centre of the cell hits at z <= -2^-10 in eye space is therefore always listed, as a quad is. A hit between the eye and the near plane, possible only for an eye within 1 mm of the surface, is not guaranteed a listing.
+
+A test checks listings in two ways. A layer that the reference finds hit at z <= -2^-10 by any pixel centre of the cell must be listed or dropped. A layer whose separation from the cell's ungrown box exceeds 2 m must not be listed. For a quad, the separation is the distance between its projected polygon and the box. For a cylinder, it is the larger of the box test's separation, which is the gap between the bound and the box along x or y, and, for an eye inside the radius, the range test's separation. The range test's separation is zero when any n_k <= 0. Otherwise it is the larger of the angle separation in radians, which is the gap between the angle range and [-α, α], and the height separation in metres, which is the larger of min(y_k, q_k) - r α / a and -r α / a - max(y_k, q_k) over the four corners. Where e_x^2 + e_z^2 lies within 2^-20 r^2 of the threshold, a test uses the box test's separation alone. Cases between the two checks are not checked.
 
 10.2 Culling, Keeping and Drops
 -------------------------------
@@ -564,6 +581,8 @@ The ID names the requester: lanes 0 to 3 of the left eye use IDs 0 to 3, lanes o
 Each eye's stream is locked to the display's pixel slots. The display pipe raises TREADY in each slot of the active area, holds it until the transfer, and raises it at no other time. Slot (c, r) carries pixel (c, r). TDATA holds R in bits 9:0, G in 19:10 and B in 29:20, with bits 31:30 zero. TUSER is set on pixel (0, 0) and TLAST on pixel (W - 1, r).
 
 The stream raises TVALID as soon as the current slot's pixel has been produced. A cycle with TREADY high and TVALID low is an underflow cycle. The stream then offers the background colour for that slot from the next cycle, and for each following slot whose pixel is not yet there it offers the background at once, until a slot's pixel is present when the slot is reached. A pixel that arrives after its slot was filled is discarded. Every slot therefore receives exactly one pixel in raster order, and an underflow never shifts later pixels. Each slot filled with the background while a frame is in production counts once in that eye's underflow counter and raises its UNDERFLOW event. The stream's position returns to slot (0, 0) at every line 0.
+
+A line 0 that comes while the stream is still behind in the previous frame restarts it at slot (0, 0). A beat already offered stays on the port, as AXI4-Stream requires, and goes to slot (0, 0). Otherwise slot (0, 0) receives the background at once. While a frame is in production, slot (0, 0) counts as an underflow, and the background given to it begins a run in the same way as an underflow cycle, so each following slot whose pixel is not yet there receives the background at once.
 
 While the engine produces no frame (ENABLE low, or a frame skipped after an immediate take), every slot receives the background colour and nothing is counted.
 

@@ -34,10 +34,14 @@ slv_axi_read.sv
 slv_xform_table.sv
 slv_binner_pkg.sv
 slv_binner_align.sv
+slv_binner_extent.sv
+slv_binner_project.sv
+slv_binner_clip.sv
 slv_binner_prep.sv
 slv_binner_test.sv
 slv_binner_pack.sv
 slv_binner_arc.sv
+slv_binner_plane.sv
 slv_binner_cylinder.sv
 slv_binner.sv
 slv_raygen_pkg.sv

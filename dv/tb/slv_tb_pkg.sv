@@ -929,6 +929,105 @@ package slv_tb_pkg;
       return best;
     endfunction
 
+    // Bound of a cylinder's arc box, clipped to the near plane and projected
+    // to tangents, 0 when the whole box lies behind the near plane
+    function bit cylinder_bound(input slv_tb_cfg cfg, input tb_pose_t head, input int eye,
+                                input int n, output real x0, output real x1, output real y0,
+                                output real y1);
+      tb_mat_t eye_from_layer;
+      real radius, half_angle, half_x, half_y, near_z, far_z, t, px, py;
+      real cx[8], cy[8], cz[8];
+      int count;
+      eye_from_layer = mat_rigid_inverse(layer_from_eye(cfg, head, eye, n));
+      radius = cfg.layer[n].size_a;
+      half_angle = cfg.layer[n].size_b / 2.0;
+      half_x = radius * fmin(half_angle, 1.0);
+      half_y = radius * half_angle / cfg.layer[n].size_c;
+      near_z = -radius;
+      far_z = radius * fmin(half_angle * half_angle / 2.0 - 1.0, 1.0);
+      for (int k = 0; k < 8; k++) begin
+        mat_point(eye_from_layer, k[0] ? half_x : -half_x, k[1] ? half_y : -half_y,
+                  k[2] ? far_z : near_z, cx[k], cy[k], cz[k]);
+      end
+
+      // Corners in front of the near plane, and crossings of the twelve edges
+      count = 0;
+      x0 = 0.0;
+      x1 = 0.0;
+      y0 = 0.0;
+      y1 = 0.0;
+      for (int k = 0; k < 8; k++) begin
+        for (int axis = -1; axis < 3; axis++) begin
+          int other;
+          if (axis < 0) begin
+            if (cz[k] > -NEAR_PLANE) continue;
+            px = cx[k] / -cz[k];
+            py = cy[k] / -cz[k];
+          end else begin
+            other = k ^ (1 << axis);
+            if (other < k || ((cz[k] <= -NEAR_PLANE) == (cz[other] <= -NEAR_PLANE))) continue;
+            t  = (-NEAR_PLANE - cz[k]) / (cz[other] - cz[k]);
+            px = (cx[k] + t * (cx[other] - cx[k])) / NEAR_PLANE;
+            py = (cy[k] + t * (cy[other] - cy[k])) / NEAR_PLANE;
+          end
+          px = fmax(-128.0, fmin(128.0, px));
+          py = fmax(-128.0, fmin(128.0, py));
+          x0 = (count == 0) ? px : fmin(x0, px);
+          x1 = (count == 0) ? px : fmax(x1, px);
+          y0 = (count == 0) ? py : fmin(y0, py);
+          y1 = (count == 0) ? py : fmax(y1, py);
+          count++;
+        end
+      end
+      return count > 0;
+    endfunction
+
+    // Separation of a cell from a cylinder around the eye, in radians of
+    // angle or metres of height on the far side, or -1 where the eye is
+    // not clearly inside the radius or a corner ray runs along the axis
+    function real cylinder_range_gap(input slv_tb_cfg cfg, input tb_pose_t head, input int eye,
+                                     input int n, input real x[4], input real y[4]);
+      tb_mat_t layer_from;
+      real radius, half_angle, half_height, ox, oy, oz, dx, dy, dz, qa, qb, qc, disc, t;
+      real angle[4], height[4], low, high, gap, best, reach;
+      layer_from = layer_from_eye(cfg, head, eye, n);
+      radius = cfg.layer[n].size_a;
+      half_angle = cfg.layer[n].size_b / 2.0;
+      half_height = radius * half_angle / cfg.layer[n].size_c;
+      mat_point(layer_from, 0.0, 0.0, 0.0, ox, oy, oz);
+      reach = (ox * ox + oz * oz) / (radius * radius);
+      if (reach >= 1.0 - MARGIN - 1.0 / 1048576.0) return -1.0;
+      for (int k = 0; k < 4; k++) begin
+        mat_direction(layer_from, x[k], y[k], -1.0, dx, dy, dz);
+        qa = dx * dx + dz * dz;
+        if (qa == 0.0) return -1.0;
+        qb = ox * dx + oz * dz;
+        qc = ox * ox + oz * oz - radius * radius;
+        disc = qb * qb - qa * qc;
+        t = (-qb + $sqrt(disc)) / qa;
+        angle[k] = $atan2(ox + t * dx, -(oz + t * dz));
+        height[k] = oy + t * dy;
+      end
+
+      // Corner angles unwrapped around the first one
+      low  = angle[0];
+      high = angle[0];
+      for (int k = 1; k < 4; k++) begin
+        while (angle[k] > angle[0] + PI) angle[k] -= 2.0 * PI;
+        while (angle[k] <= angle[0] - PI) angle[k] += 2.0 * PI;
+        low  = fmin(low, angle[k]);
+        high = fmax(high, angle[k]);
+      end
+      best = 4.0 * PI;
+      for (int turn = -1; turn <= 1; turn++) begin
+        gap  = fmax(low + 2.0 * PI * turn - half_angle, -half_angle - high - 2.0 * PI * turn);
+        best = fmin(best, gap);
+      end
+      low  = fmin(fmin(height[0], height[1]), fmin(height[2], height[3]));
+      high = fmax(fmax(height[0], height[1]), fmax(height[2], height[3]));
+      return fmax(best, fmax(low - half_height, -half_height - high));
+    endfunction
+
     // Listing of one layer in one cell_index: 0 never, 1 always, 2 either
     function int listing(input slv_tb_cfg cfg, input tb_pose_t head, input int eye, input int n,
                          input int i, input int j, input tb_mat_t m);
@@ -952,7 +1051,26 @@ package slv_tb_pkg;
           if (hit.in_rect) return 1;
         end
       end
-      if (cfg.layer[n].cylinder) return 2;
+      if (cfg.layer[n].cylinder) begin
+        if (!cylinder_bound(cfg, head, eye, n, px[0], px[1], py[0], py[1])) return 0;
+        sep = fmax(fmax(px[0] - x1, x0 - px[1]), fmax(py[0] - y1, y0 - py[1]));
+        if (sep > 2.0 * MARGIN) return 0;
+        sep = cylinder_range_gap(cfg, head, eye, n, x, y);
+        if (sep <= 2.0 * MARGIN) return 2;
+
+        // The corner rays' heights do not bound those of the rays between
+        // them, so a near miss of the range test is searched pixel by pixel
+        if (sep < 1.0 / 16.0) begin
+          for (int b = 0; b < 32; b++) begin
+            for (int a = 0; a < 32; a++) begin
+              ray_at(cfg, eye, i, j, (a + 0.5) / 32.0, (b + 0.5) / 32.0, rx, ry);
+              hit = ray_hit(cfg.layer[n], m, rx, ry);
+              if (hit.in_rect) return 1;
+            end
+          end
+        end
+        return 0;
+      end
       count = project_quad(cfg, head, eye, n, px, py);
       if (count < 3) return 0;
       sep = separation(px, py, count, x0, x1, y0, y1);
