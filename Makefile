@@ -212,9 +212,8 @@ gates: gates-synth
 gates-synth:
 	@$(call SYN_RUN,$(GATES_BUILD)/synth,$(TOP),syn/slv_top.sdc,$(BUILD_smallest))
 
-# A known failure, as its RTL run top_reset_from_x: TUSER and TLAST are not reset
 $(GATES_BUILD)/gates_reset_from_x/result: FORCE
-	@dv/run_test.sh gates_reset_from_x $(@D) $(GATES_TIMEOUT) yes \
+	@dv/run_test.sh gates_reset_from_x $(@D) $(GATES_TIMEOUT) no \
 	  $(call GATES_SIM_RUN,$(GATES_DUT) dv/tb/tb_reset_from_x.sv,tb_reset_from_x,1,,)
 
 $(GATES_BUILD)/gates_world_panels/result: FORCE

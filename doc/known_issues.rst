@@ -30,13 +30,11 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, although they have 298 ps of slack with pin loads alone and the layout estimate of the unit meets the clock with 25 ps to spare. The unit's worst paths, at -534 ps, are the normalizing stages of its multiply-adds.
    * - Layout and equivalence of the whole block
-     - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The netlist of the smallest build passes ``tb_top_uc1_world_panels`` at gate level (``make gates``), and its reset from unknown values is listed below.
+     - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The netlist of the smallest build passes ``tb_top_uc1_world_panels`` at gate level (``make gates``). Its reset from unknown values was run only on a netlist synthesized before TUSER and TLAST were reset, where those four outputs stayed unknown; the RTL run ``top_reset_from_x`` now passes, and the netlist has not been synthesized and run again.
    * - Tag pipeline proof at four lines
      - ``make formal`` proves the tag pipeline at four lines. The proof at 16 lines had not finished after 20 minutes.
    * - Top-level tests take 14 to 213 s each on the shared machine (``make test-top_<name>``)
      - The testbench's aim is under a minute per test. After a shorter lead-in and cheaper checkers and scoreboard, user processor time of ``top_quad_world`` fell by 20% (130 s to 104 s), and a one-frame test still simulates about 105,000 core cycles with eight FP32 lanes. Wall-clock times were measured only with 20 to 48 runnable jobs on the 8 cores, where they vary by a factor of up to three; on an idle machine the fastest one-frame tests took 35 s before the changes. The share of the design, the checkers and the model was not measured again. Tests that run two to four frames (``top_grid_change``, ``top_reset_apb``, ``top_reset_core``, ``top_uc2_pose_latency``, ``top_axi_errors``, ``top_grid_errors``) take the longest and were not shortened.
-   * - TUSER and TLAST unknown in and after reset (``make test-top_reset_from_x``, known failure, and ``gates_reset_from_x`` in ``make gates``)
-     - From unknown values, both streams' TUSER and TLAST stay unknown through a reset and 2,000 cycles after it, while TVALID is low, in the RTL and in the netlist of the smallest build alike. The stream output drives them from its head beat, taken from the beat queue or the pixel buffer read, and neither is reset. Every other control output (``pose_ready``, ARVALID, RREADY, TVALID, PREADY, PSLVERR, the interrupt) is known throughout.
    * - Simulator restarts under heavy load
      - With the machine loaded far beyond its core count, some top-level runs printed a note of the simulator starting anew and then ran past 20 minutes. Runs on a machine with free cores did not show it.
    * - stream_out_restart_rows2 fails (known failure)

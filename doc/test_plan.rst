@@ -501,7 +501,7 @@ The runs of the target are listed in the following table.
      - Result
    * - gates_reset_from_x
      - ``tb_reset_from_x``, as ``top_reset_from_x``
-     - Known failure: TUSER and TLAST of both streams stay unknown, as in the RTL. The other eight control outputs are known from the first sampled cycle of reset on.
+     - Run once, on a netlist synthesized before the stream output reset TUSER and TLAST: those four outputs stayed unknown, as they did in the RTL then, and the other eight were known from the first sampled cycle of reset on. The RTL run now passes. The netlist has not been synthesized and run again since.
    * - gates_world_panels
      - ``tb_top_uc1_world_panels`` at seed 6 with the parameters of ``top_uc1_smallest``
      - Passed: 131,072 pixels compared, all within 1 LSB, every counter as expected, in 3,162 s (1,322 s of user processor time) on the shared machine
