@@ -34,7 +34,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Tag pipeline proof at four lines
      - ``make formal`` proves the tag pipeline at four lines. The proof at 16 lines had not finished after 20 minutes.
    * - Top-level tests take 14 to 213 s each on the shared machine (``make test-top_<name>``)
-     - The testbench's aim is under a minute per test. After a shorter lead-in and cheaper checkers and scoreboard, user processor time of ``top_quad_world`` fell by 20% (130 s to 104 s), and a one-frame test still simulates about 105,000 core cycles with eight FP32 lanes. Wall-clock times were measured only with 20 to 48 runnable jobs on the 8 cores, where they vary by a factor of up to three; on an idle machine the fastest one-frame tests took 35 s before the changes. The share of the design, the checkers and the model was not measured again. Tests that run two to four frames (``top_grid_change``, ``top_reset_apb``, ``top_reset_core``, ``top_uc2_pose_latency``, ``top_axi_errors``, ``top_grid_errors``) take the longest and were not shortened.
+     - The testbench's aim is under a minute per test. After a shorter lead-in and cheaper checkers and scoreboard, user processor time of ``top_quad_world`` fell from 130 s to 104 s but that of ``top_uc1_cache64`` did not change (165 s and 164 s), so no gain beyond the spread of the load is shown. A one-frame test still simulates about 105,000 core cycles with eight FP32 lanes. Wall-clock times were measured only with 20 to 48 runnable jobs on the 8 cores, where they vary by a factor of up to three; on an idle machine the fastest one-frame tests took 35 s before the changes. The share of the design, the checkers and the model was not measured again. Tests that run two to four frames (``top_grid_change``, ``top_reset_apb``, ``top_reset_core``, ``top_uc2_pose_latency``, ``top_axi_errors``, ``top_grid_errors``) take the longest and were not shortened.
    * - Simulator restarts under heavy load
      - With the machine loaded far beyond its core count, some top-level runs printed a note of the simulator starting anew and then ran past 20 minutes. Runs on a machine with free cores did not show it.
    * - stream_out_restart_rows2 fails (known failure)

@@ -392,7 +392,7 @@ The following measures were taken to shorten the tests without dropping a check.
 - The lane checker keeps the tags of pixels in flight in a ring indexed by a counter, rather than a shift register of LANE_LATENCY tags moved every cycle. It compares the same tag, the one that entered LANE_LATENCY cycles before.
 - The scoreboard counts lane samples by format and alpha mode in an array and names the cover points once at the end, rather than formatting a name for every sample.
 
-User processor time of ``make test-top_quad_world`` fell from 130 s to 104 s, each measured once with the machine loaded by about 35 runnable jobs. Wall-clock times depend far more on the load than on these changes. The first tests of the run before the changes took 35 s and 36 s on an idle machine, and the same tests took up to three times longer under load. The times per test from ``build/test/*/result`` are given in the following table, before the changes at ``make -j2`` and after them at one test at a time beside the gate-level run, both with 20 to 48 runnable jobs on the 8 cores.
+User processor time of ``top_quad_world`` fell from 130 s to 104 s, while that of ``top_uc1_cache64`` stayed at 165 s and 164 s, each measured once with the machine loaded by about 35 runnable jobs. Measured so, the gain is within the spread of the load. Wall-clock times depend far more on the load than on these changes. The first tests of the run before the changes took 35 s and 36 s on an idle machine, and the same tests took up to three times longer under load. The times per test from ``build/test/*/result`` are given in the following table, before the changes at ``make -j2`` and after them at one test at a time beside the gate-level run, both with 20 to 48 runnable jobs on the 8 cores.
 
 .. list-table::
    :header-rows: 1
