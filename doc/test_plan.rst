@@ -392,7 +392,7 @@ The following measures were taken to shorten the tests without dropping a check.
 - The lane checker keeps the tags of pixels in flight in a ring indexed by a counter, rather than a shift register of LANE_LATENCY tags moved every cycle. It compares the same tag, the one that entered LANE_LATENCY cycles before.
 - The scoreboard counts lane samples by format and alpha mode in an array and names the cover points once at the end, rather than formatting a name for every sample.
 
-User processor time of ``top_quad_world`` fell from 130 s to 104 s, while that of ``top_uc1_cache64`` stayed at 165 s and 164 s, each measured once with the machine loaded by about 35 runnable jobs. Measured so, the gain is within the spread of the load. Wall-clock times depend far more on the load than on these changes. The first tests of the run before the changes took 35 s and 36 s on an idle machine, and the same tests took up to three times longer under load. The times per test from ``build/test/*/result`` are given in the following table, before the changes at ``make -j2`` and after them at one test at a time beside the gate-level run, both with 20 to 48 runnable jobs on the 8 cores.
+User processor time of ``top_quad_world`` fell from 130 s to 104 s, while that of ``top_uc1_cache64`` stayed at 165 s and 164 s, each measured once with the machine loaded by about 35 runnable jobs. Measured so, the gain is within the spread of the load. Wall-clock times depend far more on the load than on these changes. The first tests of the run before the changes took 35 s and 36 s on an idle machine, and the same tests took up to three times longer under load. The times per test from ``build/test/*/result`` are given in the following table, before the changes at ``make -j2`` and after them at one test at a time beside the gate-level run, both with 20 to 48 runnable jobs on the 8 cores. Tests that were added later were run after the changes only, at ``make -j2``.
 
 .. list-table::
    :header-rows: 1
@@ -446,7 +446,7 @@ User processor time of ``top_quad_world`` fell from 130 s to 104 s, while that o
      - 238
      - 132
    * - top_reset_from_x
-     - new
+     - not yet written
      - 7
    * - top_uc1_cache64
      - 147
@@ -478,6 +478,42 @@ User processor time of ``top_quad_world`` fell from 130 s to 104 s, while that o
    * - top_underflow
      - 194
      - 85
+   * - top_commit_held
+     - not yet written
+     - 131
+   * - top_cylinder_rim
+     - not yet written
+     - 30 (known failure, stopped at its limit)
+   * - top_cylinders_beside_stack
+     - not yet written
+     - 47
+   * - top_enable_toggle
+     - not yet written
+     - 130
+   * - top_lanes2_overload
+     - not yet written
+     - 82
+   * - top_quad_edge_behind
+     - not yet written
+     - 41
+   * - top_take_discard
+     - not yet written
+     - 89
+   * - top_take_discard_early
+     - not yet written
+     - 30 (known failure, stopped at its limit)
+   * - top_uc3_random_cylinders
+     - not yet written
+     - 43
+   * - top_uc3_random_cylinders_s2
+     - not yet written
+     - 38
+   * - top_uc3_random_cylinders_s3
+     - not yet written
+     - 31
+   * - top_vtotal_switch
+     - not yet written
+     - 96
    * - Sum of the 25 tests run both times
      - 3,488
      - 2,718
