@@ -30,7 +30,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, although they have 298 ps of slack with pin loads alone and the layout estimate of the unit meets the clock with 25 ps to spare. The unit's worst paths, at -534 ps, are the normalizing stages of its multiply-adds.
    * - Layout and equivalence of the whole block
-     - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The netlist of the smallest build passes ``tb_top_uc1_world_panels`` at gate level (``make gates``). Its reset from unknown values was run only on a netlist synthesized before TUSER and TLAST were reset, where those four outputs stayed unknown; the RTL run ``top_reset_from_x`` now passes, and the netlist has not been synthesized and run again.
+     - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. At gate level (``make gates``) the smallest build's netlist of the current design leaves reset with every control output known, and ``tb_top_uc1_world_panels`` passed on a netlist synthesized before the latest binner changes, but has not been run on the current one (53 minutes on the shared machine).
    * - Tag pipeline proof at four lines
      - ``make formal`` proves the tag pipeline at four lines. The proof at 16 lines had not finished after 20 minutes.
    * - Top-level tests take 14 to 213 s each on the shared machine (``make test-top_<name>``)

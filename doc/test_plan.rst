@@ -537,9 +537,9 @@ The runs of the target are listed in the following table.
      - Result
    * - gates_reset_from_x
      - ``tb_reset_from_x``, as ``top_reset_from_x``
-     - Run once, on a netlist synthesized before the stream output reset TUSER and TLAST: those four outputs stayed unknown, as they did in the RTL then, and the other eight were known from the first sampled cycle of reset on. The RTL run now passes. The netlist has not been synthesized and run again since.
+     - Passed on the netlist of the current design (2,116,858 cells, 428 s of synthesis at four threads, 7 s of simulation): all twelve control outputs known from the first sampled cycle of reset on. An earlier netlist, synthesized before the stream output reset TUSER and TLAST, left those four unknown.
    * - gates_world_panels
      - ``tb_top_uc1_world_panels`` at seed 6 with the parameters of ``top_uc1_smallest``
      - Passed: 131,072 pixels compared, all within 1 LSB, every counter as expected, in 3,162 s (1,322 s of user processor time) on the shared machine
 
-The netlist holds 1,529,069 cells, 416,130 of them registers, in 270,445 um\ :sup:`2`. Synthesis took 403 s of processor time (11 minutes at two threads on the shared machine), and the reset run took 37 s. These figures come from the synthesis step and the two runs of the target started one by one, with the same parameters and command lines; the target has not yet been run end to end in one call.
+The top-level test ran on the earlier netlist, which held 1,529,069 cells, 416,130 of them registers, in 270,445 um\ :sup:`2`, from 403 s of synthesis processor time. The binner has grown since, and the top-level test has not been run on the current netlist. These figures come from the synthesis step and the two runs of the target started one by one, with the same parameters and command lines; the target has not yet been run end to end in one call.

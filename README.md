@@ -63,7 +63,7 @@ The results in the following table were measured by the make target named in eac
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +43 ps estimated slack, 2.28 million cells | `make synth` |
 | Routed units, slow and fast corners | no negative slack | slv_axi_read, slv_filter and slv_lane met, no DRC error | `make pnr` |
-| Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | test passed, 100.0% of pixels within 1 LSB; reset run only on a netlist from before TUSER and TLAST were reset, where they stayed unknown (RTL run `make test-top_reset_from_x` now passes) | `make gates` |
+| Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | every control output known after reset (2.12 million cells); test passed with 100.0% of pixels within 1 LSB on the netlist before the latest binner changes | `make gates` |
 
 ## Build Parameters
 
