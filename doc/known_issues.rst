@@ -30,11 +30,11 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Routed ray generator not proved equal to its RTL
      - The equivalence check of ``make pnr PNR_UNIT=slv_raygen`` finds a difference at ``raygen_lane_tag[16]`` five clocks after reset, at this revision and at the one before the timing changes. The cause has not been found.
    * - Layout and equivalence of the whole block
-     - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The gate-level top-level test and the start from unknown values were not run.
+     - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. At gate level (``make gates``) the smallest build's netlist of the current design leaves reset with every control output known, and ``tb_top_uc1_world_panels`` passed on a netlist synthesized before the latest binner changes, but has not been run on the current one (53 minutes on the shared machine).
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
      - At 16 lines the fill unit's order queue moves to RAM storage. The proof at 16 lines, with invariants on the head queue and the RAM, ran its induction step for 20 minutes on a loaded machine without an answer and was stopped (``doc/formal.rst``, section 2). 8 lines is the largest size proved.
-   * - Top-level tests take 40 to 130 s each
-     - The testbench's aim is well under a minute per test. The design itself takes about 63% of the time (the eight FP32 lanes most of it), the bound checkers 26% and the reference model 11%.
+   * - Top-level tests take 14 to 213 s each on the shared machine (``make test-top_<name>``)
+     - The testbench's aim is under a minute per test. After a shorter lead-in and cheaper checkers and scoreboard, user processor time of ``top_quad_world`` fell from 130 s to 104 s but that of ``top_uc1_cache64`` did not change (165 s and 164 s), so no gain beyond the spread of the load is shown. A one-frame test still simulates about 105,000 core cycles with eight FP32 lanes. Wall-clock times were measured only with 20 to 48 runnable jobs on the 8 cores, where they vary by a factor of up to three; on an idle machine the fastest one-frame tests took 35 s before the changes. The share of the design, the checkers and the model was not measured again. Tests that run two to four frames (``top_grid_change``, ``top_reset_apb``, ``top_reset_core``, ``top_uc2_pose_latency``, ``top_axi_errors``, ``top_grid_errors``) take the longest and were not shortened.
    * - Simulator restarts under heavy load
      - With the machine loaded far beyond its core count, some top-level runs printed a note of the simulator starting anew and then ran past 20 minutes. Runs on a machine with free cores did not show it.
    * - Level tolerance widens many pixel checks

@@ -109,7 +109,7 @@ Where the specification lets a result vary, the model gives every allowed result
      - The listing may go either way, so the expected drops are a range
    * - Eye within 2^-20 r^2 of a cylinder's inside threshold
      - Only the box test's separation decides that the cylinder must not be listed
-   * - A corner ray of a cell within 10^-6 r |d_xz| of edge-on to the range test's tangent plane
+   * - A corner ray of a cell that is edge-on to the range test's tangent plane, within a relative tolerance of 10^-6
      - The range test's separation is zero, because rounding may find that corner edge-on
    * - Grid rows whose read failed
      - Rays are unknown, so tests that fail grid reads pause the pixel and sample checks for that frame
@@ -293,6 +293,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Register map at 16 and at 4 layers
      - Reset values, implemented bits, byte strobes, PSLVERR on read-only and unmapped offsets, W1C interrupt status, ``irq``, counter reads during a core reset, accesses in the first cycle after each reset
      - Registers, R15
+   * - top_reset_from_x
+     - Both resets held from time zero with every flop unknown, then 2,000 idle cycles with line strobes, also run on the netlist (``make gates``)
+     - ``pose_ready``, ARVALID, RREADY, each stream's TVALID, TUSER and TLAST, PREADY, PSLVERR and ``irq`` known in and after reset
+     - Reset from unknown state
 
 The stream output's unit testbench has a restart mode, selected by the plusarg ``+restart=N``. Slots passed over by the display leave the stream behind, so the next line 0 restarts it, and the next frame's first N rows are produced too late for their slots. The testbench records when each pixel reaches the stream. A slot reached inside a run must carry its pixel if the pixel was there four cycles before the slot was reached, and the background if it came four cycles after or later. The restart tests are listed in the following table.
 
@@ -397,6 +401,13 @@ The specification leaves the following points open, and the testbench takes the 
 - The lane sample's line address identifies its layer through the texture address ranges.
 - A core reset leaves the stream's position unknown until the next line 0, and no slot is checked before it.
 - The first frame after an immediate take is produced when its slice 0 boundary comes at least 3,600 cycles after the take, and tests enable the engine early enough for that.
+- No pose is taken in the first cycle after a core reset, because no window can be open before the core has seen a line start.
+- A take is in its handshake while STATUS reads see TAKE_BUSY. A test places a COMMIT in the middle of the span that such reads saw at the previous take point. APB resets start six cycles after the first read that saw it and come two cycles earlier at each further take, until one is discarded.
+- The transform bank of slice k - 2 is taken as free when the last lane sample of that slice has left both eyes, give or take 400 cycles, so LATE_SLICES is checked as a range around that prediction.
+- For an eye inside a cylinder's radius, the heights reached by a cell's corner rays do not bound the heights of the rays between them, because a ray's depth to the far side peaks inside the cell. The model therefore searches every pixel centre of a cell that the range test misses by less than 1/16 radian or metre, and a hit found there must be listed, as the listing rule of the specification requires.
+
+8. Coverage, Proofs and Mutants
+===============================
 
 Three further measures of the tests run in continuous integration. Their mechanics are described in ``doc/build.rst`` and ``doc/formal.rst``, and their targets are given in the following table.
 
@@ -484,11 +495,167 @@ The rows of the mutant table that are not expected to be caught are listed in th
    * - 27
      - The pending V_TOTAL flag set at reset
      - Waived, held equivalent by reasoning and not proved
-=======
-- No pose is taken in the first cycle after a core reset, because no window can be open before the core has seen a line start.
-- A take is in its handshake while STATUS reads see TAKE_BUSY. A test places a COMMIT in the middle of the span that such reads saw at the previous take point. APB resets start six cycles after the first read that saw it and come two cycles earlier at each further take, until one is discarded.
-- The transform bank of slice k - 2 is taken as free when the last lane sample of that slice has left both eyes, give or take 400 cycles, so LATE_SLICES is checked as a range around that prediction.
-- For an eye inside a cylinder's radius, the heights reached by a cell's corner rays do not bound the heights of the rays between them, because a ray's depth to the far side peaks inside the cell. The model therefore searches every pixel centre of a cell that the range test misses by less than 1/16 radian or metre, and a hit found there must be listed, as the listing rule of the specification requires.
 
-8. Coverage, Proofs and Mutants
-========================
+9. Run Time
+===========
+
+A top-level test simulates one produced frame of 256 x 256 pixels per eye, or two to four frames where it changes something between them, at 349 core cycles per line. A one-frame test runs about 300 lines (105,000 core cycles): 24 lines of lead-in from the engine's enable, 256 active lines, and 20 lines of blanking and 4 lines of the next frame in which every slot must carry the background. The testbench's aim is under a minute per test.
+
+The following measures were taken to shorten the tests without dropping a check.
+
+- The display starts at line 250 rather than 236, which removes 14 lines of lead-in from every test that uses ``start()`` with its default.
+- The tag pipeline's checker tests its per-line pending counts as three vectors with one assertion each, rather than three assertions for each of its 64 lines (128 at 64 KiB). The lines, the conditions and the message naming the first failing line are unchanged.
+- The lane checker keeps the tags of pixels in flight in a ring indexed by a counter, rather than a shift register of LANE_LATENCY tags moved every cycle. It compares the same tag, the one that entered LANE_LATENCY cycles before.
+- The scoreboard counts lane samples by format and alpha mode in an array and names the cover points once at the end, rather than formatting a name for every sample.
+
+User processor time of ``top_quad_world`` fell from 130 s to 104 s, while that of ``top_uc1_cache64`` stayed at 165 s and 164 s, each measured once with the machine loaded by about 35 runnable jobs. Measured so, the gain is within the spread of the load. Wall-clock times depend far more on the load than on these changes. The first tests of the run before the changes took 35 s and 36 s on an idle machine, and the same tests took up to three times longer under load. The times per test from ``build/test/*/result`` are given in the following table, before the changes at ``make -j2`` and after them at one test at a time beside the gate-level run, both with 20 to 48 runnable jobs on the 8 cores. Tests that were added later were run after the changes only, at ``make -j2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Before (s)
+     - After (s)
+   * - top_axi_errors
+     - 260
+     - 122
+   * - top_blend4
+     - 84
+     - 118
+   * - top_cylinders
+     - 147
+     - 82
+   * - top_formats
+     - 73
+     - 119
+   * - top_grid_change
+     - 306
+     - 102
+   * - top_grid_errors
+     - 235
+     - 213
+   * - top_late_pose
+     - 154
+     - 100
+   * - top_lod_clamp
+     - 166
+     - 99
+   * - top_quad_head
+     - 35
+     - 100
+   * - top_quad_world
+     - 36
+     - 88
+   * - top_quad_world_min_blank
+     - 194
+     - 118
+   * - top_regs
+     - 31
+     - 20
+   * - top_regs_layers4
+     - 23
+     - 14
+   * - top_reset_apb
+     - 276
+     - 149
+   * - top_reset_core
+     - 238
+     - 132
+   * - top_reset_from_x
+     - not yet written
+     - 7
+   * - top_uc1_cache64
+     - 147
+     - 135
+   * - top_uc1_lanes2
+     - 90
+     - 106
+   * - top_uc1_lanes3
+     - 93
+     - 122
+   * - top_uc1_smallest
+     - 41
+     - 75
+   * - top_uc1_world_panels
+     - 76
+     - 108
+   * - top_uc1_world_panels_s2
+     - 62
+     - 94
+   * - top_uc2_pose_latency
+     - 264
+     - 200
+   * - top_uc4_fifth_layer
+     - 155
+     - 81
+   * - top_uc4_full_load
+     - 108
+     - 136
+   * - top_underflow
+     - 194
+     - 85
+   * - top_commit_held
+     - not yet written
+     - 131
+   * - top_cylinder_rim
+     - not yet written
+     - 30 (known failure, stopped at its limit)
+   * - top_cylinders_beside_stack
+     - not yet written
+     - 47
+   * - top_enable_toggle
+     - not yet written
+     - 130
+   * - top_lanes2_overload
+     - not yet written
+     - 82
+   * - top_quad_edge_behind
+     - not yet written
+     - 41
+   * - top_take_discard
+     - not yet written
+     - 89
+   * - top_take_discard_early
+     - not yet written
+     - 30 (known failure, stopped at its limit)
+   * - top_uc3_random_cylinders
+     - not yet written
+     - 43
+   * - top_uc3_random_cylinders_s2
+     - not yet written
+     - 38
+   * - top_uc3_random_cylinders_s3
+     - not yet written
+     - 31
+   * - top_vtotal_switch
+     - not yet written
+     - 96
+   * - Sum of the 25 tests run both times
+     - 3,488
+     - 2,718
+
+The share of the design, the checkers and the reference model in the time was not measured again, because a profiling run of the simulator ran more than four times slower than a plain one and was stopped. Tests in ``dv/tb/tests/`` that run two to four frames were left as they are.
+
+10. Gate-Level Runs
+===================
+
+``make gates`` synthesizes the smallest build (MAX_LAYERS 4, LANES_PER_EYE 2, CACHE_KIB 8, MAX_WIDTH 256) with the block's constraints, then runs the netlist in place of ``rtl/`` with the regular-threshold cell models of the layout flow's ASAP7 platform, its file of empty physical cells and the macro models of ``syn/models``. The cells run without timing, and every flop and macro word starts unknown. The target runs outside CI.
+
+For the netlist the testbench is compiled with the macro ``SLV_TB_NETLIST``. The block is then instantiated without parameters, and the lane probes are left out because their signals do not survive synthesis. The pixel stream, the counters and every port check are compared with the reference model as in the RTL run.
+
+The runs of the target are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Test
+     - Result
+   * - gates_reset_from_x
+     - ``tb_reset_from_x``, as ``top_reset_from_x``
+     - Passed on the netlist of the current design (2,116,858 cells, 428 s of synthesis at four threads, 7 s of simulation): all twelve control outputs known from the first sampled cycle of reset on. An earlier netlist, synthesized before the stream output reset TUSER and TLAST, left those four unknown.
+   * - gates_world_panels
+     - ``tb_top_uc1_world_panels`` at seed 6 with the parameters of ``top_uc1_smallest``
+     - Passed: 131,072 pixels compared, all within 1 LSB, every counter as expected, in 3,162 s (1,322 s of user processor time) on the shared machine
+
+The top-level test ran on the earlier netlist, which held 1,529,069 cells, 416,130 of them registers, in 270,445 um\ :sup:`2`, from 403 s of synthesis processor time. The binner has grown since, and the top-level test has not been run on the current netlist. These figures come from the synthesis step and the two runs of the target started one by one, with the same parameters and command lines; the target has not yet been run end to end in one call.

@@ -68,6 +68,7 @@ The results in the following table were measured by the make target named in eac
 | Line and branch coverage of the RTL, unit tests and `top_quad_world` | 90% each | 98.1% of lines, 97.4% of branches | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught (row 6 by `stream_out_restart`), 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
+| Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | every control output known after reset (2.12 million cells); test passed with 100.0% of pixels within 1 LSB on the netlist before the latest binner changes | `make gates` |
 
 ## Build Parameters
 
@@ -107,6 +108,7 @@ The test command is `make -k lint test elab coverage formal mutants`, which `.ci
 | `make formal` | Formal proofs, described in `doc/formal.rst` |
 | `make mutants` | Deliberate one-line faults of `dv/mutants.tsv`, each against its own test |
 | `make synth`, `make pnr` | Synthesis of the block and each unit, layout of one unit (outside CI), described in `doc/synthesis.rst` |
+| `make gates` | Synthesis of the smallest build, then a top-level test and a reset from unknown values on its netlist (outside CI), described in `doc/test_plan.rst` |
 
 ## Documents
 
