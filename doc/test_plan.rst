@@ -310,7 +310,7 @@ The stream output's unit testbench has a restart mode, selected by the plusarg `
    * - stream_out_restart, stream_out_restart_delay
      - Restarts with a beat on offer and with none, row 0 late, slots at the line start and two cycles after it
      - The background given to slot (0, 0) begins a run, every slot of row 0 filled with no underflow cycle, one underflow per filled slot, a restart while stopped fills nothing
-     - R10, S2, mutant row 6
+     - R10, S2
    * - stream_out_restart_rows2
      - Rows 0 and 1 late with and without a restart, and a restart with every pixel in time
      - Slot (0, 2) filled and rows 2 onwards shown, only slot (0, 0) filled when the pixels are in time
@@ -486,9 +486,6 @@ The rows of the mutant table that are not expected to be caught are listed in th
    * - Row
      - Fault
      - Verdict
-   * - 6
-     - Underflow run begun by a restart at line 0 forced off
-     - Missed by ``stream_out_small``, which has no missing pixel right after a restart, so ``make mutants`` also runs ``stream_out_restart``, which was written for it
    * - 21
      - The AXI read's loop over used lanes runs one lane longer
      - Equivalent at four lanes, the build of its test, proved by the equivalence check in ``make mutants``

@@ -66,7 +66,7 @@ The results in the following table were measured by the make target named in eac
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +55 ps estimated slack, -403 ps with wires, 2.58 million cells | `make synth-top` |
 | Routed units, slow and fast corners | no negative slack | slv_axi_read, slv_filter and slv_lane met, no DRC error | `make pnr` |
 | Line and branch coverage of the RTL, unit tests and `top_quad_world` | 90% each | 98.1% of lines, 97.4% of branches | `make coverage` |
-| Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught (row 6 by `stream_out_restart`), 1 proved equivalent, 1 waived | `make mutants` |
+| Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught, 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
 | Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | every control output known after reset (2.12 million cells); test passed with 100.0% of pixels within 1 LSB on the netlist before the latest binner changes | `make gates` |
 
