@@ -1,27 +1,36 @@
 # =============================================================================
-# pnr.mk : command line of the layout flow
+# pnr.mk : command lines of the layout flow and the equivalence proof
 # =============================================================================
 
-PNR_EXE ?= /usr/local/bin/laypnr
+PNR_EXE   ?= /usr/local/bin/laypnr
+PNR_CORES ?= 4
 
-# $(call PNR_RUN,folder,unit,netlist,constraints)
-# The open flow runs with the router in place of its own, from the netlist of
-# synthesis, in the folder given.
-PNR_RUN = mkdir -p $1 && cd $1 && \
-          $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=. \
-            PNR_UNIT=$2 PNR_NETLIST=$(abspath $3) PNR_SDC=$(abspath $4) \
-            OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC) >flow.log 2>&1
+# Flow command in a unit's folder, with the router in place of OpenROAD
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=. \
+             PNR_UNIT=$2 PNR_NETLIST=$(abspath $1/synth/netlist.v) PNR_SDC=$(abspath syn/slv_unit.sdc) \
+             OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+
+# $(call PNR_RUN,folder,unit)
+# Floorplan to final netlist, timed into folder/times.txt
+PNR_RUN = cd $1 && start=$$(date +%s) && \
+          { $(PNR_FLOW) >flow.log 2>&1; status=$$?; } && \
+          echo "layout $$(($$(date +%s) - start))" >>times.txt && \
+          { [ $$status -eq 0 ] || { echo "pnr $2: FAILED (flow exit $$status), log in $1/flow.log"; \
+            grep -m 5 -E '^\[ERROR|Error' flow.log; exit 1; }; }
 
 # $(call PNR_REPORT,folder,unit)
 # Slack of each corner after routing, then the checks of the routed unit
 PNR_REPORT = cd $1 && \
-             $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=. \
-               PNR_UNIT=$2 PNR_NETLIST=$(abspath $1/synth/netlist.v) PNR_SDC=$(abspath syn/slv_unit.sdc) \
-               OPENROAD_EXE=$(PNR_EXE) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl run >report.log 2>&1 && \
+             { $(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl run >report.log 2>&1 || \
+               { echo "pnr $2: FAILED (no timing report), log in $1/report.log"; exit 1; }; } && \
              $(CURDIR)/tools/pnr_check.sh . $2
 
 # $(call PNR_EQUIV,folder,unit)
 PNR_EQUIV = SYN_LIST=$(SYN_LIST) SYN_DEFINES="$(SYN_DEFINES)" SYN_LIBS="$(SYN_LIBS)" \
-            tools/pnr_equiv.sh $1 $2
+            EQUIV_BUDGET=$(EQUIV_BUDGET) EQUIV_CORES=$(PNR_CORES) tools/pnr_equiv.sh $1 $2
+
+EQUIV_BUDGET ?= 1800
+
+# $(call PNR_SUMMARY,folder,units)
+PNR_SUMMARY = tools/pnr_summary.sh $1 $2

@@ -2,9 +2,12 @@
 # =============================================================================
 # pnr_equiv.sh : eqcheck proof of a routed unit against its RTL
 # =============================================================================
-# Usage: tools/pnr_equiv.sh FOLDER UNIT, with SYN_LIST, SYN_DEFINES and
-# SYN_LIBS in the environment. The proof starts from a reset of two clocks.
+# Usage: tools/pnr_equiv.sh FOLDER UNIT, with SYN_LIST, SYN_DEFINES, SYN_LIBS,
+# EQUIV_BUDGET (seconds) and EQUIV_CORES in the environment. The proof starts
+# from a reset of two clocks and is guided by the stages of the unit's
+# synthesis in FOLDER/synth/stages. No answer within the budget fails.
 set -u
+start=$(date +%s)
 
 folder=$(cd "$1" && pwd)
 unit=$2
@@ -18,10 +21,16 @@ for define in $SYN_DEFINES; do
 done
 if ! gatesyn ref --top "$unit" -o "$work/in/ref.v" --findings "$work/in/findings.txt" \
   "${defines[@]}" -F "$SYN_LIST" >"$work/ref.log" 2>&1; then
+  echo "not run (no reference)" >"$folder/equiv.txt"
   echo "equiv $unit: FAILED (no reference), log in $work/ref.log"
   exit 1
 fi
 cp "$folder/results/asap7/$unit/base/6_final.v" "$work/in/net.v"
+hints=()
+if [ -d "$folder/synth/stages" ]; then
+  cp -r "$folder/synth/stages" "$work/in/stages"
+  hints+=("'in/stages'")
+fi
 
 # Clocks and resets that the unit has
 header=$(sed -n "/^module $unit\b/,/;/p" "$work/in/ref.v")
@@ -51,15 +60,25 @@ libraries=$(printf "'%s', " $SYN_LIBS)
   [ "${#clocks[@]}" -gt 1 ] && echo "control_rule: off"
   echo "report_json: report.json"
   echo "log_file: eqcheck.log"
-  echo "budget_wall_s: 1200"
+  [ "${#hints[@]}" -gt 0 ] && echo "hints: [${hints[*]}]"
+  echo "threads: ${EQUIV_CORES:-4}"
+  echo "budget_wall_s: ${EQUIV_BUDGET:-1800}"
 } >"$work/job.yaml"
 
 cd "$work" && eqcheck --config job.yaml >run.log 2>&1
 status=$?
+echo "equiv $(($(date +%s) - start))" >>"$folder/times.txt"
+case $status in
+  0) result="equivalent" ;;
+  1) result="not equivalent" ;;
+  2) result="no answer" ;;
+  *) result="not run (eqcheck exit $status)" ;;
+esac
+echo "$result" >"$folder/equiv.txt"
 if [ "$status" -eq 0 ]; then
   echo "equiv $unit: routed netlist equivalent to the RTL from reset"
   exit 0
 fi
-echo "equiv $unit: FAILED (eqcheck exit $status), log in $work/run.log"
+echo "equiv $unit: FAILED ($result), log in $work/run.log"
 grep -E 'Verdict|UNCHECKABLE|NOT' "$work/run.log" | head -n 5
 exit 1

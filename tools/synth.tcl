@@ -15,6 +15,7 @@
 #   SYN_PATHS    endpoints listed in the slack report
 #   SYN_PIN_ENDPOINTS  endpoints read for the slack with pin loads alone
 #   SYN_FIGURES  figures of the layout estimate (may be empty)
+#   SYN_STAGES   folder for the inner stages that guide eqcheck (may be empty)
 
 proc env_or {name default} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
@@ -88,7 +89,12 @@ if {[llength $figures]} {
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-synthesize
+set stages [env_or SYN_STAGES {}]
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 write_netlist $out/netlist.v
 
 # -----------------------------------------------------------------------------
