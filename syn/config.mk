@@ -9,15 +9,63 @@ export DESIGN_NICKNAME     = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_SDC)
 
+# -----------------------------------------------------------------------------
+# Register file macros
+# -----------------------------------------------------------------------------
+PNR_MACROS                 = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS     = $(PNR_MACROS:%=$(FLOW_HOME)/platforms/asap7/lef/%.lef)
+export ADDITIONAL_LIBS     = $(PNR_MACROS:%=$(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib)
+export GDS_ALLOW_EMPTY     = fake.*
+
+# Every pin of a register file macro sits on M4 along one edge (212 pins on
+# the 33.6 um edge of fakeregfile_128x64). A halo of 2 um left them no room to
+# escape, so the halo is 10 um, and units with many macros have a core sized
+# for the halos rather than for their cells.
+export MACRO_PLACE_HALO    = 10 10
+
+# -----------------------------------------------------------------------------
 # Floorplan
-export CORE_UTILIZATION    = 45
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION   ?= 45
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
-export PLACE_DENSITY       = 0.60
+export PLACE_DENSITY      ?= 0.60
 
-# Timing at the slow corner, and hold at the fast one too
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+# The flow optimizes at the slow corner and repairs hold at both.
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export HOLD_SLACK_MARGIN   = 20
+export HOLD_SLACK_MARGIN  ?= 20
+
+# -----------------------------------------------------------------------------
+# Settings of single units
+# -----------------------------------------------------------------------------
+# The lane has about 12,000 ports, which need a longer edge than its cells do
+# at 45%.
+ifeq ($(PNR_UNIT),slv_lane)
+export CORE_UTILIZATION    = 25
+endif
+
+# The register file and the crossing bring every configuration field out to a
+# port (about 7,200 and 18,300 ports), more than the edges of their cores hold
+# on two layers. Their pins go on four layers at one track apart.
+ifneq ($(filter $(PNR_UNIT),slv_regs slv_cfg_cdc),)
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+endif
+ifeq ($(PNR_UNIT),slv_cfg_cdc)
+export CORE_UTILIZATION    = 30
+endif
+
+# Macro-heavy units: 45 macros in the stream output, 46 in the texel fetch
+ifeq ($(PNR_UNIT),slv_stream_out)
+export CORE_UTILIZATION    = 15
+endif
+ifeq ($(PNR_UNIT),slv_texel_fetch)
+export CORE_UTILIZATION    = 30
+endif

@@ -1,5 +1,5 @@
 # =============================================================================
-# pnr_report.tcl : worst setup and hold slack of the routed unit per corner
+# pnr_report.tcl : slack per corner and unrouted nets of a routed unit
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -18,4 +18,21 @@ foreach corner $corners {
   set hold  [worst_slack -min -corner $name]
   puts $channel [format "%s %.1f %.1f" $name $setup $hold]
 }
+close $channel
+
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] eq "POWER" || [$net getSigType] eq "GROUND"} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+set channel [open $::env(REPORTS_DIR)/slack_by_corner.txt a]
+puts $channel "unrouted $unrouted"
 close $channel

@@ -50,16 +50,26 @@ $(SYN_UNITS:%=synth-%): synth-%:
 	@$(call SYN_RUN,$(SYN_BUILD)/$*,$*,syn/slv_unit.sdc,)
 
 # -----------------------------------------------------------------------------
-# Layout of one unit
+# Layout
 # -----------------------------------------------------------------------------
-PNR_UNIT  ?= slv_axi_read
-PNR_BUILD := $(BUILD)/pnr/$(PNR_UNIT)
+# The block is too large for one layout run, so each unit is laid out alone
+# with its macros, from its own synthesis at its default parameters. Units
+# that are not being changed come first.
+PNR_UNITS := slv_frame_ctrl slv_regs slv_cfg_cdc slv_grid_fetch slv_texel_fetch \
+             slv_axi_read slv_stream_out slv_setup slv_raygen slv_binner slv_lane \
+             slv_filter slv_blend
+PNR_BUILD := $(BUILD)/pnr
 
-.PHONY: pnr
+.PHONY: pnr $(PNR_UNITS:%=pnr-%)
+
 pnr:
-	@rm -rf $(PNR_BUILD)
-	@$(call SYN_RUN,$(PNR_BUILD)/synth,$(PNR_UNIT),syn/slv_unit.sdc,)
-	@$(call PNR_RUN,$(PNR_BUILD),$(PNR_UNIT),$(PNR_BUILD)/synth/netlist.v,syn/slv_unit.sdc) \
-	  || { echo "pnr $(PNR_UNIT): flow failed, log in $(PNR_BUILD)/flow.log"; exit 1; }
-	@$(call PNR_REPORT,$(PNR_BUILD),$(PNR_UNIT))
-	@$(call PNR_EQUIV,$(PNR_BUILD),$(PNR_UNIT))
+	@$(MAKE) --no-print-directory -k $(PNR_UNITS:%=pnr-%) || true
+	@$(call PNR_SUMMARY,$(PNR_BUILD),$(PNR_UNITS))
+
+# Synthesis, layout, timing at both corners and the equivalence proof
+$(PNR_UNITS:%=pnr-%): pnr-%:
+	@rm -rf $(PNR_BUILD)/$*
+	@$(call SYN_RUN,$(PNR_BUILD)/$*/synth,$*,syn/slv_unit.sdc,,stages)
+	@$(call PNR_RUN,$(PNR_BUILD)/$*,$*)
+	@$(call PNR_REPORT,$(PNR_BUILD)/$*,$*)
+	@$(call PNR_EQUIV,$(PNR_BUILD)/$*,$*)
