@@ -15,8 +15,8 @@ printf '%-16s %-9s %-9s %-8s %s\n' unit "synth_s" "layout_s" "equiv_s" "layout a
 for unit in "$@"; do
   run=$folder/$unit
   synth=$(awk '{ sub(/s$/, "", $5); print $5 }' "$run/synth/summary.txt" 2>/dev/null)
-  layout=$(awk '$1 == "layout" { print $2 }' "$run/times.txt" 2>/dev/null)
-  equiv=$(awk '$1 == "equiv" { print $2 }' "$run/times.txt" 2>/dev/null)
+  layout=$(awk '$1 == "layout" { value = $2 } END { print value }' "$run/times.txt" 2>/dev/null)
+  equiv=$(awk '$1 == "equiv" { value = $2 } END { print value }' "$run/times.txt" 2>/dev/null)
   result=$(head -n 1 "$run/layout.txt" 2>/dev/null)
   verdict=$(cat "$run/equiv.txt" 2>/dev/null)
   printf '%-16s %-9s %-9s %-8s %s, equivalence %s\n' "$unit" "${synth:--}" "${layout:--}" "${equiv:--}" \
