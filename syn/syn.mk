@@ -60,16 +60,24 @@ PNR_UNITS := slv_frame_ctrl slv_regs slv_cfg_cdc slv_grid_fetch slv_texel_fetch 
              slv_filter slv_blend
 PNR_BUILD := $(BUILD)/pnr
 
-.PHONY: pnr $(PNR_UNITS:%=pnr-%)
+.PHONY: pnr $(PNR_UNITS:%=pnr-%) $(PNR_UNITS:%=layout-%) $(PNR_UNITS:%=equiv-%)
 
 pnr:
 	@$(MAKE) --no-print-directory -k $(PNR_UNITS:%=pnr-%) || true
 	@$(call PNR_SUMMARY,$(PNR_BUILD),$(PNR_UNITS))
 
-# Synthesis, layout, timing at both corners and the equivalence proof
+# Layout with its checks, then the proof of the routed unit
 $(PNR_UNITS:%=pnr-%): pnr-%:
+	@$(MAKE) --no-print-directory layout-$*
+	@$(MAKE) --no-print-directory equiv-$*
+
+# Synthesis with the stages for the proof, layout, timing at both corners
+$(PNR_UNITS:%=layout-%): layout-%:
 	@rm -rf $(PNR_BUILD)/$*
 	@$(call SYN_RUN,$(PNR_BUILD)/$*/synth,$*,syn/slv_unit.sdc,,stages)
 	@$(call PNR_RUN,$(PNR_BUILD)/$*,$*)
 	@$(call PNR_REPORT,$(PNR_BUILD)/$*,$*)
+
+# Equivalence of the routed unit to its RTL
+$(PNR_UNITS:%=equiv-%): equiv-%:
 	@$(call PNR_EQUIV,$(PNR_BUILD)/$*,$*)
