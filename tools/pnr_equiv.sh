@@ -3,9 +3,12 @@
 # pnr_equiv.sh : eqcheck proof of a routed unit against its RTL
 # =============================================================================
 # Usage: tools/pnr_equiv.sh FOLDER UNIT, with SYN_LIST, SYN_DEFINES, SYN_LIBS,
-# EQUIV_BUDGET (seconds) and EQUIV_CORES in the environment. The proof starts
-# from a reset of two clocks and is guided by the stages of the unit's
-# synthesis in FOLDER/synth/stages. No answer within the budget fails.
+# EQUIV_BUDGET (seconds for each step) and EQUIV_CORES in the environment.
+# The proof is a chain of two steps. The RTL is proved equal to the netlist of
+# synthesis from a reset of two clocks, guided by the stages of synthesis in
+# FOLDER/synth/stages. That netlist is then proved equal to the routed one
+# register by register, since layout only sizes, buffers and adds clock trees.
+# No answer within the budget fails.
 set -u
 start=$(date +%s)
 
@@ -13,27 +16,26 @@ folder=$(cd "$1" && pwd)
 unit=$2
 work=$folder/equiv
 rm -rf "$work"
-mkdir -p "$work/in"
+mkdir -p "$work/synthesis/in" "$work/layout/in"
 
 defines=()
 for define in $SYN_DEFINES; do
   defines+=(-D "$define")
 done
-if ! gatesyn ref --top "$unit" -o "$work/in/ref.v" --findings "$work/in/findings.txt" \
+if ! gatesyn ref --top "$unit" -o "$work/synthesis/in/ref.v" --findings "$work/synthesis/in/findings.txt" \
   "${defines[@]}" -F "$SYN_LIST" >"$work/ref.log" 2>&1; then
   echo "not run (no reference)" >"$folder/equiv.txt"
   echo "equiv $unit: FAILED (no reference), log in $work/ref.log"
   exit 1
 fi
-cp "$folder/results/asap7/$unit/base/6_final.v" "$work/in/net.v"
-hints=()
-if [ -d "$folder/synth/stages" ]; then
-  cp -r "$folder/synth/stages" "$work/in/stages"
-  hints+=("'in/stages'")
-fi
+cp "$folder/synth/netlist.v" "$work/synthesis/in/net.v"
+cp -r "$folder/synth/stages" "$work/synthesis/in/stages"
+cp "$folder/synth/netlist.v" "$work/layout/in/ref.v"
+cp "$folder/results/asap7/$unit/base/6_final.v" "$work/layout/in/net.v"
+cp "$work/synthesis/in/ref.v.boxes" "$work/layout/in/ref.v.boxes"
 
 # Clocks and resets that the unit has
-header=$(sed -n "/^module $unit\b/,/;/p" "$work/in/ref.v")
+header=$(sed -n "/^module $unit\b/,/;/p" "$work/synthesis/in/ref.v")
 clocks=()
 resets=()
 for port in clk pclk; do
@@ -44,41 +46,60 @@ for port in rst_n presetn; do
 done
 libraries=$(printf "'%s', " $SYN_LIBS)
 
-{
+# Keys of both steps
+common() {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
   echo "  - ['in/net.v', 'in/ref.v.boxes']"
   echo "verilog_design1_top: '$unit'"
   echo "verilog_design2_top: '$unit'"
   echo "liberty_files: [${libraries%, }]"
+  echo "clock: [$(IFS=,; echo "${clocks[*]}")]"
+  [ "${#clocks[@]}" -gt 1 ] && echo "control_rule: off"
+  echo "report_json: report.json"
+  echo "log_file: eqcheck.log"
+  echo "threads: ${EQUIV_CORES:-4}"
+  echo "budget_wall_s: ${EQUIV_BUDGET:-1800}"
+}
+
+{
+  common
   echo "mode: reset"
   echo "reset: {$(IFS=,; echo "${resets[*]}")}"
   echo "reset_cycles: 2"
   echo "golden_x: free"
   echo "coarse_cells: true"
-  echo "clock: [$(IFS=,; echo "${clocks[*]}")]"
-  [ "${#clocks[@]}" -gt 1 ] && echo "control_rule: off"
-  echo "report_json: report.json"
-  echo "log_file: eqcheck.log"
-  [ "${#hints[@]}" -gt 0 ] && echo "hints: [${hints[*]}]"
-  echo "threads: ${EQUIV_CORES:-4}"
-  echo "budget_wall_s: ${EQUIV_BUDGET:-1800}"
-} >"$work/job.yaml"
+  echo "hints: ['in/stages']"
+} >"$work/synthesis/job.yaml"
 
-cd "$work" && eqcheck --config job.yaml >run.log 2>&1
-status=$?
+{
+  common
+  echo "registers: paired"
+} >"$work/layout/job.yaml"
+
+# Both steps run, so that each gives its own answer
+results=()
+passed=0
+for step in synthesis layout; do
+  (cd "$work/$step" && eqcheck --config job.yaml >run.log 2>&1)
+  status=$?
+  case $status in
+    0) answer="equivalent" ;;
+    1) answer="not equivalent" ;;
+    2) answer="no answer" ;;
+    *) answer="not run (eqcheck exit $status)" ;;
+  esac
+  [ "$status" -eq 0 ] && passed=$((passed + 1))
+  results+=("$step $answer")
+done
 echo "equiv $(($(date +%s) - start))" >>"$folder/times.txt"
-case $status in
-  0) result="equivalent" ;;
-  1) result="not equivalent" ;;
-  2) result="no answer" ;;
-  *) result="not run (eqcheck exit $status)" ;;
-esac
-echo "$result" >"$folder/equiv.txt"
-if [ "$status" -eq 0 ]; then
+
+if [ "$passed" -eq 2 ]; then
+  echo "equivalent" >"$folder/equiv.txt"
   echo "equiv $unit: routed netlist equivalent to the RTL from reset"
   exit 0
 fi
-echo "equiv $unit: FAILED ($result), log in $work/run.log"
-grep -E 'Verdict|UNCHECKABLE|NOT' "$work/run.log" | head -n 5
+joined=$(printf '%s, ' "${results[@]}")
+echo "${joined%, }" >"$folder/equiv.txt"
+echo "equiv $unit: FAILED (${joined%, }), logs in $work/*/run.log"
 exit 1
