@@ -12,8 +12,12 @@ export SDC_FILE            = $(PNR_SDC)
 # -----------------------------------------------------------------------------
 # Register file macros
 # -----------------------------------------------------------------------------
+# The LEFs are the copies that syn/syn.mk writes into PNR_MACRO_LEF_DIR.
 PNR_MACROS                 = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
-export ADDITIONAL_LEFS     = $(PNR_MACROS:%=$(FLOW_HOME)/platforms/asap7/lef/%.lef)
+ifeq ($(PNR_MACRO_LEF_DIR),)
+$(error PNR_MACRO_LEF_DIR is not set)
+endif
+export ADDITIONAL_LEFS     = $(PNR_MACROS:%=$(PNR_MACRO_LEF_DIR)/%.lef)
 export ADDITIONAL_LIBS     = $(PNR_MACROS:%=$(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib)
 export GDS_ALLOW_EMPTY     = fake.*
 

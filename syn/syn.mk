@@ -60,6 +60,22 @@ PNR_UNITS := slv_frame_ctrl slv_regs slv_cfg_cdc slv_grid_fetch slv_texel_fetch 
              slv_filter slv_blend
 PNR_BUILD := $(BUILD)/pnr
 
+# The platform's register file LEFs leave M4 open for 0.1 um inside both side
+# edges, next to the signal pins and the M4 supply straps, and the router left
+# thousands of spacing faults there. The layout reads copies whose M4
+# obstruction covers the whole macro, as the platform's RAM macros do.
+PNR_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export PNR_MACRO_LEF_DIR := $(abspath $(PNR_BUILD)/macros)
+
+$(PNR_MACRO_LEF_DIR)/%.lef: $(SYN_LEF_DIR)/%.lef
+	@mkdir -p $(@D)
+	@awk '$$1 == "SIZE" { width = $$2; height = $$4 } \
+	      $$1 == "OBS" { obs = 1 } \
+	      obs && $$1 == "LAYER" { layer = $$2 } \
+	      obs && layer == "M4" && $$1 == "RECT" { $$0 = "    RECT 0 0 " width " " height " ;"; fixed++ } \
+	      { print } \
+	      END { exit fixed != 1 }' $< >$@ || { rm -f $@; echo "pnr: no M4 obstruction in $<"; exit 1; }
+
 .PHONY: pnr $(PNR_UNITS:%=pnr-%) $(PNR_UNITS:%=layout-%) $(PNR_UNITS:%=equiv-%)
 
 pnr:
@@ -72,7 +88,7 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	@$(MAKE) --no-print-directory equiv-$*
 
 # Synthesis with the stages for the proof, layout, timing at both corners
-$(PNR_UNITS:%=layout-%): layout-%:
+$(PNR_UNITS:%=layout-%): layout-%: $(PNR_MACROS:%=$(PNR_MACRO_LEF_DIR)/%.lef)
 	@rm -rf $(PNR_BUILD)/$*
 	@$(call SYN_RUN,$(PNR_BUILD)/$*/synth,$*,syn/slv_unit.sdc,,stages)
 	@$(call PNR_RUN,$(PNR_BUILD)/$*,$*)
