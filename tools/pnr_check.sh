@@ -4,7 +4,8 @@
 # =============================================================================
 # Usage: tools/pnr_check.sh FOLDER UNIT
 # Fails on a routing DRC, an unrouted net or negative slack at any corner, and
-# on any figure that cannot be read. Writes FOLDER/layout.txt.
+# on any figure that cannot be read. Writes FOLDER/layout.txt. Cells are the
+# standard cells but taps and fill, area that of cells and macros.
 set -u
 
 folder=$1
@@ -20,7 +21,8 @@ import json, sys
 route = json.load(open(sys.argv[1] + "/5_2_route.json"))
 final = json.load(open(sys.argv[1] + "/6_report.json"))
 print(route["detailedroute__route__drc_errors"],
-      final["finish__design__instance__count__stdcell"],
+      final["finish__design__instance__count__stdcell"]
+      - final.get("finish__design__instance__count__class:tap_cell", 0),
       final["finish__design__instance__count__macros"],
       final["finish__design__instance__area"])
 PYTHON
