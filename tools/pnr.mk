@@ -28,7 +28,8 @@ PNR_REPORT = cd $1 && \
 
 # $(call PNR_EQUIV,folder,unit)
 PNR_EQUIV = SYN_LIST=$(SYN_LIST) SYN_DEFINES="$(SYN_DEFINES)" SYN_LIBS="$(SYN_LIBS)" \
-            EQUIV_BUDGET=$(EQUIV_BUDGET) EQUIV_CORES=$(PNR_CORES) tools/pnr_equiv.sh $1 $2
+            EQUIV_BUDGET=$(EQUIV_BUDGET) EQUIV_CORES=$(PNR_CORES) EQUIV_BOXES="$(PNR_MACROS)" \
+            tools/pnr_equiv.sh $1 $2
 
 EQUIV_BUDGET ?= 1800
 

@@ -3,7 +3,8 @@
 # pnr_equiv.sh : eqcheck proof of a routed unit against its RTL
 # =============================================================================
 # Usage: tools/pnr_equiv.sh FOLDER UNIT, with SYN_LIST, SYN_DEFINES, SYN_LIBS,
-# EQUIV_BUDGET (seconds for each step) and EQUIV_CORES in the environment.
+# EQUIV_BUDGET (seconds for each step), EQUIV_CORES and EQUIV_BOXES (the RAM
+# macros, compared at their pins) in the environment.
 # The proof is a chain of two steps. The RTL is proved equal to the netlist of
 # synthesis from a reset of two clocks, guided by the stages of synthesis in
 # FOLDER/synth/stages. That netlist is then proved equal to the routed one
@@ -18,12 +19,16 @@ work=$folder/equiv
 rm -rf "$work"
 mkdir -p "$work/synthesis/in" "$work/layout/in"
 
-defines=()
+options=()
 for define in $SYN_DEFINES; do
-  defines+=(-D "$define")
+  options+=(-D "$define")
+done
+for library in $SYN_LIBS; do
+  name=$(basename "$library" .lib)
+  grep -q -w "$name" <<<"${EQUIV_BOXES:-}" && options+=(--lib "$library")
 done
 if ! gatesyn ref --top "$unit" -o "$work/synthesis/in/ref.v" --findings "$work/synthesis/in/findings.txt" \
-  "${defines[@]}" -F "$SYN_LIST" >"$work/ref.log" 2>&1; then
+  "${options[@]}" -F "$SYN_LIST" >"$work/ref.log" 2>&1; then
   echo "not run (no reference)" >"$folder/equiv.txt"
   echo "equiv $unit: FAILED (no reference), log in $work/ref.log"
   exit 1
