@@ -28,10 +28,11 @@ PNR_REPORT = cd $1 && \
 
 # $(call PNR_EQUIV,folder,unit)
 PNR_EQUIV = SYN_LIST=$(SYN_LIST) SYN_DEFINES="$(SYN_DEFINES)" SYN_LIBS="$(SYN_LIBS)" \
-            EQUIV_BUDGET=$(EQUIV_BUDGET) EQUIV_CORES=$(PNR_CORES) EQUIV_BOXES="$(PNR_MACROS)" \
+            EQUIV_BUDGET=$(EQUIV_BUDGET) EQUIV_CORES=$(PNR_CORES) EQUIV_BOXES="$(PNR_MACROS)" EQUIV_STEPS="$(EQUIV_STEPS)" \
             tools/pnr_equiv.sh $1 $2
 
 EQUIV_BUDGET ?= 1800
+EQUIV_STEPS  ?= synthesis layout
 
 # $(call PNR_SUMMARY,folder,units)
 PNR_SUMMARY = tools/pnr_summary.sh $1 $2

@@ -4,7 +4,8 @@
 # =============================================================================
 # Usage: tools/pnr_equiv.sh FOLDER UNIT, with SYN_LIST, SYN_DEFINES, SYN_LIBS,
 # EQUIV_BUDGET (seconds for each step), EQUIV_CORES and EQUIV_BOXES (the RAM
-# macros, compared at their pins) in the environment.
+# macros, compared at their pins) in the environment. EQUIV_STEPS can name one
+# step, and the other is then reported as not run, which fails.
 # The proof is a chain of two steps. The RTL is proved equal to the netlist of
 # synthesis from a reset of two clocks, guided by the stages of synthesis in
 # FOLDER/synth/stages. That netlist is then proved equal to the routed one
@@ -86,6 +87,10 @@ common() {
 results=()
 passed=0
 for step in synthesis layout; do
+  if ! grep -q -w "$step" <<<"${EQUIV_STEPS:-synthesis layout}"; then
+    results+=("$step not run")
+    continue
+  fi
   (cd "$work/$step" && eqcheck --config job.yaml >run.log 2>&1)
   status=$?
   case $status in
