@@ -54,10 +54,11 @@ ifeq ($(PNR_UNIT),slv_lane)
 export CORE_UTILIZATION    = 25
 endif
 
-# The register file and the crossing bring every configuration field out to a
-# port (about 7,200 and 18,300 ports), more than the edges of their cores hold
-# on two layers. Their pins go on four layers at one track apart.
-ifneq ($(filter $(PNR_UNIT),slv_regs slv_cfg_cdc),)
+# The register file, the crossing and the slice setup bring every
+# configuration field or transform out to a port (about 7,200, 18,300 and
+# 7,300 ports), more than the edges of their cores hold on two layers. Their
+# pins go on four layers at one track apart.
+ifneq ($(filter $(PNR_UNIT),slv_regs slv_cfg_cdc slv_setup),)
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
@@ -66,10 +67,14 @@ ifeq ($(PNR_UNIT),slv_cfg_cdc)
 export CORE_UTILIZATION    = 30
 endif
 
-# Macro-heavy units: 45 macros in the stream output, 46 in the texel fetch
+# Macro-heavy units: 45 macros in the stream output, 70 in the texel fetch,
+# and 12 in the slice setup, whose cells are few
 ifeq ($(PNR_UNIT),slv_stream_out)
 export CORE_UTILIZATION    = 15
 endif
 ifeq ($(PNR_UNIT),slv_texel_fetch)
 export CORE_UTILIZATION    = 30
+endif
+ifeq ($(PNR_UNIT),slv_setup)
+export CORE_UTILIZATION    = 20
 endif
