@@ -50,6 +50,11 @@ done
 for port in rst_n presetn; do
   grep -q -w "$port" <<<"$header" && resets+=("$port: 0")
 done
+# An x of the RTL (x, undriven, full_case or parallel_case in the findings)
+# may take any value in the netlist, as synthesis is free to choose it.
+golden_x=free
+grep -q -E '^(x|undriven|full_case|parallel_case) ' "$work/synthesis/in/findings.txt" && golden_x=dont_care
+
 libraries=$(printf "'%s', " $SYN_LIBS)
 
 # Keys of both steps
@@ -73,7 +78,7 @@ common() {
   echo "mode: reset"
   echo "reset: {$(IFS=,; echo "${resets[*]}")}"
   echo "reset_cycles: 2"
-  echo "golden_x: free"
+  echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "hints: ['in/stages']"
 } >"$work/synthesis/job.yaml"
