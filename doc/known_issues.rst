@@ -27,8 +27,18 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Synthesis estimates the block at +43 ps and the routed lane at +41 ps at the slow corner, but the pessimistic wire timing shows -590 ps in ``slv_fp_fma`` (leading-zero shift, rounding and exponent correction in one stage), -229 ps in the filter's premultiply and -229 ps in the blend's factor product (``make synth``). Splitting the normalizing stage changes FP_FMA_LATENCY and every user of the unit.
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, although they have 298 ps of slack with pin loads alone and the layout estimate of the unit meets the clock with 25 ps to spare. The unit's worst paths, at -534 ps, are the normalizing stages of its multiply-adds.
-   * - Layout and equivalence of the whole block
-     - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. The gate-level top-level test and the start from unknown values were not run.
+   * - Units laid out alone, no floorplan of the block
+     - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built, and the gate-level top-level test and the start from unknown values were not run.
+   * - Equivalence of the large units is not decided
+     - ``make equiv-<unit>`` proved every routed netlist equal to its netlist of synthesis, but the proof from the RTL to that netlist gave no answer for the grid fetch (1,800 s, one output left open) and the blend (420 s), and was not run for the texel fetch, lane and slice setup. The synthesis proof can be cut further at the inner stages that synthesis writes, one job for each stage, or run at reduced parameters. Neither was done.
+   * - The synthesis proof of the ray generator finds a difference
+     - ``make equiv-slv_raygen`` reports the output ``raygen_lane_tag[16]`` not equivalent between the RTL and the netlist of synthesis, from a reset held for two clocks, with ``frame_active_q`` and the unreset register ``u_walk.read_frame_end_q`` among the suspects. The cause, a fault of synthesis or the proof's treatment of registers that the reset leaves unset, has not been found.
+   * - Lane, ray generator, slice setup, filter and blend laid out before their pipelining landed
+     - Their layout figures (``make layout-<unit>``) are of the versions before the pipelining of the multiply-add, filter and blend, which had not landed. They must be laid out again when it lands.
+   * - The binner is not laid out
+     - The extended binner synthesizes to 474,119 cells. Its layout (``make layout-slv_binner``) was stopped at the clock tree for lack of time, with 510,968 cells placed at 46% utilization, and the binner changed again after that run began.
+   * - Register file macros read with a changed abstract
+     - The platform's LEFs of the register file macros leave M4 open for 0.1 um inside the side edges beside the signal pins, and routing there left thousands of violations (5,662 in the stream output). The layout reads copies whose M4 obstruction covers the whole macro, as the platform's RAM macros do. The real macros' abstracts decide whether this holds.
    * - Tag pipeline proof at four lines
      - ``make formal`` proves the tag pipeline at four lines. The proof at 16 lines had not finished after 20 minutes.
    * - Top-level tests take 40 to 130 s each

@@ -256,43 +256,318 @@ Every design meets the clock by the layout estimate, and every design has positi
 
 The wire slack is far too pessimistic. Routed alone (section 6), the filter has 252 ps of setup slack where its wire slack is -80 ps, and the lane, whose wire slack is the worst, has 41 ps (108 ps between registers, on the first partial products of a multiply-add). The lanes are therefore the units with the least margin. They, the binners and the ray generators share the normalizing stage of ``slv_fp_fma``, and splitting that stage in two (leading-zero count and a first shift, then the last shifts, the rounding and the exponent) adds one clock to the multiply-add latency and gives the most margin for layout of the whole block.
 
-6. Layout of One Unit
-=====================
+6. Layout
+=========
 
-``make pnr`` synthesizes one unit (``PNR_UNIT``, by default ``slv_axi_read``) and takes it through placement, clock tree and routing in the open flow, from ``syn/config.mk`` and ``syn/slv_unit.sdc``. The routed unit is timed at both corners by ``syn/pnr_report.tcl`` and proved equal to its RTL from a reset held for two clocks. The target fails on a routing DRC, on negative setup or hold slack at either corner, or on a proof that does not pass.
+The block holds 2.28 million cells and 356 macros, and it is laid out unit by unit. A unit takes minutes to lay out (section 7), a failing unit is found alone, and a unit that the block repeats (two eyes, four lanes and four filters in each eye) is laid out once. A unit is synthesized at its default parameters with the constraints of section 4 and is taken with its register file macros through floorplan, placement, clock tree, routing and fill in the open flow on the ASAP7 platform, from ``syn/config.mk`` and ``syn/slv_unit.sdc``. Its ports stand for the wires to its neighbours, with a quarter of the period on each side. The joined floorplan of the block is not built.
 
-The floorplan is sized for 45% utilization, and the flow runs at the slow corner (WC) with both corners timed (WC and BC). The routed units are listed in the following table, where ``slv_axi_read`` is the default of ``make pnr`` and the others were run with ``PNR_UNIT``. The lane has 12,183 ports, which do not fit round a core at 45%, so it was laid out at 25% (``CORE_UTILIZATION=25``). All three routed with no DRC error.
+The targets are listed in the following table. Every target runs outside CI, and each unit fails on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Step
+   * - ``make layout-<unit>``
+     - Synthesis with the inner stages kept for the proof, layout, timing at both corners and the checks of the routed unit
+   * - ``make equiv-<unit>``
+     - Equivalence of the routed netlist of ``build/pnr/<unit>`` to the RTL (section 8)
+   * - ``make pnr-<unit>``
+     - ``layout-<unit>`` then ``equiv-<unit>``
+   * - ``make pnr``
+     - ``pnr-<unit>`` for every unit, then ``build/pnr/summary.txt`` with the figures and run times
+
+After routing, ``syn/pnr_report.tcl`` times the unit at the slow (WC) and fast (BC) corners with the extracted parasitics and counts the signal nets that have two or more pins and no wire. A layout fails on a router DRC violation, an unrouted net, negative setup or hold slack at either corner, or a figure that cannot be read.
+
+The flow settings are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Core utilization
+     - 45%, unless the next table says otherwise
+   * - Placement density
+     - 0.60
+   * - Core aspect ratio and margin
+     - 1, 2 um
+   * - Macro halo
+     - 10 um
+   * - Register file LEFs
+     - Copies with M4 obstructed over the whole macro
+   * - Corners
+     - WC for optimization, WC and BC for timing and hold repair
+   * - Hold slack margin
+     - 20 ps
+   * - Pin layers
+     - M4 and M5, unless the next table says otherwise
+
+Every signal pin of a register file macro lies on M4 at one side edge, next to the ends of the macro's M4 supply straps (210 pins on the 33.6 um edge of ``fakeregfile_128x64``). The platform's LEF of these macros leaves M4 unobstructed for 0.1 um inside both side edges, and the router put wires there, which left 5,662 violations in the stream output at a 2 um halo and over 6,000 in the texel fetch at a 10 um halo. The layout therefore reads copies of the three LEFs whose M4 obstruction covers the whole macro, as the platform's RAM macros (``fakeram7_*``) do. ``syn/syn.mk`` writes them into ``build/pnr/macros`` and fails if a LEF has no such obstruction. The pins and supply straps are unchanged.
+
+Some units need a larger core than their cells, for their macros with halos or for their ports, and these are set as in the following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells after layout
+     - Setting
+     - Reason
+   * - ``slv_lane``
+     - Utilization 25%
+     - 12,183 ports
+   * - ``slv_regs``
+     - Utilization 25%, pins on M4 to M7 one track apart
+     - 7,165 ports, every configuration field
+   * - ``slv_cfg_cdc``
+     - Utilization 30%, pins on M4 to M7 one track apart
+     - 18,278 ports, the committed and the active copy of every field
+   * - ``slv_stream_out``
+     - Utilization 15%
+     - 45 macros with their halos, and few cells
+   * - ``slv_texel_fetch``
+     - Utilization 30%
+     - 70 macros with their halos
+   * - ``slv_setup``
+     - Utilization 20%, pins on M4 to M7 one track apart
+     - 7,310 ports, and 12 macros with their halos
+
+The constraints give every port but the clocks a maximum and a minimum input or output delay. On the routed frame control, ``check_setup`` reported no unconstrained endpoint and no input without a delay.
+
+7. Layout Results
+=================
+
+The routed units are listed in the following table, as measured by ``make layout-<unit>`` for each unit at 2,350 ps with ``PNR_CORES=2``. Cells are the standard cells after layout without taps and fill, so they include the buffers, tie cells and clock tree that layout adds, and the area is that of the cells and macros. Slack is the worst over all paths at each corner, with the extracted parasitics. Every unit listed has every net routed. The layout time is the wall time of the flow, on a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
      - Area (um2)
      - Setup WC (ps)
      - Hold WC (ps)
      - Setup BC (ps)
      - Hold BC (ps)
+     - DRC
+     - Layout (s)
+   * - ``slv_frame_ctrl``
+     - 4,208
+     - 0
+     - 631
+     - 498
+     - 35
+     - 841
+     - 20
+     - 0
+     - 67
+   * - ``slv_regs``
+     - 58,727
+     - 0
+     - 9,157
+     - 4,654
+     - 74
+     - 4,806
+     - 20
+     - 0
+     - 287
+   * - ``slv_cfg_cdc``
+     - 80,107
+     - 0
+     - 11,410
+     - 895
+     - 51
+     - 1,348
+     - 18
+     - 0
+     - 561
+   * - ``slv_grid_fetch``
+     - 140,273
+     - 0
+     - 19,086
+     - 728
+     - 64
+     - 1,242
+     - 21
+     - 0
+     - 543
+   * - ``slv_texel_fetch``
+     - 277,770
+     - 70
+     - 55,630
+     - 135
+     - 25
+     - 956
+     - 15
+     - 0
+     - 1,179
    * - ``slv_axi_read``
-     - 2,735
+     - 2,554
+     - 0
      - 341
-     - 669
-     - 37
-     - 901
+     - 673
+     - 35
+     - 906
      - 24
+     - 0
+     - 84
+   * - ``slv_stream_out``
+     - 11,467
+     - 45
+     - 14,085
+     - 188
+     - 63
+     - 817
+     - 32
+     - 0
+     - 173
+   * - ``slv_setup``
+     - 31,801
+     - 12
+     - 6,827
+     - 264
+     - 52
+     - 1,300
+     - 8
+     - 0
+     - 243
+   * - ``slv_raygen``
+     - 32,505
+     - 0
+     - 4,584
+     - 359
+     - 39
+     - 963
+     - 18
+     - 0
+     - 260
+   * - ``slv_lane``
+     - 216,681
+     - 0
+     - 30,861
+     - 41
+     - 30
+     - 958
+     - 10
+     - 0
+     - 1,260
    * - ``slv_filter``
-     - 28,731
+     - 27,612
+     - 0
      - 3,595
      - 252
      - 56
      - 1,313
-     - 19
-   * - ``slv_lane``
-     - 225,917
-     - 30,861
-     - 41
-     - 31
-     - 958
-     - 10
+     - 18
+     - 0
+     - 204
+   * - ``slv_blend``
+     - 19,269
+     - 0
+     - 2,760
+     - 250
+     - 48
+     - 1,308
+     - 18
+     - 0
+     - 220
 
-The routed netlist of ``slv_axi_read`` is proved equal to its RTL. The proof of ``slv_filter`` ends without an answer after 20 minutes, because the flow does not yet keep the stages of synthesis that guide the proof through the filter's products.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (41 ps), and the least hold margin that of the slice setup at the fast corner (8 ps). The binner is not in the table. Its extended version synthesizes to 474,119 cells, and its layout was stopped at the clock tree for lack of time, with 510,968 cells placed at 46% utilization. The lane, ray generator, slice setup, filter and blend were laid out at their versions before the pipelining of the multiply-add, filter and blend, which had not landed. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+
+
+8. Equivalence
+==============
+
+``make equiv-<unit>`` proves the routed netlist of a unit equal to its RTL in a chain of two proofs, as listed in the following table. The RAM macros are compared at their pins. The first proof is guided by the inner stages that synthesis writes with the netlist. The second needs no guide, because layout sizes cells, inserts buffers and builds the clock tree but keeps every register. Each proof has a budget of 1,800 s of wall time (``EQUIV_BUDGET``) and runs on ``PNR_CORES`` threads. A proof that ends without an answer fails the target, as does a difference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Reference
+     - Implementation
+     - Claim
+   * - Synthesis
+     - RTL of the unit
+     - Netlist of synthesis
+     - Equal outputs after a reset held for two clocks, with registers free to be merged or recoded
+   * - Layout
+     - Netlist of synthesis
+     - Routed netlist
+     - Equal outputs and equal next state of every register, register by register
+
+The crossing (``slv_cfg_cdc``), which has both clocks, is proved with the check for pulses on clocks and crossings turned off, so its crossings are covered by the formal proofs and tests of the crossing, not by this proof. Where the reference holds an x (the ray generator's RTL does), the synthesis proof lets it take any value, because synthesis is free to choose it. A planted fault (an AND gate of the routed frame control changed to an OR gate) was found by the layout proof.
+
+The results are given in the following table, as measured by ``make equiv-<unit>``, with the time of both proofs together on one or two threads. A proof marked not run was left out for lack of time on the shared machine, and ``make pnr`` counts it as a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis proof
+     - Layout proof
+     - Budget of each (s)
+     - Time (s)
+   * - ``slv_frame_ctrl``
+     - Equivalent
+     - Equivalent
+     - 1,800
+     - 9
+   * - ``slv_regs``
+     - Equivalent
+     - Equivalent
+     - 540
+     - 30
+   * - ``slv_cfg_cdc``
+     - Equivalent
+     - Equivalent
+     - 480
+     - 21
+   * - ``slv_grid_fetch``
+     - No answer
+     - Equivalent
+     - 1,800
+     - 1,816
+   * - ``slv_texel_fetch``
+     - Not run
+     - Equivalent
+     - -
+     - 30
+   * - ``slv_axi_read``
+     - Equivalent
+     - Equivalent
+     - 1,800
+     - 10
+   * - ``slv_stream_out``
+     - Equivalent
+     - Equivalent
+     - 1,800
+     - 10
+   * - ``slv_setup``
+     - Not run
+     - Equivalent
+     - -
+     - 2
+   * - ``slv_raygen``
+     - Not equivalent
+     - Equivalent
+     - 420
+     - 156
+   * - ``slv_lane``
+     - Not run
+     - Equivalent
+     - -
+     - 10
+   * - ``slv_filter``
+     - Equivalent
+     - Equivalent
+     - 420
+     - 133
+   * - ``slv_blend``
+     - No answer
+     - Equivalent
+     - 420
+     - 415
+
+The layout proof passed for every routed unit, so each routed netlist is equal to the netlist that synthesis gave the flow. The synthesis proof passed for the frame control, register file, crossing, AXI read, stream output and filter. The filter's proof, which gave no answer in 20 minutes without guidance, passed in 133 s with the inner stages. The grid fetch and the blend gave no answer within their budgets. For the blend, eqcheck found no relation between the registers and noted that the registers that the reset leaves unset may need ``unset_registers: chosen_after_reset``, a weaker claim that was not tried. The synthesis proof of the ray generator found a difference at the output ``raygen_lane_tag[16]``, with ``raygen_eye_frame_done`` among the points that differ and the register ``frame_active_q`` and the unreset register ``u_walk.read_frame_end_q`` among the suspects. Whether synthesis or the proof's treatment of registers that the reset leaves unset is at fault has not been found. The synthesis proofs of the texel fetch, lane and slice setup were not run for lack of time.
