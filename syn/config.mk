@@ -21,10 +21,10 @@ export ADDITIONAL_LEFS     = $(PNR_MACROS:%=$(PNR_MACRO_LEF_DIR)/%.lef)
 export ADDITIONAL_LIBS     = $(PNR_MACROS:%=$(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib)
 export GDS_ALLOW_EMPTY     = fake.*
 
-# Every pin of a register file macro sits on M4 along one edge (212 pins on
-# the 33.6 um edge of fakeregfile_128x64). A halo of 2 um left them no room to
-# escape, so the halo is 10 um, and units with many macros have a core sized
-# for the halos rather than for their cells.
+# The signal pins of a register file macro lie on M4 along one side edge (210
+# pins on the 33.6 um edge of fakeregfile_128x64). The macros keep a 10 um
+# halo for their wires, and units with many macros have a core sized for the
+# halos rather than for their cells.
 export MACRO_PLACE_HALO    = 10 10
 
 # -----------------------------------------------------------------------------
