@@ -30,7 +30,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built, and the gate-level top-level test and the start from unknown values were not run.
    * - Equivalence of the large units is not decided
-     - ``make equiv-<unit>`` proved every routed netlist equal to its netlist of synthesis, but the proof from the RTL to that netlist gave no answer for the grid fetch (1,800 s, one output left open) and the blend (420 s), and was not run for the texel fetch, lane and slice setup. The synthesis proof can be cut further at the inner stages that synthesis writes, one job for each stage, or run at reduced parameters. Neither was done.
+     - ``make equiv-<unit>`` proved every routed netlist equal to its netlist of synthesis, but the proof from the RTL to that netlist gave no answer for the grid fetch (1,800 s, one output left open), the lane (480 s) and the blend (420 s), and was not run for the texel fetch. The synthesis proof can be cut further at the inner stages that synthesis writes, one job for each stage, or run at reduced parameters. Neither was done.
    * - The synthesis proof of the ray generator finds a difference
      - ``make equiv-slv_raygen`` reports the output ``raygen_lane_tag[16]`` not equivalent between the RTL and the netlist of synthesis, from a reset held for two clocks, with ``frame_active_q`` and the unreset register ``u_walk.read_frame_end_q`` among the suspects. The cause, a fault of synthesis or the proof's treatment of registers that the reset leaves unset, has not been found.
    * - Lane, ray generator, slice setup, filter and blend laid out before their pipelining landed

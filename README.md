@@ -62,7 +62,7 @@ The results in the following table were measured by the make target named in eac
 | Slice setup latency at MAX_LAYERS 16 | 1,400 cycles | 1,938 cycles (missed) | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +43 ps estimated slack, 2.28 million cells | `make synth` |
-| Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 12 of 13 units routed with no violation, least slack 41 ps setup (lane, slow) and 8 ps hold (slice setup, fast); binner not routed; every routed unit equal to its synthesized netlist, 6 equal to their RTL, the ray generator not equal from reset, 5 proofs from the RTL open or not run | `make pnr` |
+| Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 12 of 13 units routed with no violation, least slack 41 ps setup (lane, slow) and 8 ps hold (slice setup, fast); binner not routed; every routed unit equal to its synthesized netlist, 7 equal to their RTL, the ray generator not equal from reset, 4 proofs from the RTL open or not run | `make pnr` |
 
 The block is laid out unit by unit. Its 2.28 million cells and 356 macros would make every layout run of a change a long one, while a unit takes minutes, and most of the block is made of repeated units (two eyes, each with four lanes and four filters). Each distinct unit is therefore placed, routed and checked for equivalence with its RTL alone, with its ports timed as wires to its neighbours. `make pnr-<unit>` runs one unit and `make pnr` runs all of them.
 
