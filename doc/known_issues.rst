@@ -27,14 +27,22 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, although they have 298 ps of slack with pin loads alone and the layout estimate of the unit meets the clock with 25 ps to spare. The unit's worst paths, at -534 ps, are the normalizing stages of its multiply-adds.
    * - Negative wire slack in the datapath units
      - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -403 ps, worst in the filters' vertical weights and then in the last stage of the binners' multiply-adds (``make synth-top``, +55 ps estimated). Routed, the lane has 62 ps, the filter 200 ps, the ray generator 332 ps and the blend 282 ps of setup slack at the slow corner (``make pnr``), and the slice setup has not been routed.
-   * - Routed ray generator not proved equal to its RTL
-     - The equivalence check of ``make pnr PNR_UNIT=slv_raygen`` finds a difference at ``raygen_lane_tag[16]`` five clocks after reset, at this revision and at the one before the timing changes. The cause has not been found.
-   * - Layout and equivalence of the whole block
-     - ``make pnr`` has routed three units alone (``slv_axi_read``, ``slv_filter``, ``slv_lane``). The equivalence proof of the routed filter gave no answer in 20 minutes, and that of the lane was not run. At gate level (``make gates``) the smallest build's netlist of the current design leaves reset with every control output known, and ``tb_top_uc1_world_panels`` passed on a netlist synthesized before the latest binner changes, but has not been run on the current one (53 minutes on the shared machine).
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
      - At 16 lines the fill unit's order queue moves to RAM storage. The proof at 16 lines, with invariants on the head queue and the RAM, ran its induction step for 20 minutes on a loaded machine without an answer and was stopped (``doc/formal.rst``, section 2). 8 lines is the largest size proved.
    * - Top-level tests take 14 to 213 s each on the shared machine (``make test-top_<name>``)
      - The testbench's aim is under a minute per test. After a shorter lead-in and cheaper checkers and scoreboard, user processor time of ``top_quad_world`` fell from 130 s to 104 s but that of ``top_uc1_cache64`` did not change (165 s and 164 s), so no gain beyond the spread of the load is shown. A one-frame test still simulates about 105,000 core cycles with eight FP32 lanes. Wall-clock times were measured only with 20 to 48 runnable jobs on the 8 cores, where they vary by a factor of up to three; on an idle machine the fastest one-frame tests took 35 s before the changes. The share of the design, the checkers and the model was not measured again. Tests that run two to four frames (``top_grid_change``, ``top_reset_apb``, ``top_reset_core``, ``top_uc2_pose_latency``, ``top_axi_errors``, ``top_grid_errors``) take the longest and were not shortened.
+   * - Units laid out alone, no floorplan of the block
+     - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built, and the gate-level top-level test and the start from unknown values were not run.
+   * - Equivalence of the large units is not decided
+     - ``make equiv-<unit>`` proved every routed netlist equal to its netlist of synthesis, but the proof from the RTL to that netlist gave no answer for the grid fetch (1,800 s, one output left open), the lane (480 s) and the blend (420 s), and was not run for the texel fetch. The synthesis proof can be cut further at the inner stages that synthesis writes, one job for each stage, or run at reduced parameters. Neither was done.
+   * - The synthesis proof of the ray generator finds a difference
+     - ``make equiv-slv_raygen`` reports the output ``raygen_lane_tag[16]`` not equivalent between the RTL and the netlist of synthesis, from a reset held for two clocks, with ``frame_active_q`` and the unreset register ``u_walk.read_frame_end_q`` among the suspects. The cause, a fault of synthesis or the proof's treatment of registers that the reset leaves unset, has not been found.
+   * - Lane, ray generator, slice setup, filter and blend laid out before their pipelining landed
+     - Their layout figures (``make layout-<unit>``) are of the versions before the pipelining of the multiply-add, filter and blend, which had not landed. They must be laid out again when it lands.
+   * - The binner is not laid out
+     - The extended binner synthesizes to 474,119 cells. Its layout (``make layout-slv_binner``) was stopped at the clock tree for lack of time, with 510,968 cells placed at 46% utilization, and the binner changed again after that run began.
+   * - Register file macros read with a changed abstract
+     - The platform's LEFs of the register file macros leave M4 open for 0.1 um inside the side edges beside the signal pins, and routing there left thousands of violations (5,662 in the stream output). The layout reads copies whose M4 obstruction covers the whole macro, as the platform's RAM macros do. The real macros' abstracts decide whether this holds.
    * - Simulator restarts under heavy load
      - With the machine loaded far beyond its core count, some top-level runs printed a note of the simulator starting anew and then ran past 20 minutes. Runs on a machine with free cores did not show it.
    * - Level tolerance widens many pixel checks

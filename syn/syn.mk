@@ -50,16 +50,50 @@ $(SYN_UNITS:%=synth-%): synth-%:
 	@$(call SYN_RUN,$(SYN_BUILD)/$*,$*,syn/slv_unit.sdc,)
 
 # -----------------------------------------------------------------------------
-# Layout of one unit
+# Layout
 # -----------------------------------------------------------------------------
-PNR_UNIT  ?= slv_axi_read
-PNR_BUILD := $(BUILD)/pnr/$(PNR_UNIT)
+# The block is too large for one layout run, so each unit is laid out alone
+# with its macros, from its own synthesis at its default parameters. Units
+# that are not being changed come first.
+PNR_UNITS := slv_frame_ctrl slv_regs slv_cfg_cdc slv_grid_fetch slv_texel_fetch \
+             slv_axi_read slv_stream_out slv_setup slv_raygen slv_binner slv_lane \
+             slv_filter slv_blend
+PNR_BUILD := $(BUILD)/pnr
 
-.PHONY: pnr
+# The platform's register file LEFs leave M4 open for 0.1 um inside both side
+# edges, next to the signal pins and the M4 supply straps, and the router left
+# thousands of spacing faults there. The layout reads copies whose M4
+# obstruction covers the whole macro, as the platform's RAM macros do.
+PNR_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export PNR_MACRO_LEF_DIR := $(abspath $(PNR_BUILD)/macros)
+
+$(PNR_MACRO_LEF_DIR)/%.lef: $(SYN_LEF_DIR)/%.lef
+	@mkdir -p $(@D)
+	@awk '$$1 == "SIZE" { width = $$2; height = $$4 } \
+	      $$1 == "OBS" { obs = 1 } \
+	      obs && $$1 == "LAYER" { layer = $$2 } \
+	      obs && layer == "M4" && $$1 == "RECT" { $$0 = "    RECT 0 0 " width " " height " ;"; fixed++ } \
+	      { print } \
+	      END { exit fixed != 1 }' $< >$@ || { rm -f $@; echo "pnr: no M4 obstruction in $<"; exit 1; }
+
+.PHONY: pnr $(PNR_UNITS:%=pnr-%) $(PNR_UNITS:%=layout-%) $(PNR_UNITS:%=equiv-%)
+
 pnr:
-	@rm -rf $(PNR_BUILD)
-	@$(call SYN_RUN,$(PNR_BUILD)/synth,$(PNR_UNIT),syn/slv_unit.sdc,)
-	@$(call PNR_RUN,$(PNR_BUILD),$(PNR_UNIT),$(PNR_BUILD)/synth/netlist.v,syn/slv_unit.sdc) \
-	  || { echo "pnr $(PNR_UNIT): flow failed, log in $(PNR_BUILD)/flow.log"; exit 1; }
-	@$(call PNR_REPORT,$(PNR_BUILD),$(PNR_UNIT))
-	@$(call PNR_EQUIV,$(PNR_BUILD),$(PNR_UNIT))
+	@$(MAKE) --no-print-directory -k $(PNR_UNITS:%=pnr-%) || true
+	@$(call PNR_SUMMARY,$(PNR_BUILD),$(PNR_UNITS))
+
+# Layout with its checks, then the proof of the routed unit
+$(PNR_UNITS:%=pnr-%): pnr-%:
+	@$(MAKE) --no-print-directory layout-$*
+	@$(MAKE) --no-print-directory equiv-$*
+
+# Synthesis with the stages for the proof, layout, timing at both corners
+$(PNR_UNITS:%=layout-%): layout-%: $(PNR_MACROS:%=$(PNR_MACRO_LEF_DIR)/%.lef)
+	@rm -rf $(PNR_BUILD)/$*
+	@$(call SYN_RUN,$(PNR_BUILD)/$*/synth,$*,syn/slv_unit.sdc,,stages)
+	@$(call PNR_RUN,$(PNR_BUILD)/$*,$*)
+	@$(call PNR_REPORT,$(PNR_BUILD)/$*,$*)
+
+# Equivalence of the routed unit to its RTL
+$(PNR_UNITS:%=equiv-%): equiv-%:
+	@$(call PNR_EQUIV,$(PNR_BUILD)/$*,$*)

@@ -64,11 +64,13 @@ The results in the following table were measured by the make target named in eac
 | Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | 1,938 cycles | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +55 ps estimated slack, -403 ps with wires, 2.58 million cells | `make synth-top` |
-| Routed units, slow and fast corners | no negative slack | slv_axi_read, slv_filter and slv_lane met, no DRC error | `make pnr` |
+| Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 12 of 13 units routed with no violation, least slack 41 ps setup (lane, slow) and 8 ps hold (slice setup, fast); binner not routed; every routed unit equal to its synthesized netlist, 7 equal to their RTL, the ray generator not equal from reset, 4 proofs from the RTL open or not run | `make pnr` |
 | Line and branch coverage of the RTL, unit tests and `top_quad_world` | 90% each | 98.1% of lines, 97.4% of branches | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught, 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
 | Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | every control output known after reset (2.12 million cells); test passed with 100.0% of pixels within 1 LSB on the netlist before the latest binner changes | `make gates` |
+
+The block is laid out unit by unit. Its 2.28 million cells and 356 macros would make every layout run of a change a long one, while a unit takes minutes, and most of the block is made of repeated units (two eyes, each with four lanes and four filters). Each distinct unit is therefore placed, routed and checked for equivalence with its RTL alone, with its ports timed as wires to its neighbours. `make pnr-<unit>` runs one unit and `make pnr` runs all of them.
 
 ## Build Parameters
 
@@ -107,7 +109,7 @@ The test command is `make -k lint test elab coverage formal mutants`, which `.ci
 | `make coverage` | Line and branch coverage of the whole suite in Verilator, 90% target, merged cover points |
 | `make formal` | Formal proofs, described in `doc/formal.rst` |
 | `make mutants` | Deliberate one-line faults of `dv/mutants.tsv`, each against its own test |
-| `make synth`, `make pnr` | Synthesis of the block and each unit, layout of one unit (outside CI), described in `doc/synthesis.rst` |
+| `make synth`, `make pnr` | Synthesis of the block and each unit, layout and equivalence of each unit (outside CI), described in `doc/synthesis.rst` |
 | `make gates` | Synthesis of the smallest build, then a top-level test and a reset from unknown values on its netlist (outside CI), described in `doc/test_plan.rst` |
 
 ## Documents
