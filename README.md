@@ -58,6 +58,7 @@ The results in the following table were measured by the make target named in eac
 | Pixels within 1 LSB of the reference, random tilted quads and poses | at least 99.9% | 100.0%, largest error 1 LSB | `make test-top_uc1_world_panels` |
 | Texel coordinate error at the lane outputs | at most 1/64 texel | 0.0039 texel, no level mismatch | `make test-top_uc1_world_panels` |
 | Pose handshake to first pixel of its slice | at most 5,000 cycles, same for 1 and 16 layers | at most 3,733 cycles; boundary to first pixel 3,235 to 3,236 cycles for both | `make test-top_uc2_pose_latency` |
+| Level choice on random cylinders up to just under 2 pi, seam anywhere, viewer inside and outside the radius | the reference's level except within 1/8 of a level boundary | no mismatch on three seeds, 100.0% of pixels within 1 LSB | `make test-top_uc3_random_cylinders` (and `_s2`, `_s3`) |
 | Underflow cycles at full load (16 layers, 256 x 256, latency 100 to 425 cycles, read backpressure) | 0 | 0, at 3.63 bytes per pixel and 15.5% bus occupancy | `make test-top_uc4_full_load` |
 | Underflow cycles at the worst texel density (4 layers over every pixel of both eyes at 0.87 level-0 texels per pixel, same memory) | 0 | 4 (missed), at 20.45 bytes per pixel, 87.0% bus occupancy, 128 reads outstanding | `make test-top_uc4_dense_load KNOWN_TIMEOUT=900` |
 | Full-size frame, 1920 x 1920 per eye on the 2,000 x 1,950 timing, a wall over both eyes and a translucent panel over half of each eye's width, latency 100 to 425 cycles | at least 99.9% of pixels within 1 LSB, 0 underflow cycles | 100.0% of 7,367,673 produced pixels within 1 LSB, 32 underflow cycles in the right eye (missed), 10.47 bytes per pixel and 51.1% bus occupancy, run time 32 minutes | `make test-top_full_frame` (outside `make test`) |
@@ -70,7 +71,7 @@ The results in the following table were measured by the make target named in eac
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
 | Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | every control output known after reset (2.12 million cells); test passed with 100.0% of pixels within 1 LSB on the netlist before the latest binner changes | `make gates` |
 
-The block is laid out unit by unit. Its 2.28 million cells and 356 macros would make every layout run of a change a long one, while a unit takes minutes, and most of the block is made of repeated units (two eyes, each with four lanes and four filters). Each distinct unit is therefore placed, routed and checked for equivalence with its RTL alone, with its ports timed as wires to its neighbours. `make pnr-<unit>` runs one unit and `make pnr` runs all of them.
+The block is laid out unit by unit. Its 2.58 million cells and over 350 macros would make every layout run of a change a long one, while a unit takes minutes, and most of the block is made of repeated units (two eyes, each with four lanes and four filters). Each distinct unit is therefore placed, routed and checked for equivalence with its RTL alone, with its ports timed as wires to its neighbours. `make pnr-<unit>` runs one unit and `make pnr` runs all of them.
 
 ## Build Parameters
 
@@ -106,7 +107,7 @@ The test command is `make -k lint test elab coverage formal mutants`, which `.ci
 | `make test` | Unit and top-level tests, ends with a line `N passed, M failed` |
 | `make elab` | Whole-design read by synthesis, checks for latches, loops, undriven and multiply driven nets |
 | `make model` | Protocol models of the texel fill order and tag pipeline (outside CI) |
-| `make coverage` | Line and branch coverage of the whole suite in Verilator, 90% target, merged cover points |
+| `make coverage` | Line and branch coverage in Verilator over the unit tests and `top_quad_world`, 90% target, cover points merged over the suite; `make coverage-full` takes every test |
 | `make formal` | Formal proofs, described in `doc/formal.rst` |
 | `make mutants` | Deliberate one-line faults of `dv/mutants.tsv`, each against its own test |
 | `make synth`, `make pnr` | Synthesis of the block and each unit, layout and equivalence of each unit (outside CI), described in `doc/synthesis.rst` |
