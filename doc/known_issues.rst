@@ -51,7 +51,5 @@ Every failing test, missed target, open check and missing feature is listed in t
      - ``.ci/run`` with lint, test and elab finished in 668 s on a clean clone (79 tests passed). Coverage, proofs and mutants were timed only one by one on a machine shared far beyond its cores (``doc/build.rst``), and the whole run was not timed on a quiet machine.
    * - Proof properties a_settle_req and a_settle_ack have no concurrent assertion
      - The crossing's settling bound after reset is proved, but no bound checker holds it, so the simulator does not check it (``doc/formal.rst``, section 6).
-   * - ``axi_read`` and ``axi_read_lanes2`` fail under Verilator (``make coverage``)
-     - With seed 1 (and 2) in Verilator, the stray-beat phase counts one protocol event fewer than the stray beats sent (75 for 76, and 39 for 40), while the same tests pass in the simulator. Verilator draws other random values, so this is either a fault that the simulator's stimulus misses or an ordering difference in the testbench. The runs still write their coverage.
    * - 50 coverage points of the CI set are missed (``make coverage``)
      - The figures meet the 90% targets, and the files and lines are listed in ``doc/test_plan.rst``, section 8. No tests for them have been written yet.

@@ -410,6 +410,11 @@ module tb_axi_read
     strays_sent     = 0;
     queue_reads(60);
     wait_drained("errors and strays");
+
+    // Strays go on while the phase drains, so the last one's event can still
+    // be in flight: stop them and let it arrive before counting
+    stray_percent = 0;
+    wait_drained("strays settled");
     $display("%0d reads with errors, %0d error events, %0d strays, %0d protocol events",
              error_reads, error_events, strays_sent, protocol_events);
     if (error_events != error_reads || error_reads == 0) begin
