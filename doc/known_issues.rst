@@ -29,7 +29,7 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -403 ps, worst in the filters' vertical weights and then in the last stage of the binners' multiply-adds (``make synth-top``, +55 ps estimated). Routed, the lane has 62 ps, the filter 200 ps, the ray generator 332 ps and the blend 282 ps of setup slack at the slow corner (``make pnr``), and the slice setup has not been routed.
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
      - At 16 lines the fill unit's order queue moves to RAM storage. The proof at 16 lines, with invariants on the head queue and the RAM, ran its induction step for 20 minutes on a loaded machine without an answer and was stopped (``doc/formal.rst``, section 2). 8 lines is the largest size proved.
-   * - Top-level tests take 14 to 213 s each on the shared machine (``make test-top_<name>``)
+   * - Top-level tests take 5 to 139 s each, 68 s at the median (``make test``, eight cores)
      - The testbench's aim is under a minute per test. After a shorter lead-in and cheaper checkers and scoreboard, user processor time of ``top_quad_world`` fell from 130 s to 104 s but that of ``top_uc1_cache64`` did not change (165 s and 164 s), so no gain beyond the spread of the load is shown. A one-frame test still simulates about 105,000 core cycles with eight FP32 lanes. Wall-clock times were measured only with 20 to 48 runnable jobs on the 8 cores, where they vary by a factor of up to three; on an idle machine the fastest one-frame tests took 35 s before the changes. The share of the design, the checkers and the model was not measured again. Tests that run two to four frames (``top_grid_change``, ``top_reset_apb``, ``top_reset_core``, ``top_uc2_pose_latency``, ``top_axi_errors``, ``top_grid_errors``) take the longest and were not shortened.
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built, and the gate-level top-level test and the start from unknown values were not run.
@@ -47,8 +47,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - With the machine loaded far beyond its core count, some top-level runs printed a note of the simulator starting anew and then ran past 20 minutes. Runs on a machine with free cores did not show it.
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
-   * - CI run time
-     - ``.ci/run`` with lint, test and elab finished in 668 s on a clean clone (79 tests passed). Coverage, proofs and mutants were timed only one by one on a machine shared far beyond its cores (``doc/build.rst``), and the whole run was not timed on a quiet machine.
+   * - CI run time on two cores not measured
+     - ``.ci/run`` on a clean clone with an empty HOME passed in 1,388 s on eight cores (lint 67 s, test 371 s, elab 5 s, coverage 771 s, formal 124 s, mutants 50 s), with the machine otherwise lightly loaded. Coverage builds take 3,110 s of processor time, of which 435 s is the one top-level build, so a two-core machine is expected to need about an hour. That figure was not measured.
    * - Proof properties a_settle_req and a_settle_ack have no concurrent assertion
      - The crossing's settling bound after reset is proved, but no bound checker holds it, so the simulator does not check it (``doc/formal.rst``, section 6).
    * - 50 coverage points of the CI set are missed (``make coverage``)
