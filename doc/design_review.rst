@@ -5,7 +5,7 @@ Silvester-LCE Design Review
 1. Findings
 ===========
 
-The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, the protocol models added M1 to M3, and the top-level geometry tests added V1. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
+The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, the protocol models added M1 to M3, the top-level geometry tests added V1, and the load tests added V2 and V3. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -20,7 +20,7 @@ The plan was reviewed before design work by readers who had only the requirement
      - Four full-width layers per eye at 1920 x 1920 need about 2.4 times the bus, because a 64-line slice cannot hold a 241-line tile row and every tile is fetched three times.
      - High
      - None in the design, because the cache size is the requirements'. The budget states the refetch factor, and the full-load test runs at 256 x 256.
-     - top_uc4_full_load reports bus occupancy at 256 x 256; no full-size frame test yet (known issue)
+     - top_uc4_full_load reports bus occupancy at 256 x 256, and ``make test-top_full_frame`` reports it at 1920 x 1920 (V3)
    * - R2
      - A pose port that is always ready and overwritten by each handshake gives up to 82,000 cycles from handshake to pixel.
      - High
@@ -151,3 +151,13 @@ The plan was reviewed before design work by readers who had only the requirement
      - Medium
      - The height range also takes the heights where the corner rays cross the vertical plane that touches the cylinder at corner 0's far hit, which bound every ray of the cell. A cell whose corners do not all face that plane is listed.
      - top_cylinder_rim, binner_lanes4 (wall seen from above its rim)
+   * - V2
+     - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled up to 45 degrees, at 256 x 256 with latency 100 to 425 cycles. A rolled layer's row pair crosses many tile rows, so each line in view is fetched about 1.7 times and the demand (20.45 bytes per pixel) fills 87% of the bus. The first row pair falls behind its slots and the frame shows the background.
+     - High
+     - None yet. The budget of section 11 of the architecture counts each line once, which holds only for layers aligned with the tiles. A fix needs more reuse per line (a cache slice that holds the lines of a rolled row pair, or a traversal or tiling that follows the layer) or a stated limit on rolled layers at this density.
+     - top_uc4_dense_load (known failure)
+   * - V3
+     - The full-size frame at 1920 x 1920 with a wall over both eyes and a translucent panel over half of each eye's width. The right eye's transforms are written after the left eye's, about 950 cycles later, so the right eye starts each slice with little more than the head start, and the first misses on the panel's lines make the last slots of the slice's first row late (32 underflow cycles).
+     - Medium
+     - None yet. The right eye needs the same head start as the left, for example by a lead that counts the right eye's setup, or by writing the first cells' transforms of both eyes before the rest.
+     - ``make test-top_full_frame`` (known failure, outside ``make test``)
