@@ -551,7 +551,7 @@ For a quad, the layer's rectangle is transformed into eye space, clipped against
 
 A cylinder is first tested by a box that contains its arc. The box is taken in the cylinder's layer space before the scaling S, in metres, with the axis along y and the arc centred on -z. With radius r, half angle α = θ / 2 and aspect ratio a it is
 
-    |x| <= r min(α, 1),   -r <= z <= r min(α^2 / 2 - 1, 1),   |y| <= r α / a.
+    abs(x) <= r min(α, 1),   -r <= z <= r min(α^2 / 2 - 1, 1),   abs(y) <= r α / a.
 
 The box is transformed into eye space and clipped against the near plane z = -2^-10. Its region in the tangent plane is the convex hull of the projections (x / -z, y / -z) of the box corners that lie at z <= -2^-10 and of the points where the box's twelve edges cross the near plane, which project to 2^10 (x, y). The cylinder's bound is the axis-aligned bounding box of that region. The box test passes when the bound and the cell's grown box overlap, edges included. A box that lies wholly behind the near plane has no region and fails the test. Tangent values beyond ±128 are clamped, which moves no point across any cell of a display.
 
@@ -566,7 +566,7 @@ and q_0 = y_0. The range test passes when any n_k <= 0, which includes every cel
 * The angle range runs from the smallest to the largest φ_k. Where some φ_k exceeds π/2 and another lies below -π/2, the range runs through the back of the arc instead, from the smallest positive φ_k to π and from -π to the largest negative φ_k.
 * The height range runs from the smallest to the largest of the eight values y_k and q_k.
 
-Both tests are conservative. The box contains the arc, because |sin φ| <= min(α, 1) and cos φ >= 1 - α^2 / 2 for |φ| <= α, and every hit in front of the near plane lies in the clipped box. The angle range holds every pixel ray's hit angle, because the far hit's angle turns monotonically with the ray's direction about the axis. The corner heights alone do not bound the hit heights, because the distance to the far side can peak between the corner rays. A pixel ray d = Σ w_k d_k, with weights w_k >= 0 that sum to one, passes through a convex combination of the four hits P_k, which lies inside the cylinder and so no farther along the ray than the far hit. When every n_k is positive, the ray also passes through the convex combination of the four plane points e + g d_k / n_k with weights proportional to w_k n_k, and the cylinder lies wholly on the eye's side of the plane, so that point is no nearer than the far hit. The far hit lies between the two points, and its height lies between theirs, which are within the height range. A cylinder that any pixel centre of the cell hits at z <= -2^-10 in eye space is therefore always listed, as a quad is. A hit between the eye and the near plane, possible only for an eye within 1 mm of the surface, is not guaranteed a listing.
+Both tests are conservative. The box contains the arc, because abs(sin φ) <= min(α, 1) and cos φ >= 1 - α^2 / 2 for abs(φ) <= α, and every hit in front of the near plane lies in the clipped box. The angle range holds every pixel ray's hit angle, because the far hit's angle turns monotonically with the ray's direction about the axis. The corner heights alone do not bound the hit heights, because the distance to the far side can peak between the corner rays. A pixel ray d = Σ w_k d_k, with weights w_k >= 0 that sum to one, passes through a convex combination of the four hits P_k, which lies inside the cylinder and so no farther along the ray than the far hit. When every n_k is positive, the ray also passes through the convex combination of the four plane points e + g d_k / n_k with weights proportional to w_k n_k, and the cylinder lies wholly on the eye's side of the plane, so that point is no nearer than the far hit. The far hit lies between the two points, and its height lies between theirs, which are within the height range. A cylinder that any pixel centre of the cell hits at z <= -2^-10 in eye space is therefore always listed, as a quad is. A hit between the eye and the near plane, possible only for an eye within 1 mm of the surface, is not guaranteed a listing.
 
 A test checks listings in two ways. A layer that the reference finds hit at z <= -2^-10 by any pixel centre of the cell must be listed or dropped. A layer whose separation from the cell's ungrown box exceeds 2 m must not be listed. For a quad, the separation is the distance between its projected polygon and the box. For a cylinder, it is the larger of the box test's separation, which is the gap between the bound and the box along x or y, and, for an eye inside the radius, the range test's separation. The range test's separation is zero when any n_k <= 0. Otherwise it is the larger of the angle separation in radians, which is the gap between the angle range and [-α, α], and the height separation in metres, which is the larger of min(y_k, q_k) - r α / a and -r α / a - max(y_k, q_k) over the four corners. Where e_x^2 + e_z^2 lies within 2^-20 r^2 of the threshold, a test uses the box test's separation alone. Cases between the two checks are not checked.
 
