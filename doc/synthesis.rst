@@ -625,4 +625,4 @@ The results are given in the following table, as measured by ``make equiv-<unit>
      - 420
      - 415
 
-The layout proof passed for every routed unit, so each routed netlist is equal to the netlist that synthesis gave the flow. The synthesis proof passed for the frame control, register file, crossing, AXI read, stream output, slice setup and filter. The filter's proof, which gave no answer in 20 minutes without guidance, passed in 133 s with the inner stages. The grid fetch, lane and blend gave no answer within their budgets. For the blend, eqcheck found no relation between the registers and noted that the registers that the reset leaves unset may need ``unset_registers: chosen_after_reset``, a weaker claim that was not tried. The synthesis proof of the ray generator found a difference at the output ``raygen_lane_tag[16]``, with ``raygen_eye_frame_done`` among the points that differ and the register ``frame_active_q`` and the unreset register ``u_walk.read_frame_end_q`` among the suspects. Whether synthesis or the proof's treatment of registers that the reset leaves unset is at fault has not been found. The synthesis proof of the texel fetch was not run for lack of time.
+The layout proof passed for every routed unit, so each routed netlist is equal to the netlist that synthesis gave the flow. The synthesis proof passed for the frame control, register file, crossing, AXI read, stream output, slice setup and filter. The filter's proof, which gave no answer in 20 minutes without guidance, passed in 133 s with the inner stages. The grid fetch, lane and blend gave no answer within their budgets. For the blend, the equivalence check found no relation between the registers and proposed a weaker claim for the registers that the reset leaves unset, which was not tried. The synthesis proof of the ray generator found a difference at the output ``raygen_lane_tag[16]``, with ``raygen_eye_frame_done`` among the points that differ and the register ``frame_active_q`` and the unreset register ``u_walk.read_frame_end_q`` among the suspects. Whether synthesis or the proof's treatment of registers that the reset leaves unset is at fault has not been found. The synthesis proof of the texel fetch was not run for lack of time.
