@@ -37,8 +37,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - ``make equiv-<unit>`` proved every routed netlist equal to its netlist of synthesis, but the proof from the RTL to that netlist gave no answer for the grid fetch (1,800 s, one output left open), the lane (480 s) and the blend (420 s), and was not run for the texel fetch. The synthesis proof can be cut further at the inner stages that synthesis writes, one job for each stage, or run at reduced parameters. Neither was done.
    * - The synthesis proof of the ray generator finds a difference
      - ``make equiv-slv_raygen`` reports the output ``raygen_lane_tag[16]`` not equivalent between the RTL and the netlist of synthesis, from a reset held for two clocks, with ``frame_active_q`` and the unreset register ``u_walk.read_frame_end_q`` among the suspects. The cause, a fault of synthesis or the proof's treatment of registers that the reset leaves unset, has not been found.
-   * - Lane, ray generator, slice setup, filter and blend laid out before their pipelining landed
-     - Their layout figures (``make layout-<unit>``) are of the versions before the pipelining of the multiply-add, filter and blend, which had not landed. They must be laid out again when it lands.
    * - The binner is not laid out
      - The extended binner synthesizes to 474,119 cells. Its layout (``make layout-slv_binner``) was stopped at the clock tree for lack of time, with 510,968 cells placed at 46% utilization, and the binner changed again after that run began.
    * - Register file macros read with a changed abstract

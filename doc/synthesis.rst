@@ -428,15 +428,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 287
    * - ``slv_cfg_cdc``
-     - 80,107
+     - 79,581
      - 0
-     - 11,410
-     - 895
-     - 51
-     - 1,348
+     - 11,386
+     - 910
+     - 55
+     - 1,376
      - 18
      - 0
-     - 561
+     - 419
    * - ``slv_grid_fetch``
      - 140,273
      - 0
@@ -468,67 +468,67 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 84
    * - ``slv_stream_out``
-     - 11,467
+     - 11,105
      - 45
-     - 14,085
-     - 188
-     - 63
-     - 817
-     - 32
+     - 14,026
+     - 176
+     - 38
+     - 834
+     - 22
      - 0
-     - 173
+     - 273
    * - ``slv_setup``
-     - 31,801
+     - 31,015
      - 12
-     - 6,827
-     - 264
+     - 6,812
+     - 354
      - 52
-     - 1,300
+     - 1,318
+     - 17
+     - 0
+     - 368
+   * - ``slv_raygen``
+     - 32,811
+     - 0
+     - 4,686
+     - 332
+     - 54
+     - 953
+     - 17
+     - 0
+     - 276
+   * - ``slv_lane``
+     - 216,761
+     - 0
+     - 31,217
+     - 62
+     - 25
+     - 962
      - 8
      - 0
-     - 243
-   * - ``slv_raygen``
-     - 32,505
-     - 0
-     - 4,584
-     - 359
-     - 39
-     - 963
-     - 18
-     - 0
-     - 260
-   * - ``slv_lane``
-     - 216,681
-     - 0
-     - 30,861
-     - 41
-     - 30
-     - 958
-     - 10
-     - 0
-     - 1,260
+     - 658
    * - ``slv_filter``
-     - 27,612
+     - 31,285
      - 0
-     - 3,595
-     - 252
-     - 56
-     - 1,313
-     - 18
+     - 4,100
+     - 200
+     - 49
+     - 1,286
+     - 19
      - 0
-     - 204
+     - 357
    * - ``slv_blend``
-     - 19,269
+     - 20,992
      - 0
-     - 2,760
-     - 250
-     - 48
-     - 1,308
+     - 2,967
+     - 282
+     - 46
+     - 1,318
      - 18
      - 0
-     - 220
+     - 268
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (41 ps), and the least hold margin that of the slice setup at the fast corner (8 ps). The binner is not in the table. Its extended version synthesizes to 474,119 cells, and its layout was stopped at the clock tree for lack of time, with 510,968 cells placed at 46% utilization. The lane, ray generator, slice setup, filter and blend were laid out at their versions before the pipelining of the multiply-add, filter and blend, which had not landed. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane at the fast corner (8 ps). The binner is not in the table. Its extended version synthesizes to 474,119 cells, and its layout was stopped at the clock tree for lack of time, with 510,968 cells placed at 46% utilization. The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
 
 
 8. Equivalence
