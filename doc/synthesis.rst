@@ -554,6 +554,8 @@ Every unit in the table met setup and hold at both corners with no router violat
 
 The crossing (``slv_cfg_cdc``), which has both clocks, is proved with the check for pulses on clocks and crossings turned off, so its crossings are covered by the formal proofs and tests of the crossing, not by this proof. Where the reference holds an x (the ray generator's RTL does), the synthesis proof lets it take any value, because synthesis is free to choose it. A planted fault (an AND gate of the routed frame control changed to an OR gate) was found by the layout proof.
 
+The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again at this revision (section 7). Of these, the proofs were run again for the slice setup, stream output and crossing, and both proofs of each passed. The filter's proofs were stopped after 14 minutes without an answer, and those of the lane, ray generator and blend were not run again, so the table gives their results on the earlier netlists.
+
 The results are given in the following table, as measured by ``make equiv-<unit>``, with the time of both proofs together on one or two threads. A proof marked not run was left out for lack of time on the shared machine, and ``make pnr`` counts it as a failure.
 
 .. list-table::
