@@ -91,63 +91,16 @@ module slv_tb_env
   int                         line_frame;
 
   // A synthesized netlist has its build fixed and no parameters left
-`ifdef SLV_TB_NETLIST
-  slv_top u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .pclk           (pclk),
-      .presetn        (presetn),
-      .apb_paddr      (apb_paddr),
-      .apb_psel       (apb_psel),
-      .apb_penable    (apb_penable),
-      .apb_pwrite     (apb_pwrite),
-      .apb_pwdata     (apb_pwdata),
-      .apb_pstrb      (apb_pstrb),
-      .apb_pprot      (apb_pprot),
-      .apb_prdata     (apb_prdata),
-      .apb_pready     (apb_pready),
-      .apb_pslverr    (apb_pslverr),
-      .irq            (irq),
-      .pose_valid     (pose_valid),
-      .pose_ready     (pose_ready),
-      .pose_data      (pose_data),
-      .disp_line_start(disp_line_start),
-      .disp_line_index(disp_line_index),
-      .axi_arid       (axi_arid),
-      .axi_araddr     (axi_araddr),
-      .axi_arlen      (axi_arlen),
-      .axi_arsize     (axi_arsize),
-      .axi_arburst    (axi_arburst),
-      .axi_arlock     (axi_arlock),
-      .axi_arcache    (axi_arcache),
-      .axi_arprot     (axi_arprot),
-      .axi_arqos      (axi_arqos),
-      .axi_arvalid    (axi_arvalid),
-      .axi_arready    (axi_arready),
-      .axi_rid        (axi_rid),
-      .axi_rdata      (axi_rdata),
-      .axi_rresp      (axi_rresp),
-      .axi_rlast      (axi_rlast),
-      .axi_rvalid     (axi_rvalid),
-      .axi_rready     (axi_rready),
-      .left_tdata     (left_tdata),
-      .left_tvalid    (left_tvalid),
-      .left_tready    (left_tready),
-      .left_tuser     (left_tuser),
-      .left_tlast     (left_tlast),
-      .right_tdata    (right_tdata),
-      .right_tvalid   (right_tvalid),
-      .right_tready   (right_tready),
-      .right_tuser    (right_tuser),
-      .right_tlast    (right_tlast)
-  );
-`else
-  slv_top #(
+  slv_top
+`ifndef SLV_TB_NETLIST
+  #(
       .MAX_LAYERS   (MAX_LAYERS),
       .LANES_PER_EYE(LANES_PER_EYE),
       .CACHE_KIB    (CACHE_KIB),
       .MAX_WIDTH    (MAX_WIDTH)
-  ) u_dut (
+  )
+`endif
+  u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .pclk           (pclk),
@@ -196,7 +149,6 @@ module slv_tb_env
       .right_tuser    (right_tuser),
       .right_tlast    (right_tlast)
   );
-`endif
 
   // ---------------------------------------------------------------------------
   // Bus-functional models
