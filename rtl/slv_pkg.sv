@@ -131,17 +131,17 @@ package slv_pkg;
 
   // Interrupt status bits
   typedef enum int unsigned {
-    IRQ_FRAME          = 0,
-    IRQ_LATE_POSE      = 1,
-    IRQ_LATE_SLICE     = 2,
-    IRQ_DROP_LEFT      = 3,
-    IRQ_DROP_RIGHT     = 4,
-    IRQ_UNDERFLOW_LEFT = 5,
-    IRQ_UNDERFLOW_RIGHT= 6,
-    IRQ_AXI_ERROR      = 7,
-    IRQ_TIMING_ERROR   = 8,
-    IRQ_PROTOCOL_ERROR = 9,
-    IRQ_TAKE_DISCARDED = 10
+    IRQ_FRAME           = 0,
+    IRQ_LATE_POSE       = 1,
+    IRQ_LATE_SLICE      = 2,
+    IRQ_DROP_LEFT       = 3,
+    IRQ_DROP_RIGHT      = 4,
+    IRQ_UNDERFLOW_LEFT  = 5,
+    IRQ_UNDERFLOW_RIGHT = 6,
+    IRQ_AXI_ERROR       = 7,
+    IRQ_TIMING_ERROR    = 8,
+    IRQ_PROTOCOL_ERROR  = 9,
+    IRQ_TAKE_DISCARDED  = 10
   } slv_irq_e;
   localparam int unsigned IRQ_BITS = 11;
 
@@ -181,6 +181,10 @@ package slv_pkg;
   localparam int unsigned TABLE_WORDS = 2 * XFORM_WORDS;
   localparam int unsigned TABLE_WORD_W = 5;
 
+  // Cycles from an entry's last word to its binner record in the table, which
+  // forms the layer origin on its own multiply-add (3 FP_FMA_LATENCY + 4)
+  localparam int unsigned TABLE_ORIGIN_LATENCY = 25;
+
   // One transform table entry: the lane matrix and the binner's record
   typedef struct packed {
     slv_mat34_t bound;
@@ -201,41 +205,41 @@ package slv_pkg;
   // Configuration
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    FMT_RGBA8       = 2'd0,
-    FMT_RGBA8_SRGB  = 2'd1,
-    FMT_RGB10A2     = 2'd2,
-    FMT_RESERVED    = 2'd3
+    FMT_RGBA8      = 2'd0,
+    FMT_RGBA8_SRGB = 2'd1,
+    FMT_RGB10A2    = 2'd2,
+    FMT_RESERVED   = 2'd3
   } slv_format_e;
 
   typedef struct packed {
-    logic              enable;
-    logic              cylinder;
-    logic              head_locked;
-    logic [EYES-1:0]   eye_mask;
-    logic              straight_alpha;
-    logic              use_alpha;
-    slv_format_e       format;
-    logic [LEVEL_W-1:0] levels;
+    logic                         enable;
+    logic                         cylinder;
+    logic                         head_locked;
+    logic [EYES-1:0]              eye_mask;
+    logic                         straight_alpha;
+    logic                         use_alpha;
+    slv_format_e                  format;
+    logic [LEVEL_W-1:0]           levels;
     logic signed [LOD_BIAS_W-1:0] lod_bias;
-    slv_pose_t         pose;
-    fp32_t             size_a;
-    fp32_t             size_b;
-    fp32_t             size_c;
-    logic [LINE_ADDR_W-1:0] tex_base;
-    logic [TEX_DIM_W-1:0] tex_width;
-    logic [TEX_DIM_W-1:0] tex_height;
+    slv_pose_t                    pose;
+    fp32_t                        size_a;
+    fp32_t                        size_b;
+    fp32_t                        size_c;
+    logic [LINE_ADDR_W-1:0]       tex_base;
+    logic [TEX_DIM_W-1:0]         tex_width;
+    logic [TEX_DIM_W-1:0]         tex_height;
   } slv_layer_cfg_t;
 
   typedef struct packed {
-    logic [COORD_W-1:0] width;
-    logic [COORD_W-1:0] height;
-    logic [COORD_W-1:0] v_total;
-    logic [7:0]         lead_lines;
-    logic [15:0]        lead_cycles;
-    logic [15:0]        pose_window;
-    logic [PIXEL_W-1:0] background;
+    logic [COORD_W-1:0]               width;
+    logic [COORD_W-1:0]               height;
+    logic [COORD_W-1:0]               v_total;
+    logic [7:0]                       lead_lines;
+    logic [15:0]                      lead_cycles;
+    logic [15:0]                      pose_window;
+    logic [PIXEL_W-1:0]               background;
     logic [EYES-1:0][LINE_ADDR_W-1:0] grid_base;
-    slv_pose_t [EYES-1:0] eye_pose;
+    slv_pose_t [EYES-1:0]             eye_pose;
   } slv_global_cfg_t;
 
   typedef struct packed {
@@ -250,14 +254,14 @@ package slv_pkg;
   // Events into the counters and interrupt status
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic       frame;
-    logic       late_pose;
-    logic       late_slice;
+    logic                 frame;
+    logic                 late_pose;
+    logic                 late_slice;
     logic [EYES-1:0][3:0] drops;
-    logic [EYES-1:0] underflow;
-    logic       axi_error;
-    logic       timing_error;
-    logic       protocol_error;
+    logic [EYES-1:0]      underflow;
+    logic                 axi_error;
+    logic                 timing_error;
+    logic                 protocol_error;
   } slv_events_t;
 
   // ---------------------------------------------------------------------------
@@ -305,26 +309,26 @@ package slv_pkg;
 
   // Lane to texel fetch
   typedef struct packed {
-    logic                     hit;
-    slv_texture_attr_t        attr;
-    logic [RANK_W-1:0]        rank;
-    logic [LEVEL_W-1:0]       level;
-    logic [LINE_ADDR_W-1:0]   line;
-    logic [TILE_ROW_W-1:0]    tiles_per_row;
-    logic [COORD_W-1:0]       x;
-    logic [COORD_W-1:0]       y;
-    logic [FRAC_W-1:0]        frac_x;
-    logic [FRAC_W-1:0]        frac_y;
+    logic                   hit;
+    slv_texture_attr_t      attr;
+    logic [RANK_W-1:0]      rank;
+    logic [LEVEL_W-1:0]     level;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [TILE_ROW_W-1:0]  tiles_per_row;
+    logic [COORD_W-1:0]     x;
+    logic [COORD_W-1:0]     y;
+    logic [FRAC_W-1:0]      frac_x;
+    logic [FRAC_W-1:0]      frac_y;
   } slv_sample_t;
 
   // Texel fetch to filter, texels in the order (x, y), (x+1, y), (x, y+1), (x+1, y+1)
   typedef struct packed {
-    logic                     hit;
-    slv_texture_attr_t        attr;
-    logic [RANK_W-1:0]        rank;
-    logic [FRAC_W-1:0]        frac_x;
-    logic [FRAC_W-1:0]        frac_y;
-    logic [3:0][TEXEL_W-1:0]  texel;
+    logic                    hit;
+    slv_texture_attr_t       attr;
+    logic [RANK_W-1:0]       rank;
+    logic [FRAC_W-1:0]       frac_x;
+    logic [FRAC_W-1:0]       frac_y;
+    logic [3:0][TEXEL_W-1:0] texel;
   } slv_footprint_t;
 
   // Filter to blend, premultiplied linear light
@@ -345,9 +349,7 @@ package slv_pkg;
   } slv_slot_t;
 
   // Read requests on 128-byte lines
-  typedef struct packed {
-    logic [LINE_ADDR_W-1:0] line;
-  } slv_read_req_t;
+  typedef struct packed {logic [LINE_ADDR_W-1:0] line;} slv_read_req_t;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
@@ -379,21 +381,21 @@ package slv_pkg;
 
   // Fields of one lane's sample that travel to the filter
   typedef struct packed {
-    logic                   hit;
-    slv_texture_attr_t      attr;
-    logic [RANK_W-1:0]      rank;
-    logic [FRAC_W-1:0]      frac_x;
-    logic [FRAC_W-1:0]      frac_y;
-    logic [2:0]             column;
-    logic [1:0]             row;
+    logic              hit;
+    slv_texture_attr_t attr;
+    logic [RANK_W-1:0] rank;
+    logic [FRAC_W-1:0] frac_x;
+    logic [FRAC_W-1:0] frac_y;
+    logic [2:0]        column;
+    logic [1:0]        row;
   } slv_fetch_payload_t;
 
   // One lane's sample in the latency FIFO, slots in footprint texel order
   typedef struct packed {
-    slv_fetch_payload_t                 payload;
-    logic                               wait_fill;
-    logic [FETCH_SEQ_W-1:0]             release_needed;
-    logic [3:0][FETCH_SLOT_W-1:0]       slot;
+    slv_fetch_payload_t           payload;
+    logic                         wait_fill;
+    logic [FETCH_SEQ_W-1:0]       release_needed;
+    logic [3:0][FETCH_SLOT_W-1:0] slot;
   } slv_fetch_sample_t;
 
   // Distinct lines of one quad and lane, with the pixels that use each
@@ -405,8 +407,8 @@ package slv_pkg;
 
   // Per-pixel part of one quad and lane
   typedef struct packed {
-    slv_fetch_payload_t [3:0]                  payload;
-    logic [3:0][3:0][FETCH_ENTRY_W-1:0]        texel_entry;
+    slv_fetch_payload_t [3:0]           payload;
+    logic [3:0][3:0][FETCH_ENTRY_W-1:0] texel_entry;
   } slv_fetch_quad_lane_t;
 
   // ---------------------------------------------------------------------------
@@ -465,24 +467,24 @@ package slv_pkg;
 
   // One instruction: y = (+/-a) * b + (+/-c), written to a register, the table or both
   typedef struct packed {
-    logic                     valid;
-    logic                     last;
-    logic [LAYER_W-1:0]       layer;
-    logic                     eye;
-    logic                     a_cfg;
-    logic                     a_neg;
-    logic [SETUP_REG_W-1:0]   a_index;
-    logic                     b_const;
-    logic                     b_alt;
-    logic [SETUP_REG_W-1:0]   b_index;
-    slv_setup_c_kind_e        c_kind;
-    logic                     c_neg;
-    logic [SETUP_REG_W-1:0]   c_index;
-    logic                     reg_write;
-    logic [SETUP_REG_W-1:0]   reg_index;
-    logic                     table_write;
-    logic [TABLE_WORD_W-1:0]  table_word;
-    logic                     eye_done;
+    logic                    valid;
+    logic                    last;
+    logic [LAYER_W-1:0]      layer;
+    logic                    eye;
+    logic                    a_cfg;
+    logic                    a_neg;
+    logic [SETUP_REG_W-1:0]  a_index;
+    logic                    b_const;
+    logic                    b_alt;
+    logic [SETUP_REG_W-1:0]  b_index;
+    slv_setup_c_kind_e       c_kind;
+    logic                    c_neg;
+    logic [SETUP_REG_W-1:0]  c_index;
+    logic                    reg_write;
+    logic [SETUP_REG_W-1:0]  reg_index;
+    logic                    table_write;
+    logic [TABLE_WORD_W-1:0] table_word;
+    logic                    eye_done;
   } slv_setup_instr_t;
   localparam int unsigned SETUP_INSTR_W = $bits(slv_setup_instr_t);
 

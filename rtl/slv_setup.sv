@@ -86,6 +86,7 @@ module slv_setup
   logic                              start_slice;
   logic                              issue;
   logic                              retire_last;
+  logic                              retire_done;
 
   assign start_frame = (state_q == SETUP_IDLE) && frame_setup_frame_start;
   assign start_slice = (state_q == SETUP_IDLE) && !frame_setup_frame_start && frame_setup_slice_start;
@@ -120,7 +121,7 @@ module slv_setup
           end
         end
         SETUP_DRAIN: begin
-          if (retire_last) begin
+          if (retire_done) begin
             state_q <= SETUP_IDLE;
           end
         end
@@ -336,7 +337,38 @@ module slv_setup
   assign setup_eye_slice  = slice_index_q;
   assign setup_eye_bank   = slice_bank_q;
 
-  // Ready follows the eye's last write by a cycle, so a read in that cycle sees it
+  // Ready and done wait until the table has formed the last entry's origin
+  typedef struct packed {
+    logic eye_done;
+    logic eye;
+    logic retire;
+  } completion_t;
+
+  completion_t completion_now;
+  completion_t completion_late;
+  logic        completion_late_valid;
+
+  assign completion_now = '{
+          eye_done: table_eye_done_q,
+          eye: table_eye_done_q && setup_table_eye,
+          retire: retire_last_q
+      };
+
+  slv_delay #(
+      .WIDTH  ($bits(completion_t)),
+      .LATENCY(TABLE_ORIGIN_LATENCY)
+  ) u_completion (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (table_eye_done_q || retire_last_q),
+      .in_data  (completion_now),
+      .out_valid(completion_late_valid),
+      .out_data (completion_late)
+  );
+
+  assign retire_done = completion_late_valid && completion_late.retire;
+
+  // Ready follows the record's write by a cycle, so a read in that cycle sees it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setup_eye_ready        <= '0;
@@ -344,10 +376,10 @@ module slv_setup
       setup_frame_frame_done <= 1'b0;
     end else begin
       setup_eye_ready        <= '0;
-      setup_frame_slice_done <= retire_last_q && program_slice_q;
-      setup_frame_frame_done <= retire_last_q && !program_slice_q;
-      if (table_eye_done_q) begin
-        setup_eye_ready[setup_table_eye] <= 1'b1;
+      setup_frame_slice_done <= retire_done && program_slice_q;
+      setup_frame_frame_done <= retire_done && !program_slice_q;
+      if (completion_late_valid && completion_late.eye_done) begin
+        setup_eye_ready[completion_late.eye] <= 1'b1;
       end
     end
   end

@@ -297,7 +297,7 @@ def slice_program(layers):
                 program.fma(acc + "b", reg(rotation[1][i]), reg(x_translation[1], alt=True),
                             reg(acc + "a"), **kw)
                 program.fma(eye_t[i], reg(rotation[2][i]), reg(x_translation[2], alt=True),
-                            reg(acc + "b"), **kw)
+                            reg(acc + "b"), word=12 + 4 * i + 3, **kw)
 
             # Scaled transform for the lanes
             for i in range(3):
@@ -306,23 +306,13 @@ def slice_program(layers):
                                 word=4 * i + j, **kw)
                 addend = reg(offset[i]) if i < 2 else const("ZERO")
                 program.fma(None, reg(scale[i]), reg(eye_t[i]), addend, word=4 * i + 3, **kw)
-
-            # Layer origin in eye space
-            for r in range(3):
-                acc = f"{tag}.org{r}"
-                program.fma(acc + "a", reg(unscaled[0][r], neg=True), reg(eye_t[0]),
-                            const("ZERO"), **kw)
-                program.fma(acc + "b", reg(unscaled[1][r], neg=True), reg(eye_t[1]),
-                            reg(acc + "a"), **kw)
-                program.fma(None, reg(unscaled[2][r], neg=True), reg(eye_t[2]),
-                            reg(acc + "b"), word=12 + 4 * r + 3, **kw)
     return program
 
 
 # -----------------------------------------------------------------------------
 # List scheduling and register allocation
 # -----------------------------------------------------------------------------
-def schedule(program, latency, fixed, temp_base, reg_limit):
+def schedule(program, latency, fixed, temp_base, reg_limit, origin_latency):
     producer = {}
     for op in program.ops:
         if op.dest is not None:
@@ -406,6 +396,16 @@ def schedule(program, latency, fixed, temp_base, reg_limit):
             if len({op.layer for op in entry}) != 1 or len({op.word for op in entry}) != TABLE_WORDS:
                 raise SystemExit("table entries of one eye are not written one at a time")
 
+    # The table forms each entry's origin after its last word, which takes
+    # TABLE_ORIGIN_LATENCY cycles before the next entry of that eye may end.
+    for eye in range(EYES):
+        ends = [op.issue for op in slots if op is not None and op.word is not None and op.eye == eye]
+        ends = ends[TABLE_WORDS - 1::TABLE_WORDS]
+        for first, second in zip(ends, ends[1:]):
+            if second - first < origin_latency:
+                raise SystemExit(f"entries of eye {eye} end {second - first} cycles apart, "
+                                 f"the table needs {origin_latency}")
+
     # Markers: the last table write of each eye, the last operation
     for eye in range(EYES):
         writes = [op for op in slots if op is not None and op.word is not None and op.eye == eye]
@@ -474,13 +474,13 @@ def encode(op, producer_regs, fixed):
     return word
 
 
-def build(layers, latency, reg_limit):
+def build(layers, latency, reg_limit, origin_latency):
     fixed = fixed_registers(layers)
     temp_base = LAYER_BASE + LAYER_WORDS * layers
     results = {}
     for name, maker in (("frame", frame_program), ("slice", slice_program)):
         program = maker(layers)
-        slots, used = schedule(program, latency, fixed, temp_base, reg_limit)
+        slots, used = schedule(program, latency, fixed, temp_base, reg_limit, origin_latency)
         producer_regs = {op.dest: op.reg for op in program.ops if op.dest is not None}
         words = [encode(op, producer_regs, fixed) for op in slots]
         results[name] = (words, len(program.ops), used)
@@ -598,10 +598,11 @@ def main():
     fma_latency = package_int("FP_FMA_LATENCY")
     stages = package_int("SETUP_OPERAND_STAGES")
     latency = stages + fma_latency + 1
+    origin_latency = package_int("TABLE_ORIGIN_LATENCY")
 
     results_by_layers = {}
     for layers in LAYER_RANGE:
-        results = build(layers, latency, register_depth(layers))
+        results = build(layers, latency, register_depth(layers), origin_latency)
         results_by_layers[layers] = results
         frame_words, frame_ops, frame_regs = results["frame"]
         slice_words, slice_ops, slice_regs = results["slice"]

@@ -351,6 +351,7 @@ module tb_setup;
   int unsigned frame_cycles = 0;
   int unsigned slice_cycles = 0;
   int unsigned left_cycles = 0;
+  int unsigned right_cycles = 0;
 
   task automatic run_frame();
     int unsigned start;
@@ -378,7 +379,8 @@ module tb_setup;
     while (!slice_done) @(negedge clk);
     slice_cycles = cycle - start;
     @(negedge clk);
-    left_cycles = ready_cycle[0] - start;
+    left_cycles  = ready_cycle[0] - start;
+    right_cycles = ready_cycle[1] - start;
     for (int eye = 0; eye < EYES; eye++) begin
       if (!eye_seen[eye]) begin
         errors++;
@@ -485,8 +487,8 @@ module tb_setup;
     end
 
     $display(
-        "tb_setup: MAX_LAYERS %0d, per-frame program %0d cycles, slice %0d cycles, left eye ready after %0d",
-        MAX_LAYERS, frame_worst, latency_all, left_cycles);
+        "tb_setup: MAX_LAYERS %0d, per-frame program %0d cycles, slice %0d cycles, eyes ready after %0d and %0d",
+        MAX_LAYERS, frame_worst, latency_all, left_cycles, right_cycles);
     $display("tb_setup: worst error %.3g of the row's largest element", worst_error);
     if (errors == 0) $display("PASS tb_setup");
     else $display("FAIL tb_setup: %0d errors", errors);
