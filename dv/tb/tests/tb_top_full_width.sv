@@ -175,16 +175,14 @@ module tb_top_full_width #(
   task automatic report_timeline();
     for (int k = 0; k < SLICES; k++) begin
       for (int e = 0; e < EYES; e++) begin
-        $display("FIGURE slice %0d rows %0d to %0d, %s eye, cycles from boundary: transforms %s, first cell %s, first pixel %s, first row pair %s (%0d of %0d pixels), first slot %s, bus occupancy to the row pair %0.1f%%, late slots %0d",
-                 k, FIRST_ROW + 32 * k, FIRST_ROW + 32 * k + 31, e == 0 ? "left" : "right",
-                 since(written_cycle[e][k], boundary_cycle[k]),
-                 since(listed_cycle[e][k], boundary_cycle[k]),
-                 since(pixel_cycle[e][k], boundary_cycle[k]),
-                 since(pair_cycle[e][k], boundary_cycle[k]), pair_pixels[e][k], 2 * WIDTH,
-                 since(slot_cycle[k], boundary_cycle[k]),
-                 (pair_cycle[e][k] > boundary_cycle[k]) ?
-                     100.0 * pair_beats[e][k] / (pair_cycle[e][k] - boundary_cycle[k]) : 0.0,
-                 late_slots[e][k]);
+        $display(
+            "FIGURE slice %0d rows %0d to %0d, %s eye, cycles from boundary: transforms %s, first cell %s, first pixel %s, first row pair %s (%0d of %0d pixels), first slot %s, bus occupancy to the row pair %0.1f%%, late slots %0d",
+            k, FIRST_ROW + 32 * k, FIRST_ROW + 32 * k + 31, e == 0 ? "left" : "right", since(
+            written_cycle[e][k], boundary_cycle[k]), since(listed_cycle[e][k], boundary_cycle[k]),
+            since(pixel_cycle[e][k], boundary_cycle[k]), since(pair_cycle[e][k], boundary_cycle[k]
+            ), pair_pixels[e][k], 2 * WIDTH, since(slot_cycle[k], boundary_cycle[k]),
+            (pair_cycle[e][k] > boundary_cycle[k]) ? 100.0 * pair_beats[e][k] / (pair_cycle[e][k] - boundary_cycle[k]) : 0.0,
+            late_slots[e][k]);
       end
     end
   endtask
