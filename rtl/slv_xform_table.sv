@@ -104,7 +104,9 @@ module slv_xform_table
       record_q     <= entry_words[TABLE_WORDS-1:XFORM_WORDS];
       record_row_q <= entry_row;
     end else if (result_valid && result_tag.step == LAST_STEP) begin
-      record_q[result_tag.row][3] <= origin_y;
+      for (int row = 0; row < ORIGIN_ROWS; row++) begin
+        if (result_tag.row == 2'(row)) record_q[row][3] <= origin_y;
+      end
     end
   end
 
@@ -135,11 +137,16 @@ module slv_xform_table
     end
   end
 
-  // o_r = -B[r][2] t_2 + (-B[r][1] t_1 + (-B[r][0] t_0))
+  // o_r = -B[r][2] t_2 + (-B[r][1] t_1 + (-B[r][0] t_0)), read through a
+  // fourth row of zeros so that every tag value selects a word
+  fp32_t [3:0][3:0] record_rows;
+
+  assign record_rows = {{4{FP32_ZERO}}, record_q};
   assign origin_a = {
-    ~record_q[issue_tag.row][issue_tag.step][31], record_q[issue_tag.row][issue_tag.step][30:0]
+    ~record_rows[issue_tag.row][issue_tag.step][31],
+    record_rows[issue_tag.row][issue_tag.step][30:0]
   };
-  assign origin_b = record_q[issue_tag.step][3];
+  assign origin_b = record_rows[issue_tag.step][3];
   assign origin_c = (issue_tag.step == 2'd0) ? FP32_ZERO : origin_y;
 
   slv_fp_fma u_origin_fma (
