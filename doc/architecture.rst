@@ -35,7 +35,7 @@ The units and their instance counts are listed in the following table.
    * - Transform table
      - slv_xform_table
      - 2
-     - Two banks of per-layer transforms per eye
+     - Two banks of per-layer transforms per eye, forms the binner's layer origin
    * - Grid fetch
      - slv_grid_fetch
      - 1
@@ -99,17 +99,19 @@ The design point is a 2,000 x 1,950 total display at a 351 MHz pixel clock again
    * - Head start of the first row pair
      - 1,515 cycles
 
-The pose-to-pixel budget at MAX_LAYERS 16 is 1,938 cycles of setup as measured (``make test-setup_layers16``), 200 to the first cell list, 700 of pipeline including one cold miss, and the 1,515-cycle head start. The lead must therefore be at least 4,352 cycles (section 8.4 of the specification), and a lead of 4,500 cycles with a pose window of up to 500 cycles keeps the figure within 5,000 cycles.
+The pose-to-pixel budget at MAX_LAYERS 16 is 1,675 cycles of setup as measured (``make test-setup_layers16``), 200 to the first cell list, 700 of pipeline including one cold miss, and the 1,515-cycle head start. The lead must therefore be at least 4,089 cycles (section 8.4 of the specification), and a lead of 4,500 cycles with a pose window of up to 500 cycles keeps the figure within 5,000 cycles. The head start holds for a row pair produced at one pixel per clock. At full width the first row pair of a slice misses on most lines and takes up to 4,794 cycles (``make test-top_full_width``), and the eye written last keeps its slots only because the read master serves its lanes first for 6,144 cycles after its transforms are written (section 7). The eye written first has about 800 cycles more lead and gives up bus share in that window.
 
 4. Slice Setup
 ==============
 
 The setup owns one FP32 fused multiply-add and a program held in a constant table, which a committed generator schedules so that independent operations of different layers hide the adder's latency. Per frame, it converts each layer's quaternion to a matrix, inverts the layer pose and folds the texture scale into the rows. Per slice, it forms world-from-eye for both eyes and composes a layer-from-eye matrix for every world-locked layer and eye. The program always runs the full MAX_LAYERS schedule, so its latency does not depend on the number of enabled layers. Each eye's entries are written as a group, left eye first, so the left binner starts about halfway through.
 
+The binner's record holds the layer's axes and origin in eye space. The origin, o = -B t with B the axes and t the layer-from-eye translation, is needed by the binner alone, so the setup writes t in its place and the transform table forms o on a multiply-add of its own while it stores the entry. Three chains of three steps take 25 cycles after the entry's last word, and the generator checks that entries of one eye end at least that far apart. This takes 9 of 57 operations per layer and eye out of the program and brings the right eye's transforms from 1,938 to 1,675 cycles. The scaled transform of the lanes stays on the setup's multiply-add, so the whole layer-from-eye composition is done there.
+
 5. Cell Binning
 ===============
 
-Each eye has a binner that lists, for every 32 x 32 cell of a slice, the layers that can cover a pixel centre of the cell, by the rule of section 10 of the interface specification. It reads the binner's record of each transform table entry, which holds the layer's axes and origin in eye space in metres, and the grid's corner tangent pairs.
+Each eye has a binner that lists, for every 32 x 32 cell of a slice, the layers that can cover a pixel centre of the cell, by the rule of section 10 of the interface specification. It reads the binner's record of each transform table entry, which holds the layer's axes and origin in eye space in metres (section 4), and the grid's corner tangent pairs.
 
 At the start of a slice every visible layer passes once through a preparation pipeline, one corner phase per clock and four phases per layer. A quad's phase takes two neighbouring corners. It forms the plane through the eye and their edge, projects the first corner and clips the edge at the near plane. A cylinder's phase takes one vertical edge of the box around its arc, both of its corners. It projects both corners and clips the vertical edge, the bottom and top edges to the previous phase's corners and, in the last phase, those back to phase 0, so the twelve edges of the box are clipped over the four phases. The record keeps the bounding box of the projected points and up to five half-planes, in fixed point with 18 fraction bits.
 
@@ -158,6 +160,8 @@ The fill and release protocol and the tag pipeline are model-checked (``make mod
 - A compare-stage hit on the line that the allocating stage evicts in the same cycle must become a miss, in addition to the bypass that turns a miss into a hit for a line allocated ahead.
 
 The caches are invalidated at each take point once the previous frame's samples and fills have drained, so an image rewritten in memory between frames is read again.
+
+The lanes' fills and the grid fetch share one AXI4 read master and are served round robin. For 6,144 cycles after an eye's transforms are written, a waiting lane of that eye goes ahead of every lane of the other eye, while the grid fetch keeps its turn. The right eye is written about 800 cycles after the left, and the first row pair of a slice misses on most lines at full width, so without this the right eye's first row ends after its slots. The window covers that row pair with margin, and the other eye is held back only while the favoured eye asks.
 
 8. Level Selection
 ==================

@@ -457,7 +457,7 @@ The time from the latched handshake to the first pixel slot of its slice is at m
 
 Setup for slice k writes transform bank k mod 2. It starts at the boundary if that bank is free, which is when both eyes have finished slice k - 2. Otherwise it starts when the bank frees and uses the newest slice pose, and the boundary counts one late slice. At most one setup waits. A boundary that passes while a setup is already waiting also counts one late slice and is otherwise ignored.
 
-The setup runs the full program of the build's MAX_LAYERS whatever the number of enabled layers, and writes the left eye's transforms before the right eye's. Its time from start to the last transform of each eye was measured by the make targets in the following table.
+The setup runs the full program of the build's MAX_LAYERS whatever the number of enabled layers, and writes the left eye's transforms before the right eye's. For each layer and eye it writes the scaled layer-from-eye transform used by the lanes, and the unscaled rotation and translation used by the binner. The transform table forms the layer origin in eye space from the latter as it stores the entry, which takes 25 cycles after the entry's last word. An eye counts as written when its last entry is stored. The time from the setup's start to that point for each eye was measured by the make targets in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -467,12 +467,12 @@ The setup runs the full program of the build's MAX_LAYERS whatever the number of
      - Both eyes written (cycles)
      - Make target
    * - 16
-     - 990
-     - 1,938
+     - 871
+     - 1,675
      - ``make test-setup_layers16``
    * - 4
-     - 306
-     - 570
+     - 295
+     - 523
      - ``make test-setup_layers4``
 
 The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start of its slice's first line, must cover the setup, the binner's first cell list, the pixel pipeline and the head start of the first row pair. The terms for MAX_LAYERS 16 and a display 1,920 pixels wide whose active line lasts 2,325 core cycles are given in the following table.
@@ -484,7 +484,7 @@ The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start 
      - Cycles
      - Source
    * - Setup, both eyes written
-     - 1,938
+     - 1,675
      - Measured (``make test-setup_layers16``)
    * - First cell list after the transforms
      - 199
@@ -496,10 +496,12 @@ The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start 
      - 1,515
      - Derived
    * - Lead, at least
-     - 4,352
+     - 4,089
      -
 
-With this lead, a pose window of up to 648 cycles keeps the handshake-to-pixel time of section 8.3 within 5,000 cycles.
+With this lead, a pose window of up to 911 cycles keeps the handshake-to-pixel time of section 8.3 within 5,000 cycles.
+
+The head start assumes that the first row pair is produced at one pixel per clock. Where the row pair misses the texel caches on most of its lines, it is produced more slowly and needs a longer head start. In ``make test-top_full_width`` (1,920 pixels wide, a wall and a translucent panel) without the read master's eye priority of section 12, the first row pair took 4,343 to 4,794 cycles from its first pixel, and the first pixel came 303 to 571 cycles after the first cell list. With it, the eye written last ends its first row pair in time at a lead of 4,500 cycles.
 
 9. Geometry
 ===========
@@ -615,7 +617,7 @@ A test accepts a channel within 1 LSB of the reference for at least 99.9% of pix
 
 Every read is one 128-byte line, an INCR burst of four 32-byte beats: ARLEN 3, ARSIZE 5, ARBURST 1, ARLOCK 0, ARCACHE 0b0011, ARPROT 0, ARQOS 0, and ARADDR 128-byte aligned, so a burst never crosses 4 KB. Beat b carries bytes 32 b to 32 b + 31 of the line.
 
-The ID names the requester: lanes 0 to 3 of the left eye use IDs 0 to 3, lanes of the right eye use IDs 4 to 7, and the grid fetch uses ID 8. Reads of one ID must return in order, and reads of different IDs may return in any order with their beats interleaved. At most 128 reads are outstanding. Requesters are served round robin.
+The ID names the requester: lanes 0 to 3 of the left eye use IDs 0 to 3, lanes of the right eye use IDs 4 to 7, and the grid fetch uses ID 8. Reads of one ID must return in order, and reads of different IDs may return in any order with their beats interleaved. At most 128 reads are outstanding. Requesters are served round robin, except that for 6,144 cycles after an eye's transforms are written (section 8.4) a waiting lane of that eye is served before any lane of the other eye. The grid fetch stays in the round robin.
 
 ``axi_rready`` is registered. It rises at the first clock edge after ``rst_n`` is released and then stays high. A read whose response is SLVERR or DECERR on any beat completes with all texels of its line zero, counts once in AXI_ERRORS and raises AXI_ERROR. Such a line is never hit again, so a later sample of it reads memory again. A zero texel is transparent black, which an opaque layer shows as black. An R beat whose ID has no read outstanding is discarded and counted in PROTOCOL_ERRORS.
 

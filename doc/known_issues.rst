@@ -18,7 +18,9 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
      - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, with slow memory and read backpressure, give 4 underflow cycles against a target of 0. The first row pair of the frame misses its slots from about pixel (65, 0), and the rest of the frame shows the background (130,162 slots), because the engine is no faster than the bus and late pixels are discarded. The scene reads 20.45 bytes per pixel, about 1.7 times the texels in view, so the bus is 87.0% occupied over the frame and 90.2% over rows 0 to 31, with 128 reads outstanding, while the memory model leaves R idle on 10% of cycles. Without read backpressure (plusargs ``+r_gap=0 +ar_stall=0``) the scene reads 22.67 bytes per pixel at 96.5% occupancy and the first row pair is late in the same way. The architecture's budget puts this density at about 80% of the bus. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
-     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses the last slots of the first row of slices that meet the panel, between rows 576 and 1,280 (the first near pixel (1757, 576)). That gives 32 underflow cycles and 5,095 background slots against a target of 0. The left eye has none. The likely cause is the head start. The right eye's transforms are written after the left eye's, and the slice setup takes 1,938 cycles, so the right eye starts its first row pair with little more than the 1,515-cycle head start, and the first misses on the panel's lines take the rest. With the lead at 4,800 cycles and a pose window of 200, a run before the binner's two-stage edge products still gave 8 underflow cycles in the right eye, against 30 at the 4,500-cycle lead. Every produced pixel was within 1 LSB of the model.
+     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye missed the last slots of the first row of slices that meet the panel, between rows 576 and 1,280 (the first near pixel (1757, 576)), with 32 underflow cycles and 5,095 background slots against a target of 0, and the left eye had none. Every produced pixel was within 1 LSB of the model. That run predates the origin formed by the transform table and the read master's eye priority, which cleared the same fault in ``make test-top_full_width`` (rows 576 to 703 of the same scene). The full-size run needs about 7 GB and was not repeated, because the machine had 1 GB free when it was due, so the test stays a known failure.
+   * - The eye written last keeps little margin at full width (``make test-top_full_width``)
+     - The test passes, but the right eye's first row pair ends 12 to 250 cycles before the slot of its first row's last pixel, and the left eye's 266 to 765 cycles before it. The first row pair of a slice misses on most lines and is produced at 0.80 to 0.88 pixels per clock, so the lead's head start of 1,515 cycles (interface specification, section 8.4) holds only with the read master's priority for the eye written last.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
      - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because one top-level build under coverage generates about 330 MB of C++ and took 431 s of processor time (``top_quad_world``, whose run then took 66 s). The 37 top-level tests need 33 builds, about four hours of processor time in all. ``make coverage-full`` runs the whole suite, and it was not run. The figures of the CI set are given in ``doc/test_plan.rst``.
    * - One mutant is waived (``make mutants``)

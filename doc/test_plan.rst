@@ -213,6 +213,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Five overlapping translucent panels
      - Lowest layer dropped where five are listed, drops counted, no hang
      - Use case 4, R6
+   * - top_full_width
+     - The scene of top_full_frame on rows 576 to 703 of the full-size frame, shown as a 1920 x 128 display with V_TOTAL 140, the same lead, pose window and memory
+     - Zero underflow cycles and every pixel against the model, with the time from each slice's boundary to each eye's transforms, first cell, first pixel and whole first row pair, and the bus occupancy up to it
+     - Full-size frame, use case 2 at full width, V3
    * - top_lod_clamp
      - A panel at about seven pixels per texel, and a far panel with three levels
      - Level clamped at both ends, a line pinned by many quads
