@@ -52,8 +52,13 @@ module slv_fetch_tag
   localparam int unsigned SLOT_W = $clog2(SLICE_LINES);
   localparam int unsigned GROUP = 16;
   localparam int unsigned GROUPS = (SLICE_LINES + GROUP - 1) / GROUP;
+  localparam int unsigned AGE_W = 3;
+  localparam int unsigned AGES = 2 ** AGE_W;
+  localparam int unsigned AGE_TICK = (SLICE_LINES / AGES > 1) ? SLICE_LINES / AGES : 1;
+  localparam int unsigned TICK_W = (AGE_TICK > 1) ? $clog2(AGE_TICK) : 1;
 
   typedef logic [SLICE_LINES-1:0] line_set_t;
+  typedef logic [SLICE_LINES-1:0][AGE_W-1:0] line_ages_t;
 
   // Lowest set bit, found per group of 16 lines to keep the tree shallow
   function automatic logic [SLOT_W:0] first_set(input line_set_t lines);
@@ -83,6 +88,29 @@ module slv_fetch_tag
     return {group_any != '0, SLOT_W'(group_index + bit_index)};
   endfunction
 
+  // Lowest line of the oldest age present in the set
+  function automatic logic [SLOT_W:0] oldest_first(input line_set_t lines, input line_ages_t ages);
+    logic      [ AGES-1:0] age_any;
+    logic      [AGE_W-1:0] oldest;
+    line_set_t             chosen;
+    for (int age = 0; age < AGES; age++) begin
+      age_any[age] = 1'b0;
+      for (int line = 0; line < SLICE_LINES; line++) begin
+        age_any[age] = age_any[age] | (lines[line] && (ages[line] == AGE_W'(age)));
+      end
+    end
+    oldest = '0;
+    for (int age = 0; age < AGES; age++) begin
+      if (age_any[age]) begin
+        oldest = AGE_W'(age);
+      end
+    end
+    for (int line = 0; line < SLICE_LINES; line++) begin
+      chosen[line] = lines[line] && (ages[line] == oldest);
+    end
+    return first_set(chosen);
+  endfunction
+
   function automatic logic [SLOT_W-1:0] encode(input line_set_t lines);
     logic [SLOT_W-1:0] index;
     index = '0;
@@ -97,17 +125,19 @@ module slv_fetch_tag
   // ---------------------------------------------------------------------------
   // Line state
   // ---------------------------------------------------------------------------
-  logic      [SLICE_LINES-1:0][  LINE_ADDR_W-1:0] tag_q;
-  line_set_t                                      valid_q;
-  line_set_t                                      inflight_q;
-  line_set_t                                      zero_q;
-  logic      [SLICE_LINES-1:0][  FETCH_SEQ_W-1:0] needed_q;
-  logic      [SLICE_LINES-1:0][FETCH_COUNT_W-1:0] count_q;
-  logic      [     SLOT_W-1:0]                    victim_q;
-  logic                                           victim_valid_q;
-  logic      [FETCH_SEQ_W-1:0]                    alloc_count_q;
-  logic      [FETCH_SEQ_W-1:0]                    release_count_q;
-  logic                                           advance;
+  logic       [SLICE_LINES-1:0][  LINE_ADDR_W-1:0] tag_q;
+  line_set_t                                       valid_q;
+  line_set_t                                       inflight_q;
+  line_set_t                                       zero_q;
+  line_ages_t                                      age_q;
+  logic       [     TICK_W-1:0]                    tick_count_q;
+  logic       [SLICE_LINES-1:0][  FETCH_SEQ_W-1:0] needed_q;
+  logic       [SLICE_LINES-1:0][FETCH_COUNT_W-1:0] count_q;
+  logic       [     SLOT_W-1:0]                    victim_q;
+  logic                                            victim_valid_q;
+  logic       [FETCH_SEQ_W-1:0]                    alloc_count_q;
+  logic       [FETCH_SEQ_W-1:0]                    release_count_q;
+  logic                                            advance;
 
   assign advance = issue_tag_advance;
 
@@ -216,11 +246,15 @@ module slv_fetch_tag
   // ---------------------------------------------------------------------------
   // Victim preselection
   // ---------------------------------------------------------------------------
+  // The victim is the free line that has gone longest without a lookup. Age is
+  // counted in fills, one step per AGE_TICK fills, and saturates, so a slice
+  // that only hits keeps its order.
   line_set_t            free_lines;
   line_set_t            touched_lines;
   line_set_t            victim_lines;
   logic      [SLOT_W:0] first_untouched;
   logic      [SLOT_W:0] first_other;
+  logic                 age_tick;
 
   always_comb begin
     victim_lines = '0;
@@ -231,8 +265,8 @@ module slv_fetch_tag
   end
 
   assign touched_lines   = (lookup_s2 && hit) ? hit_lines : '0;
-  assign first_untouched = first_set(free_lines & ~touched_lines);
-  assign first_other     = first_set(free_lines & ~victim_lines);
+  assign first_untouched = oldest_first(free_lines & ~touched_lines, age_q);
+  assign first_other     = oldest_first(free_lines & ~victim_lines, age_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,6 +275,17 @@ module slv_fetch_tag
     end else begin
       victim_valid_q <= alloc ? first_other[SLOT_W] : first_untouched[SLOT_W];
       victim_q       <= alloc ? first_other[SLOT_W-1:0] : first_untouched[SLOT_W-1:0];
+    end
+  end
+
+  // Age step every AGE_TICK fills
+  assign age_tick = alloc && (tick_count_q == TICK_W'(AGE_TICK - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_count_q <= '0;
+    end else if (alloc) begin
+      tick_count_q <= age_tick ? '0 : tick_count_q + TICK_W'(1);
     end
   end
 
@@ -307,6 +352,14 @@ module slv_fetch_tag
         count_q[line] <= '0;
       end else if (touch || drop_lines[line]) begin
         count_q[line] <= count_q[line] + count_add - FETCH_COUNT_W'(drop_lines[line]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q[line] <= '0;
+      end else if (touch || (age_tick && (age_q[line] != AGE_W'(AGES - 1)))) begin
+        age_q[line] <= touch ? '0 : age_q[line] + AGE_W'(1);
       end
     end
   end

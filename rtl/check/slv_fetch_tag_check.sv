@@ -6,7 +6,8 @@ module slv_fetch_tag_check
   import slv_pkg::*;
 #(
     parameter int unsigned SLICE_LINES = 64,
-    parameter int unsigned SLOT_W = 6
+    parameter int unsigned SLOT_W = 6,
+    parameter int unsigned AGE_W = 3
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -28,6 +29,7 @@ module slv_fetch_tag_check
     input logic [  SLICE_LINES-1:0]                    inflight_q,
     input logic [  SLICE_LINES-1:0]                    drop_lines,
     input logic [  SLICE_LINES-1:0][FETCH_COUNT_W-1:0] count_q,
+    input logic [  SLICE_LINES-1:0][        AGE_W-1:0] age_q,
     input logic [              2:0]                    uses,
     input logic                                        tag_quad_valid_s3,
     input logic [ FETCH_SLOT_W-1:0]                    tag_quad_slot_s3,
@@ -258,6 +260,74 @@ module slv_fetch_tag_check
   else $error("%m: tags dropped under a lookup");
 
   // ---------------------------------------------------------------------------
+  // Victim order
+  // ---------------------------------------------------------------------------
+  // Lines that may become the victim, taken one cycle before the victim
+  // register shows its choice, with their ages and the oldest of them
+  logic [SLICE_LINES-1:0]            candidate;
+  logic [      AGE_W-1:0]            candidate_oldest;
+  logic [SLICE_LINES-1:0]            candidate_q;
+  logic [SLICE_LINES-1:0][AGE_W-1:0] candidate_age_q;
+  logic [      AGE_W-1:0]            candidate_oldest_q;
+  logic                              victim_order_ok;
+
+  always_comb begin
+    candidate_oldest = '0;
+    for (int line = 0; line < SLICE_LINES; line++) begin
+      candidate[line] = (count_q[line] == '0) && !inflight_q[line] &&
+          !(alloc ? (32'(victim_q) == line) : (lookup_s2 && hit_lines[line]));
+      if (candidate[line] && (age_q[line] > candidate_oldest)) begin
+        candidate_oldest = age_q[line];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_q        <= '0;
+      candidate_age_q    <= '0;
+      candidate_oldest_q <= '0;
+    end else begin
+      candidate_q        <= candidate;
+      candidate_age_q    <= age_q;
+      candidate_oldest_q <= candidate_oldest;
+    end
+  end
+
+  // The victim is the lowest line of the oldest age, or none is ready
+  always_comb begin
+    victim_order_ok = candidate_q[victim_q] && (candidate_age_q[victim_q] == candidate_oldest_q);
+    for (int line = 0; line < SLICE_LINES; line++) begin
+      if ((line < 32'(victim_q)) && candidate_q[line] &&
+          (candidate_age_q[line] == candidate_oldest_q)) begin
+        victim_order_ok = 1'b0;
+      end
+    end
+  end
+
+  a_victim_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) victim_valid_q |-> victim_order_ok)
+  else $error("%m: victim %0d is not the lowest free line of the oldest age", victim_q);
+
+  a_victim_none :
+  assert property (@(posedge clk) disable iff (!rst_n) !victim_valid_q |-> (candidate_q == '0))
+  else $error("%m: no victim while a line was free");
+
+  a_age_touched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_quad_valid_s3 |-> (age_q[tag_quad_slot_s3[SLOT_W-1:0]] == '0))
+  else $error("%m: line %0d looked up and not made youngest", $sampled(tag_quad_slot_s3));
+
+  for (genvar line = 0; line < SLICE_LINES; line++) begin : g_age
+    a_age_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (age_q[line] == '0) || (age_q[line] == candidate_age_q[line]) ||
+        ((age_q[line] == candidate_age_q[line] + AGE_W'(1)) && (candidate_age_q[line] != '1)))
+    else
+      $error("%m: age of line %0d moved from %0d to %0d", line, candidate_age_q[line], age_q[line]);
+  end
+
+  // ---------------------------------------------------------------------------
   // Fills are released exactly once and in allocation order
   // ---------------------------------------------------------------------------
   a_release_in_flight :
@@ -442,7 +512,8 @@ endmodule
 
 bind slv_fetch_tag slv_fetch_tag_check #(
     .SLICE_LINES(SLICE_LINES),
-    .SLOT_W     (SLOT_W)
+    .SLOT_W     (SLOT_W),
+    .AGE_W      (AGE_W)
 ) u_fetch_tag_check (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -464,6 +535,7 @@ bind slv_fetch_tag slv_fetch_tag_check #(
     .inflight_q            (inflight_q),
     .drop_lines            (drop_lines),
     .count_q               (count_q),
+    .age_q                 (age_q),
     .uses                  (uses),
     .tag_quad_valid_s3     (tag_quad_valid_s3),
     .tag_quad_slot_s3      (tag_quad_slot_s3),
