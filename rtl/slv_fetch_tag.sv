@@ -250,7 +250,6 @@ module slv_fetch_tag
   // counted in fills, one step per AGE_TICK fills, and saturates, so a slice
   // that only hits keeps its order.
   line_set_t            free_lines;
-  line_set_t            touched_lines;
   line_set_t            victim_lines;
   logic      [SLOT_W:0] first_untouched;
   logic      [SLOT_W:0] first_other;
@@ -264,8 +263,9 @@ module slv_fetch_tag
     end
   end
 
-  assign touched_lines   = (lookup_s2 && hit) ? hit_lines : '0;
-  assign first_untouched = oldest_first(free_lines & ~touched_lines, age_q);
+  // A line hit in stage 2 is skipped even while the stage is held, so that
+  // the advance stays out of the age comparison.
+  assign first_untouched = oldest_first(free_lines & ~hit_lines, age_q);
   assign first_other     = oldest_first(free_lines & ~victim_lines, age_q);
 
   always_ff @(posedge clk or negedge rst_n) begin

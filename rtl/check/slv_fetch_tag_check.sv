@@ -275,7 +275,7 @@ module slv_fetch_tag_check
     candidate_oldest = '0;
     for (int line = 0; line < SLICE_LINES; line++) begin
       candidate[line] = (count_q[line] == '0) && !inflight_q[line] &&
-          !(alloc ? (32'(victim_q) == line) : (lookup_s2 && hit_lines[line]));
+          !(alloc ? (32'(victim_q) == line) : hit_lines[line]);
       if (candidate[line] && (age_q[line] > candidate_oldest)) begin
         candidate_oldest = age_q[line];
       end
