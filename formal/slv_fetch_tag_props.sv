@@ -394,6 +394,62 @@ module slv_fetch_tag_props
 
 
   // ---------------------------------------------------------------------------
+  // Victim order
+  // ---------------------------------------------------------------------------
+  // Lines free of fills and samples, less the line that the allocating stage
+  // takes or hits, one cycle before the victim register shows its choice
+  localparam int unsigned AGE_W = 3;
+
+  logic [SLICE_LINES-1:0]            candidate;
+  logic [SLICE_LINES-1:0]            candidate_q;
+  logic [SLICE_LINES-1:0][AGE_W-1:0] candidate_age_q;
+  logic                              candidate_known_q;
+  logic                              victim_order_ok;
+  logic                              victim_none_ok;
+
+  always_comb begin
+    for (int line = 0; line < SLICE_LINES; line++) begin
+      candidate[line] = !queued[line] && (pending_now[line] == '0) &&
+          !(u_tag.alloc ? (u_tag.victim_q == SLOT_W'(line)) : u_tag.hit_lines[line]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_q       <= '0;
+      candidate_age_q   <= '0;
+      candidate_known_q <= 1'b0;
+    end else begin
+      candidate_q       <= candidate;
+      candidate_age_q   <= u_tag.age_q;
+      candidate_known_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    victim_order_ok = candidate_q[u_tag.victim_q];
+    victim_none_ok  = (candidate_q == '0);
+    for (int line = 0; line < SLICE_LINES; line++) begin
+      if (candidate_q[line] &&
+          ((candidate_age_q[line] > candidate_age_q[u_tag.victim_q]) ||
+           ((candidate_age_q[line] == candidate_age_q[u_tag.victim_q]) &&
+            (SLOT_W'(line) < u_tag.victim_q)))) begin
+        victim_order_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && candidate_known_q) begin
+      a_victim_oldest : assert (!u_tag.victim_valid_q || victim_order_ok);
+      a_victim_none : assert (u_tag.victim_valid_q || victim_none_ok);
+    end
+    if (rst_n) begin
+      a_age_touched : assert (!tag_quad_valid_s3 || (u_tag.age_q[result_slot] == '0));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Invariants that close the induction
   // ---------------------------------------------------------------------------
   // The shadow state and the design state agree entry by entry, which makes
