@@ -601,6 +601,96 @@ module tb_texel_fetch
     push_quad(0, 2, positions_x, positions_y, hits);
   endtask
 
+  // Rows of 256 pixels at 0.866 texels per pixel, lane k rolled by 15 k
+  // degrees. A layer whose row pairs touch on average at most 7/8 of the
+  // slice's lines must have each line read once, within 5%.
+  localparam int ROLLED_WIDTH = 256;
+  localparam int ROLLED_ROWS = 32;
+  localparam real ROLLED_TEXELS = 0.866;
+  localparam real REREAD_LIMIT = 1.05;
+
+  bit     rolled_counting = 1'b0;
+  longint rolled_reads           [LANES];
+
+  always @(posedge clk) begin
+    if (rolled_counting) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (fetch_axi_req_valid[lane] && axi_fetch_req_ready[lane]) rolled_reads[lane]++;
+      end
+    end
+  end
+
+  task automatic rolled_layers();
+    bit  lines_seen  [LANES] [longint];
+    int  row_pair_sum[LANES];
+    real angle       [LANES];
+
+    square_layers(512, 1 << 20);
+    pulse_invalidate();
+    frame_bit = !frame_bit;
+    for (int lane = 0; lane < LANES; lane++) begin
+      angle[lane]        = 3.14159265358979 / 12.0 * (lane % 4);
+      row_pair_sum[lane] = 0;
+      rolled_reads[lane] = 0;
+    end
+    rolled_counting = 1'b1;
+
+    for (int row = 0; row < ROLLED_ROWS; row += 2) begin
+      bit row_pair_lines[LANES][longint];
+      for (int col = 0; col < ROLLED_WIDTH; col += 2) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          for (int pixel = 0; pixel < 4; pixel++) begin
+            real across;
+            real down;
+            int  x;
+            int  y;
+            across = ROLLED_TEXELS * (col + pixel % 2 + 0.5 - ROLLED_WIDTH / 2);
+            down = ROLLED_TEXELS * (row + pixel / 2 + 0.5 - ROLLED_ROWS / 2);
+            positions_x[lane][pixel] = 256 * 256 +
+                int'(256.0 * (across * $cos(angle[lane]) - down * $sin(angle[lane])));
+            positions_y[lane][pixel] = 256 * 256 +
+                int'(256.0 * (across * $sin(angle[lane]) + down * $cos(angle[lane])));
+            hits[lane][pixel] = 1'b1;
+
+            // Lines of the bilinear footprint
+            x = positions_x[lane][pixel] >>> 8;
+            y = positions_y[lane][pixel] >>> 8;
+            for (int texel = 0; texel < 4; texel++) begin
+              if (((texel & 1) == 0 || (positions_x[lane][pixel] & 255) != 0) &&
+                  ((texel >> 1) == 0 || (positions_y[lane][pixel] & 255) != 0)) begin
+                longint line;
+                line = line_of(layer[lane], x + (texel & 1), y + (texel >> 1));
+                lines_seen[lane][line] = 1'b1;
+                row_pair_lines[lane][line] = 1'b1;
+              end
+            end
+          end
+        end
+        push_quad(row, col, positions_x, positions_y, hits);
+      end
+      for (int lane = 0; lane < LANES; lane++) row_pair_sum[lane] += row_pair_lines[lane].num();
+    end
+    wait_drained("rolled layers");
+    rolled_counting = 1'b0;
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      real reads_per_line;
+      real row_pair_lines;
+      reads_per_line = real'(rolled_reads[lane]) / real'(lines_seen[lane].num());
+      row_pair_lines = real'(row_pair_sum[lane]) / real'(ROLLED_ROWS / 2);
+      $display(
+          "rolled layers: lane %0d at %0d degrees, %0d lines in view, %0.1f per row pair, %0d reads, %0.2f reads per line",
+          lane, 15 * (lane % 4), lines_seen[lane].num(), row_pair_lines, rolled_reads[lane],
+          reads_per_line);
+      if (row_pair_lines * 8.0 <= real'(SLICE_LINES_MODEL * 7) && reads_per_line > REREAD_LIMIT)
+      begin
+        $error("lane %0d: %0.2f reads per line at %0.1f lines per row pair in a %0d-line slice",
+               lane, reads_per_line, row_pair_lines, SLICE_LINES_MODEL);
+        errors++;
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run control
   // ---------------------------------------------------------------------------
@@ -702,8 +792,9 @@ module tb_texel_fetch
     stat_skid_empty = 0;
     wait (expected_queue.size() < 1000);
     pixel_rate = real'(pixels_out - window_start_pixels) / real'(cycle - window_start_cycle);
-    $display("rate window of %0d cycles: FIFO empty %0d, head waiting %0d, tag stalled %0d, skid empty %0d",
-             stat_cycles, stat_fifo_empty, stat_head_wait, stat_tag_stall, stat_skid_empty);
+    $display(
+        "rate window of %0d cycles: FIFO empty %0d, head waiting %0d, tag stalled %0d, skid empty %0d",
+        stat_cycles, stat_fifo_empty, stat_head_wait, stat_tag_stall, stat_skid_empty);
     wait_drained(name);
     window_start_pixels = pixels_out;
     $display("%s: %0.3f pixels per clock at latency 425, peak %0d reads outstanding", name,
@@ -809,6 +900,13 @@ module tb_texel_fetch
       $error("pixel rate %0.3f below one pixel per clock", pixel_rate);
       errors++;
     end
+
+    // Reads per line in view for layers rolled 0, 15, 30 and 45 degrees
+    latency_min     = 100;
+    latency_max     = 425;
+    arready_percent = 80;
+    rvalid_percent  = 90;
+    rolled_layers();
 
     $display("%0d texels checked", texels_checked);
     if (errors == 0) $display("PASS tb_texel_fetch");
