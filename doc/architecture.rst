@@ -149,12 +149,12 @@ A take is accepted only if the acknowledge stays high for four core cycles after
 7. Texel Fetch
 ==============
 
-Each lane owns a cache slice of whole 128-byte lines, split into four banks by texel column and row parity, so the four texels of any footprint come from four different banks. A quad's lines are looked up one per clock per lane over a pipelined tag stage. Each line keeps a count of pending samples. A lookup adds the number of the quad's pixels that use the line, and a sample subtracts one after its bank read. A miss takes a victim whose count is zero and which has no fill in flight. Fills are released in request order when their last beat is written. Every sample carries the sequence number of the newest fill it waits for, and the latency FIFO head leaves when every lane has released that fill.
+Each lane owns a cache slice of whole 128-byte lines, split into four banks by texel column and row parity, so the four texels of any footprint come from four different banks. A quad's lines are looked up one per clock per lane over a pipelined tag stage. Each line keeps a count of pending samples. A lookup adds the number of the quad's pixels that use the line, and a sample subtracts one after its bank read. A miss takes a victim whose count is zero and which has no fill in flight, and among those the line whose last lookup is oldest. Each line has a 3-bit age that a lookup clears and that steps, saturating at 7, once every SLICE_LINES / 8 fills of the slice. The victim register takes the lowest line of the oldest age present. Fills are released in request order when their last beat is written. Every sample carries the sequence number of the newest fill it waits for, and the latency FIFO head leaves when every lane has released that fill.
 
 The fill and release protocol and the tag pipeline are model-checked (``make model``). The models are small: one lane with two lines, three addresses, a latency FIFO of three samples and lines of two beats, with data abstracted to the line address. They leave out the other lanes, interleaving across IDs, invalidation at the take point and the bank reads. The models check that no line is evicted or refilled while samples are pending, that a sample reads its own line after its fill, that fills are released once and in order, that counts never fall below zero, and that the pipeline cannot deadlock. Three rules of the design came from their counterexamples, and each is listed with its test in the design review table:
 
 - A hit on a line with no fill in flight waits for no fill and carries the current release count. A sample that carried the number of the line's old fill deadlocked once the release count had lapped it. The sequence numbers must also span twice the number of fills that can be issued while a sample waits in the latency FIFO.
-- The victim register, computed from registered state, must skip a line that the allocating stage hits in the same cycle. Otherwise a line is evicted with a sample pending.
+- The victim register, computed from registered state, must skip a line that the allocating stage hits in the same cycle. Otherwise a line is evicted with a sample pending. The register skips the line that stage 2 hits even while the stage is held, so that the advance, which gathers the stalls of every lane, does not feed the age comparison.
 - A compare-stage hit on the line that the allocating stage evicts in the same cycle must become a miss, in addition to the bypass that turns a miss into a hit for a line allocated ahead.
 
 The caches are invalidated at each take point once the previous frame's samples and fills have drained, so an image rewritten in memory between frames is read again.
@@ -173,6 +173,10 @@ The stream is locked to the display's slots. After an underflow cycle, the strea
 ===========
 
 Bandwidth is the binding limit at full load. At one texel per pixel a 4 x 8 tile serves three consecutive row pairs, so a line is fetched once only while the slice holds the lines of a whole row of its layer, two tile rows deep. A 64-line slice does this for a layer footprint up to 256 texels wide, which covers the 256 x 256 display of the full-load test. At 1920 x 1920 a full-width layer is fetched about three times over, so the bus sustains about three such layer-eyes, a property of the cache size that the requirements set.
+
+A rolled layer's row pair crosses more tiles, because a tile is half as tall as it is wide. Section 12.2 of the specification gives the lines that a row pair touches and the measured reads per line. At 0.87 texels per pixel across 256 pixels a row pair touches 42 lines unrolled and 72 lines at 45 degrees, so a 64-line slice holds a row pair and the lines kept for the next one only up to a roll of about 16 degrees. Beyond it the slice cannot keep most lines from one row pair to the next, and each line is read 3 to 4 times. A victim taken as the lowest free line, as before the age was added, reread each line 1.8 times even unrolled (the test of ``make test-fetch_default`` run with the previous tag pipeline), because it evicts the lines that the row pair has just released, which are the first that the next row pair needs.
+
+The scene of ``top_uc4_dense_load`` puts four layers rolled 0, 15, 30 and 45 degrees over both eyes at 0.87 texels per pixel. Read once, its texels need 4 x 0.75 x 4 = 12 bytes per pixel, or 6,144 bytes for the two eyes in an active line of 288 cycles, which is two thirds of the 9,216 bytes that the bus carries. The rereads of the two layers rolled past the limit take the demand past the bus. The test therefore stays a known failure with the age-based victim, and the limit is stated in the specification.
 
 The RAMs of one eye at the default parameters are listed in the following table.
 

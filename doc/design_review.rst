@@ -152,10 +152,10 @@ The plan was reviewed before design work by readers who had only the requirement
      - The height range also takes the heights where the corner rays cross the vertical plane that touches the cylinder at corner 0's far hit, which bound every ray of the cell. A cell whose corners do not all face that plane is listed.
      - top_cylinder_rim, binner_lanes4 (wall seen from above its rim)
    * - V2
-     - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled up to 45 degrees, at 256 x 256 with latency 100 to 425 cycles. A rolled layer's row pair crosses many tile rows, so each line in view is fetched about 1.7 times and the demand (20.45 bytes per pixel) fills 87% of the bus. The first row pair falls behind its slots and the frame shows the background.
+     - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0, 15, 30 and 45 degrees, at 256 x 256 with latency 100 to 425 cycles. A rolled layer's row pair crosses more tiles than a 64-line slice holds together with the lines kept for the next row pair, so its lines are read several times and the demand exceeds the bus. The first row pair falls behind its slots, and the frame shows the background.
      - High
-     - None yet. The budget of section 11 of the architecture counts each line once, which holds only for layers aligned with the tiles. A fix needs more reuse per line (a cache slice that holds the lines of a rolled row pair, or a traversal or tiling that follows the layer) or a stated limit on rolled layers at this density.
-     - top_uc4_dense_load (known failure)
+     - The victim is the free line whose last lookup is oldest, in place of the lowest free line, which reread each line 1.8 times even unrolled. Each line is now read once up to a roll of about 16 degrees at this density, and 3 to 4 times beyond it. Beyond that roll the slice is too small for a row pair and the lines kept for the next one, and the cache size is the requirements', so the limit is stated in section 12.2 of the specification and section 10 of the architecture.
+     - fetch_* (rolled layers, checked where a row pair fits the slice), top_uc4_dense_load (known failure)
    * - V3
      - The full-size frame at 1920 x 1920 with a wall over both eyes and a translucent panel over half of each eye's width. The right eye's transforms are written after the left eye's, about 950 cycles later, so the right eye starts each slice with little more than the head start, and the first misses on the panel's lines make the last slots of the slice's first row late (32 underflow cycles).
      - Medium

@@ -14,7 +14,7 @@ Every proof is unbounded, and none is a bounded check. The tag pipeline is prove
 2. Proofs
 =========
 
-The proofs, their sizes and their results are listed in the following table. Run times were measured by ``make formal`` on 8 cores with all proofs running at once, before the tag pipeline proof at 8 lines was added, and the whole target took 3 minutes 22 seconds. The 8-line proof took 141 s in a later run of the whole target with two proofs at a time, on a machine that carried about twice as many jobs as cores. On fewer cores the proofs share them, and the target takes longer.
+The proofs, their sizes and their results are listed in the following table. Run times were measured by ``make formal`` on 8 cores with all proofs running at once, before the tag pipeline proof at 8 lines was added, and the whole target took 3 minutes 22 seconds. The 8-line proof took 141 s in a later run of the whole target with two proofs at a time, on a machine that carried about twice as many jobs as cores. With the victim order properties, the 4-line and 8-line proofs passed in 68 s and 283 s, run one after the other on a machine that carried about five times as many jobs as cores. On fewer cores the proofs share them, and the target takes longer.
 
 .. list-table::
    :header-rows: 1
@@ -144,6 +144,12 @@ The harness follows every allocation, release, error release and invalidation at
      - A result that waits names the fill number of a fill in flight for its own line, or the fill released in the previous cycle
    * - a_result_ready
      - A result that does not wait names a line with no fill in flight
+   * - a_victim_oldest
+     - A preselected victim is the lowest line of the oldest age among the lines that, in the previous cycle, owed no pixel use, had no fill in flight and were neither taken nor hit by stage 2
+   * - a_victim_none
+     - The victim register is empty only if no such line existed in the previous cycle
+   * - a_age_touched
+     - A line named by a result has age 0
 
 The invariants that close the induction are listed in the following table. Each one is also checked as a property.
 

@@ -610,7 +610,47 @@ The result is dithered to 10 bits with the 4 x 4 ordered pattern B = [[0, 8, 2, 
 
 A test accepts a channel within 1 LSB of the reference for at least 99.9% of pixels and within 3 LSB for all.
 
-12. AXI4 Read Master
+12. Texel Cache
+===============
+
+12.1 Lines and Victims
+----------------------
+
+Each lane of an eye owns a slice of the eye's texel cache. A slice holds max(16, CACHE_KIB 1024 / (128 LANES_PER_EYE)) lines of section 6.1, which is 64 at the default parameters. A sample whose line is not in its lane's slice reads that line from memory and waits for it.
+
+A line stays in its slice while any sample that reads it is between its lookup and its filter, and while its read is outstanding. The other lines are free. A miss takes the free line whose last lookup is oldest. Age is kept per line in steps of max(1, floor(SLICE_LINES / 8)) reads of the slice, from 0 at the line's lookup up to 7, and among free lines of the same age the lowest-numbered one is taken. If no line is free, the lookups of the eye wait until one is.
+
+12.2 Reuse Between Row Pairs
+----------------------------
+
+A line is read once only while the slice holds it from one row pair of the layer to the next. A row pair of a layer seen at ρ level-0 texels per pixel across a display W pixels wide, rolled by φ against the display rows, touches about
+
+    N = ρ W (|cos φ| / 8 + |sin φ| / 4) + ρ² W / 16 + 2
+
+lines. While N is at most 7/8 of the slice's lines, each line is read once, within 5%. Above that, the slice cannot hold a row pair and the lines that the next row pair needs, and each line is read again by most of the row pairs that cross it. The figures of the following table were measured at ρ = 0.866 and W = 256 with 64-line slices, memory latency of 100 to 425 cycles and read backpressure (``make test-fetch_default``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Roll (degrees)
+     - Lines per row pair
+     - Reads per line in view
+   * - 0
+     - 42.0
+     - 1.04
+   * - 15
+     - 55.6
+     - 1.00
+   * - 30
+     - 66.1
+     - 2.99
+   * - 45
+     - 72.0
+     - 4.24
+
+At this density a 64-line slice therefore holds a layer rolled by up to about 16 degrees. Software that shows layers rolled further at full density must budget the bus for the repeated reads, or lower the density with LOD_BIAS.
+
+13. AXI4 Read Master
 ====================
 
 Every read is one 128-byte line, an INCR burst of four 32-byte beats: ARLEN 3, ARSIZE 5, ARBURST 1, ARLOCK 0, ARCACHE 0b0011, ARPROT 0, ARQOS 0, and ARADDR 128-byte aligned, so a burst never crosses 4 KB. Beat b carries bytes 32 b to 32 b + 31 of the line.
@@ -619,7 +659,7 @@ The ID names the requester: lanes 0 to 3 of the left eye use IDs 0 to 3, lanes o
 
 ``axi_rready`` is registered. It rises at the first clock edge after ``rst_n`` is released and then stays high. A read whose response is SLVERR or DECERR on any beat completes with all texels of its line zero, counts once in AXI_ERRORS and raises AXI_ERROR. Such a line is never hit again, so a later sample of it reads memory again. A zero texel is transparent black, which an opaque layer shows as black. An R beat whose ID has no read outstanding is discarded and counted in PROTOCOL_ERRORS.
 
-13. Output Streams
+14. Output Streams
 ==================
 
 Each eye's stream is locked to the display's pixel slots. The display pipe raises TREADY in each slot of the active area, holds it until the transfer, and raises it at no other time. Slot (c, r) carries pixel (c, r). TDATA holds R in bits 9:0, G in 19:10 and B in 29:20, with bits 31:30 zero. TUSER is set on pixel (0, 0) and TLAST on pixel (W - 1, r).
@@ -630,7 +670,7 @@ A line 0 that comes while the stream is still behind in the previous frame resta
 
 While the engine produces no frame (ENABLE low, or a frame skipped after an immediate take), every slot receives the background colour and nothing is counted.
 
-14. Requests That Meet
+15. Requests That Meet
 ======================
 
 The outcome where two requests meet on one resource is given in the following table.
