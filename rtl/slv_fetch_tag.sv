@@ -134,6 +134,7 @@ module slv_fetch_tag
   logic       [SLICE_LINES-1:0][  FETCH_SEQ_W-1:0] needed_q;
   logic       [SLICE_LINES-1:0][FETCH_COUNT_W-1:0] count_q;
   logic       [     SLOT_W-1:0]                    victim_q;
+  line_set_t                                       victim_lines_q;
   logic                                            victim_valid_q;
   logic       [FETCH_SEQ_W-1:0]                    alloc_count_q;
   logic       [FETCH_SEQ_W-1:0]                    release_count_q;
@@ -191,11 +192,8 @@ module slv_fetch_tag
   assign uses      = 3'(pixels_s2[0]) + 3'(pixels_s2[1]) + 3'(pixels_s2[2]) + 3'(pixels_s2[3]);
 
   always_comb begin
-    alloc_lines = '0;
-    slot_lines  = '0;
-    if (alloc) begin
-      alloc_lines[victim_q] = 1'b1;
-    end
+    alloc_lines         = alloc ? victim_lines_q : '0;
+    slot_lines          = '0;
     slot_lines[slot_s2] = 1'b1;
   end
 
@@ -250,14 +248,13 @@ module slv_fetch_tag
   // counted in fills, one step per AGE_TICK fills, and saturates, so a slice
   // that only hits keeps its order.
   line_set_t            free_lines;
-  line_set_t            victim_lines;
   logic      [SLOT_W:0] first_untouched;
   logic      [SLOT_W:0] first_other;
+  logic      [SLOT_W:0] victim_next;
+  line_set_t            victim_next_lines;
   logic                 age_tick;
 
   always_comb begin
-    victim_lines = '0;
-    victim_lines[victim_q] = 1'b1;
     for (int line = 0; line < SLICE_LINES; line++) begin
       free_lines[line] = !inflight_q[line] && (count_q[line] == '0);
     end
@@ -266,15 +263,25 @@ module slv_fetch_tag
   // A line hit in stage 2 is skipped even while the stage is held, so that
   // the advance stays out of the age comparison.
   assign first_untouched = oldest_first(free_lines & ~hit_lines, age_q);
-  assign first_other     = oldest_first(free_lines & ~victim_lines, age_q);
+  assign first_other     = oldest_first(free_lines & ~victim_lines_q, age_q);
+  assign victim_next     = alloc ? first_other : first_untouched;
+
+  // The victim is also kept one-hot, so that no decoder of victim_q leads the
+  // age comparison or the allocation.
+  always_comb begin
+    victim_next_lines                          = '0;
+    victim_next_lines[victim_next[SLOT_W-1:0]] = 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       victim_valid_q <= 1'b0;
       victim_q       <= '0;
+      victim_lines_q <= line_set_t'(1);
     end else begin
-      victim_valid_q <= alloc ? first_other[SLOT_W] : first_untouched[SLOT_W];
-      victim_q       <= alloc ? first_other[SLOT_W-1:0] : first_untouched[SLOT_W-1:0];
+      victim_valid_q <= victim_next[SLOT_W];
+      victim_q       <= victim_next[SLOT_W-1:0];
+      victim_lines_q <= victim_next_lines;
     end
   end
 

@@ -23,6 +23,7 @@ module slv_fetch_tag_check
     input logic                                        lookup_s2,
     input logic [       SLOT_W-1:0]                    victim_q,
     input logic                                        victim_valid_q,
+    input logic [  SLICE_LINES-1:0]                    victim_lines_q,
     input logic [  SLICE_LINES-1:0]                    hit_lines,
     input logic [  SLICE_LINES-1:0]                    valid_q,
     input logic [  SLICE_LINES-1:0][  LINE_ADDR_W-1:0] tag_q,
@@ -309,6 +310,11 @@ module slv_fetch_tag_check
   assert property (@(posedge clk) disable iff (!rst_n) victim_valid_q |-> victim_order_ok)
   else $error("%m: victim %0d is not the lowest free line of the oldest age", victim_q);
 
+  a_victim_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      victim_lines_q == (SLICE_LINES'(1) << victim_q))
+  else $error("%m: one-hot victim %h disagrees with victim %0d", victim_lines_q, victim_q);
+
   a_victim_none :
   assert property (@(posedge clk) disable iff (!rst_n) !victim_valid_q |-> (candidate_q == '0))
   else $error("%m: no victim while a line was free");
@@ -529,6 +535,7 @@ bind slv_fetch_tag slv_fetch_tag_check #(
     .lookup_s2             (lookup_s2),
     .victim_q              (victim_q),
     .victim_valid_q        (victim_valid_q),
+    .victim_lines_q        (victim_lines_q),
     .hit_lines             (hit_lines),
     .valid_q               (valid_q),
     .tag_q                 (tag_q),
