@@ -489,6 +489,7 @@ module slv_fetch_tag_props
       i_victim :
       assert (!u_tag.victim_valid_q ||
               (!queued[u_tag.victim_q] && (pending_now[u_tag.victim_q] == '0)));
+      i_victim_onehot : assert (u_tag.victim_lines_q == (SLICE_LINES'(1) << u_tag.victim_q));
       i_order_count : assert (u_fill.u_order_fifo.count == queue_count_q);
       if (!look_valid_s2) begin
         i_match_idle : assert (u_tag.match_s2 == '0);
