@@ -154,7 +154,7 @@ Each lane owns a cache slice of whole 128-byte lines, split into four banks by t
 The fill and release protocol and the tag pipeline are model-checked (``make model``). The models are small: one lane with two lines, three addresses, a latency FIFO of three samples and lines of two beats, with data abstracted to the line address. They leave out the other lanes, interleaving across IDs, invalidation at the take point and the bank reads. The models check that no line is evicted or refilled while samples are pending, that a sample reads its own line after its fill, that fills are released once and in order, that counts never fall below zero, and that the pipeline cannot deadlock. Three rules of the design came from their counterexamples, and each is listed with its test in the design review table:
 
 - A hit on a line with no fill in flight waits for no fill and carries the current release count. A sample that carried the number of the line's old fill deadlocked once the release count had lapped it. The sequence numbers must also span twice the number of fills that can be issued while a sample waits in the latency FIFO.
-- The victim register, computed from registered state, must skip a line that the allocating stage hits in the same cycle. Otherwise a line is evicted with a sample pending. The register skips the line that stage 2 hits even while the stage is held, so that the advance, which gathers the stalls of every lane, does not feed the age comparison.
+- The victim register, computed from registered state, must skip a line that the allocating stage hits in the same cycle. Otherwise a line is evicted with a sample pending. The register skips the line that stage 2 hits even while the stage is held, so that the advance, which gathers the stalls of every lane, does not feed the age comparison. A one-hot copy of the register feeds the comparison and the allocation, so that no decoder leads them.
 - A compare-stage hit on the line that the allocating stage evicts in the same cycle must become a miss, in addition to the bypass that turns a miss into a hit for a line allocated ahead.
 
 The caches are invalidated at each take point once the previous frame's samples and fills have drained, so an image rewritten in memory between frames is read again.
