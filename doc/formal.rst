@@ -14,7 +14,7 @@ Every proof is unbounded, and none is a bounded check. The tag pipeline is prove
 2. Proofs
 =========
 
-The proofs, their sizes and their results are listed in the following table. Run times were measured by ``make formal`` on 8 cores with all proofs running at once, before the tag pipeline proof at 8 lines was added, and the whole target took 3 minutes 22 seconds. The 8-line proof took 141 s in a later run of the whole target with two proofs at a time, on a machine that carried about twice as many jobs as cores. With the victim order properties and the one-hot victim register, the 4-line and 8-line proofs passed in 82 s and 777 s, run one after the other on a machine that carried about five times as many jobs as cores. The 8-line proof then leaves less than half of its time-out spare. On fewer cores the proofs share them, and the target takes longer.
+The proofs, their sizes and their results are listed in the following table. Run times were measured by ``make formal`` on 8 cores with all proofs running at once, before the tag pipeline proof at 8 lines was added, and the whole target took 3 minutes 22 seconds. The 8-line proof took 141 s in a later run of the whole target with two proofs at a time, on a machine that carried about twice as many jobs as cores. With the victim order properties and the one-hot victim register, the 4-line and 8-line proofs passed in 82 s and 777 s, run one after the other on a machine that carried about five times as many jobs as cores. The 8-line proof then left 423 s of its 1,200 s time-out. On fewer cores the proofs share them, and the target takes longer.
 
 .. list-table::
    :header-rows: 1

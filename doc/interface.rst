@@ -616,9 +616,9 @@ A test accepts a channel within 1 LSB of the reference for at least 99.9% of pix
 12.1 Lines and Victims
 ----------------------
 
-Each lane of an eye owns a slice of the eye's texel cache. A slice holds max(16, CACHE_KIB 1024 / (128 LANES_PER_EYE)) lines of section 6.1, which is 64 at the default parameters. A sample whose line is not in its lane's slice reads that line from memory and waits for it.
+Each lane of an eye owns a slice of the eye's texel cache. A slice holds SLICE_LINES = max(16, floor(CACHE_KIB 1024 / (128 LANES_PER_EYE))) lines of section 6.1, which is 64 at the default parameters. A sample whose line is not in its lane's slice reads that line from memory and waits for it.
 
-A line stays in its slice while any sample that reads it is between its lookup and its filter, and while its read is outstanding. The other lines are free. A miss takes the free line whose last lookup is oldest. Age is kept per line in steps of max(1, floor(SLICE_LINES / 8)) reads of the slice, from 0 at the line's lookup up to 7, and among free lines of the same age the lowest-numbered one is taken. If no line is free, the lookups of the eye wait until one is.
+A line stays in its slice while any sample that reads it is between its lookup and its filter, and while its read is outstanding. The other lines are free. A miss takes the free line whose last lookup is oldest. Each line has an age that a lookup of the line clears and that rises by one, up to 7, after every max(1, floor(SLICE_LINES / 8)) reads of the slice. Among the free lines of the oldest age, the lowest-numbered one is taken. If no line is free, the lookups of the eye wait until one is.
 
 12.2 Reuse Between Row Pairs
 ----------------------------
@@ -627,7 +627,7 @@ A line is read once only while the slice holds it from one row pair of the layer
 
     N = ρ W (|cos φ| / 8 + |sin φ| / 4) + ρ² W / 16 + 2
 
-lines. While N is at most 7/8 of the slice's lines, each line is read once, within 5%. Above that, the slice cannot hold a row pair and the lines that the next row pair needs, and each line is read again by most of the row pairs that cross it. The figures of the following table were measured at ρ = 0.866 and W = 256 with 64-line slices, memory latency of 100 to 425 cycles and read backpressure (``make test-fetch_default``).
+lines on average. While N is at most 7/8 of SLICE_LINES, each line is read once, within 5%. Above that, the slice cannot hold a row pair and the lines that the next row pair needs, and each line is read again by most of the row pairs that cross it. The figures of the following table were measured at ρ = 0.866 and W = 256 with 64-line slices, memory latency of 100 to 425 cycles and read backpressure (``make test-fetch_default``).
 
 .. list-table::
    :header-rows: 1
