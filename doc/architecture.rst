@@ -174,7 +174,7 @@ The stream is locked to the display's slots. After an underflow cycle, the strea
 
 Bandwidth is the binding limit at full load. At one texel per pixel a 4 x 8 tile serves three consecutive row pairs, so a line is fetched once only while the slice holds the lines of a whole row of its layer, two tile rows deep. A 64-line slice does this for a layer footprint up to 256 texels wide, which covers the 256 x 256 display of the full-load test. At 1920 x 1920 a full-width layer is fetched about three times over, so the bus sustains about three such layer-eyes, a property of the cache size that the requirements set.
 
-A rolled layer's row pair crosses more tiles, because a tile is half as tall as it is wide. Section 12.2 of the specification gives the lines that a row pair touches and the measured reads per line. At 0.87 texels per pixel across 256 pixels a row pair touches 42 lines unrolled and 72 lines at 45 degrees, so a 64-line slice holds a row pair and the lines kept for the next one only up to a roll of about 16 degrees. Beyond it the slice cannot keep most lines from one row pair to the next, and each line is read 3 to 4 times. A victim taken as the lowest free line, as before the age was added, reread each line 1.8 times even unrolled (the test of ``make test-fetch_default`` run with the previous tag pipeline), because it evicts the lines that the row pair has just released, which are the first that the next row pair needs.
+A rolled layer's row pair crosses more tiles, because a tile is half as tall as it is wide. Section 12.2 of the specification gives the lines that a row pair touches and the measured reads per line. At 0.87 texels per pixel across 256 pixels a row pair touches 42 lines unrolled and 72 lines at 45 degrees, so a 64-line slice holds a row pair and the lines kept for the next one only up to a roll of about 16 degrees. Beyond it the slice cannot keep most lines from one row pair to the next, and each line is read 3 to 4 times. A victim taken as the lowest free line, as before the age was added, reread each line 1.8 times even unrolled (the test of ``make test-fetch_default`` run with the previous tag pipeline), because it tends to evict a line soon after the row pair releases it, and those lines are the first that the next row pair needs.
 
 The scene of ``top_uc4_dense_load`` puts four layers rolled 0, 15, 30 and 45 degrees over both eyes at 0.87 texels per pixel. Read once, its texels need 4 x 0.75 x 4 = 12 bytes per pixel, or 6,144 bytes for the two eyes in an active line of 288 cycles, which is two thirds of the 9,216 bytes that the bus carries. The rereads of the two layers rolled past the limit take the demand past the bus. The test therefore stays a known failure with the age-based victim, and the limit is stated in the specification.
 
