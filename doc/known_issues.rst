@@ -20,7 +20,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
      - At 1920 x 1920 with a lead of 4,500 cycles, the right eye missed the last slots of the first row of slices that meet the panel, between rows 576 and 1,280 (the first near pixel (1757, 576)), with 32 underflow cycles and 5,095 background slots against a target of 0, and the left eye had none. Every produced pixel was within 1 LSB of the model. That run predates the origin formed by the transform table and the read master's eye priority, which cleared the same fault in ``make test-top_full_width`` (rows 576 to 703 of the same scene). The full-size run needs about 7 GB and was not repeated, because the machine had 1 GB free when it was due, so the test stays a known failure.
    * - The eye written last keeps little margin at full width (``make test-top_full_width``)
-     - The test passes, but the right eye's first row pair ends 12 to 250 cycles before the slot of its first row's last pixel, and the left eye's 266 to 765 cycles before it. The first row pair of a slice misses on most lines and is produced at 0.80 to 0.88 pixels per clock, so the lead's head start of 1,515 cycles (interface specification, section 8.4) holds only with the read master's priority for the eye written last.
+     - The test passes, but the right eye's first row pair ends 164 to 235 cycles before the slot of its first row's last pixel, and the left eye's, which gives up bus share to the right, 86 to 765 cycles before it. The first row pair of a slice misses on most lines and is produced at 0.80 to 0.88 pixels per clock, so the lead's head start of 1,515 cycles (interface specification, section 8.4) holds only with the read master's priority for the eye written last.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
      - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because one top-level build under coverage generates about 330 MB of C++ and took 431 s of processor time (``top_quad_world``, whose run then took 66 s). The 37 top-level tests need 33 builds, about four hours of processor time in all. ``make coverage-full`` runs the whole suite, and it was not run. The figures of the CI set are given in ``doc/test_plan.rst``.
    * - One mutant is waived (``make mutants``)
