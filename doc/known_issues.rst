@@ -18,7 +18,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
      - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0, 15, 30 and 45 degrees, with slow memory and read backpressure, give 5 underflow cycles against a target of 0. The first row pair of the frame misses its slots from about pixel (79, 0), and the rest of the frame shows the background (130,037 slots), because the engine is no faster than the bus and late pixels are discarded. The bus is 86.7% occupied over the frame and 90.2% over rows 0 to 31, with 128 reads outstanding. The test's 20.37 bytes per pixel divides the reads by every slot of the frame, although only 1,030 slots received a produced pixel, so it understates the demand. The layers rolled 30 and 45 degrees exceed the reuse limit of a 64-line slice (section 12.2 of the specification) and their lines are read 3 to 4 times. Read once, the scene's texels alone would take two thirds of the bus. The age-based victim raised the lane samples that the test checks in the frame from 18,688 to 30,904 at the same bus load, and moved the other figures little (with the lowest free line as victim the same run gave 4 underflow cycles, 20.51 bytes per pixel and 87.3% occupancy). As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
-     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye missed the last slots of the first row of slices that meet the panel, between rows 576 and 1,280 (the first near pixel (1757, 576)), with 32 underflow cycles and 5,095 background slots against a target of 0, and the left eye had none. Every produced pixel was within 1 LSB of the model. That run predates the origin formed by the transform table and the read master's eye priority, which cleared the same fault in ``make test-top_full_width`` (rows 576 to 703 of the same scene). The full-size run needs about 7 GB and was not repeated, because the machine had 1 GB free when it was due, so the test stays a known failure.
+     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye missed the last slots of the first row of slices that meet the panel, between rows 576 and 1,280 (the first near pixel (1757, 576)), with 32 underflow cycles and 5,095 background slots against a target of 0, and the left eye had none. Every produced pixel was within 1 LSB of the model. That run predates the origin formed by the transform table and the read master's eye priority, which cleared the same fault in ``make test-top_full_width`` (rows 576 to 703 of the same scene). The full-size run needs about 7 GB and was not repeated, because the machine had at most 6 GB free at the time, so the test stays a known failure.
    * - The eye written last keeps little margin at full width (``make test-top_full_width``)
      - The test passes, but the right eye's first row pair ends 164 to 235 cycles before the slot of its first row's last pixel, and the left eye's, which gives up bus share to the right, 86 to 765 cycles before it. The first row pair of a slice misses on most lines and is produced at 0.80 to 0.88 pixels per clock, so the lead's head start of 1,515 cycles (interface specification, section 8.4) holds only with the read master's priority for the eye written last.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
