@@ -57,6 +57,7 @@ module slv_stream_order_props
   // Outputs outside the proof
   /* verilator lint_off UNUSEDSIGNAL */
   slv_slot_t                     out_raygen_slot;
+  slv_slot_t                     out_raygen_skip_slot;
   logic                          out_event_underflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -76,7 +77,10 @@ module slv_stream_order_props
       .fetch_out_head_valid  (fetch_out_head_valid),
       .fetch_out_head_tag    (fetch_out_head_tag),
       .out_fetch_ready       (out_fetch_ready),
+      .raygen_out_valid      (1'b0),
+      .raygen_out_tag        ('0),
       .out_raygen_slot       (out_raygen_slot),
+      .out_raygen_skip_slot  (out_raygen_skip_slot),
       .axis_tdata            (axis_tdata),
       .axis_tvalid           (axis_tvalid),
       .axis_tready           (axis_tready),

@@ -14,6 +14,7 @@ check/slv_fetch_tag_check.sv
 check/slv_texel_fetch_check.sv
 check/slv_axi_read_check.sv
 check/slv_stream_out_check.sv
+check/slv_stream_flight_check.sv
 check/slv_lane_check.sv
 check/slv_setup_check.sv
 check/slv_frame_ctrl_check.sv

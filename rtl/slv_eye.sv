@@ -148,6 +148,7 @@ module slv_eye
   // ---------------------------------------------------------------------------
   logic [2:0]                          fetch_raygen_credit;
   slv_slot_t                           out_raygen_slot;
+  slv_slot_t                           out_raygen_skip_slot;
   logic                                raygen_lane_valid;
   slv_pixel_tag_t                      raygen_lane_tag;
   slv_ray_t                            raygen_lane_ray;
@@ -180,6 +181,7 @@ module slv_eye
       .grid_raygen_corner        (grid_raygen_corner),
       .fetch_raygen_credit       (fetch_raygen_credit),
       .out_raygen_slot           (out_raygen_slot),
+      .out_raygen_skip_slot      (out_raygen_skip_slot),
       .raygen_lane_valid         (raygen_lane_valid),
       .raygen_lane_tag           (raygen_lane_tag),
       .raygen_lane_ray           (raygen_lane_ray),
@@ -312,7 +314,10 @@ module slv_eye
       .fetch_out_head_valid  (fetch_out_head_valid),
       .fetch_out_head_tag    (fetch_out_head_tag),
       .out_fetch_ready       (out_fetch_ready),
+      .raygen_out_valid      (raygen_lane_valid),
+      .raygen_out_tag        (raygen_lane_tag),
       .out_raygen_slot       (out_raygen_slot),
+      .out_raygen_skip_slot  (out_raygen_skip_slot),
       .axis_tdata            (axis_tdata),
       .axis_tvalid           (axis_tvalid),
       .axis_tready           (axis_tready),

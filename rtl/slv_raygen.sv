@@ -36,8 +36,9 @@ module slv_raygen
     // Credits for the texel fetch skid buffer, pixels returned this cycle
     input logic [2:0] fetch_raygen_credit,
 
-    // Next slot of the stream, for the row pair skip
+    // Next slot of the stream, and the slot that decides row pair skips
     input slv_slot_t out_raygen_slot,
+    input slv_slot_t out_raygen_skip_slot,
 
     // Pixels to the lanes
     output logic                               raygen_lane_valid,
@@ -124,7 +125,7 @@ module slv_raygen
       .raygen_grid_slice         (raygen_grid_slice),
       .raygen_grid_point         (raygen_grid_point),
       .grid_raygen_corner        (grid_raygen_corner),
-      .out_raygen_slot           (out_raygen_slot),
+      .out_raygen_skip_slot      (out_raygen_skip_slot),
       .record_count              (record_count_q),
       .record_push               (record_push),
       .record                    (record_in)
@@ -176,6 +177,58 @@ module slv_raygen
   end
 
   // ---------------------------------------------------------------------------
+  // Late records and skipped row pairs
+  // ---------------------------------------------------------------------------
+  // Each stored record is compared with the stream's next slot and with the
+  // skip slot, and the flags are trusted from the cycle after the record was
+  // written.
+  slv_slot_t                    slot_q;
+  slv_slot_t                    skip_slot_q;
+  logic      [RECORD_DEPTH-1:0] record_late_q;
+  logic      [RECORD_DEPTH-1:0] record_skip_q;
+  logic      [RECORD_DEPTH-1:0] record_first_q;
+  logic      [RECORD_DEPTH-1:0] record_checked_q;
+
+  function automatic logic slot_after(input slv_slot_t slot, input logic parity,
+                                      input logic [COORD_W-1:0] row, input logic [COORD_W-1:0] col);
+    return (slot.frame == parity) && ((slot.row > row) || ((slot.row == row) && (slot.col > col)));
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q      <= '0;
+      skip_slot_q <= '0;
+    end else begin
+      slot_q      <= out_raygen_slot;
+      skip_slot_q <= out_raygen_skip_slot;
+    end
+  end
+
+  for (genvar entry = 0; entry < RECORD_DEPTH; entry++) begin : g_record_late
+    logic [COORD_W-1:0] first_row;
+    logic [COORD_W-1:0] last_row;
+    logic [COORD_W-1:0] last_col;
+
+    assign first_row = COORD_W'({record_q[entry].slice, record_q[entry].pair, 1'b0});
+    assign last_row  = COORD_W'({record_q[entry].slice, record_q[entry].pair, 1'b1});
+    assign last_col  = COORD_W'({record_q[entry].column, {LOCAL_W{1'b1}}});
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        record_late_q[entry]    <= 1'b0;
+        record_skip_q[entry]    <= 1'b0;
+        record_first_q[entry]   <= 1'b0;
+        record_checked_q[entry] <= 1'b0;
+      end else begin
+        record_late_q[entry]    <= slot_after(slot_q, record_q[entry].parity, last_row, last_col);
+        record_skip_q[entry]    <= slot_after(skip_slot_q, record_q[entry].parity, first_row, '0);
+        record_first_q[entry]   <= record_q[entry].column == '0;
+        record_checked_q[entry] <= !(record_push && (record_wr_q == RECORD_PTR_W'(entry)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Pixel issue, one quad pass at a time
   // ---------------------------------------------------------------------------
   logic [         1:0] position_q;
@@ -190,20 +243,37 @@ module slv_raygen
   logic                abandon_marker;
   logic                stale;
   logic                stale_drop;
+  logic                record_begin;
+  logic                late_drop;
+  logic                head_first;
+  logic                pair_skip;
+  logic                pair_skip_q;
 
   assign quad_start = position_q == 2'd0;
   assign last_pass = pass_q == head.list.two_pass;
   assign stale = head.epoch != epoch_q;
   assign stale_drop = head_valid && stale && quad_start;
+
+  // A record not yet begun whose every slot has passed issues nothing. The
+  // skip slot is checked again at a row pair's first cell, because the walk
+  // decided the pair up to RECORD_DEPTH cells earlier, and a pair skipped
+  // there drops all of its cells.
+  assign record_begin = quad_start && !pass_q && (quad_q == '0);
+  assign head_first = record_first_q[record_rd_q];
+  assign pair_skip = head_first ? record_skip_q[record_rd_q] : pair_skip_q;
+  assign late_drop  = head_valid && head.has_cell && !stale && !abandon_q && record_begin &&
+                      record_checked_q[record_rd_q] && (record_late_q[record_rd_q] || pair_skip);
+
   assign issue      = head_valid && head.has_cell && !(quad_start && (abandon_q || stale)) &&
-                      (!quad_start || (credit_q >= QUAD_CREDITS));
+                      !late_drop && (!quad_start || (credit_q >= QUAD_CREDITS));
   assign pass_end = issue && (position_q == 2'd3);
   assign record_end = pass_end && last_pass && (quad_q == QUAD_W'(QUADS_PER_CELL - 1));
 
   // The abandon marker waits for the pass in progress to finish
   assign abandon_marker = abandon_q && frame_active_q && quad_start;
 
-  assign record_pop = (head_valid && !head.has_cell && !abandon_q) || record_end || stale_drop;
+  assign record_pop = (head_valid && !head.has_cell && !abandon_q) || record_end || stale_drop ||
+                      late_drop;
   assign record_flush = abandon_marker;
 
   assign marker = abandon_marker || (!abandon_q && !stale && record_pop && head.slice_end);
@@ -225,6 +295,15 @@ module slv_raygen
           quad_q <= quad_q + QUAD_W'(1);
         end
       end
+    end
+  end
+
+  // Decided at the pair's first cell, in the cycle it issues or drops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_skip_q <= 1'b0;
+    end else if (head_valid && head.has_cell && record_begin && (head.column == '0)) begin
+      pair_skip_q <= late_drop && pair_skip;
     end
   end
 

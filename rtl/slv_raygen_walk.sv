@@ -34,7 +34,7 @@ module slv_raygen_walk
     input  slv_ray_t [             1:0] grid_raygen_corner,
 
     // Stream position for the row pair skip
-    input slv_slot_t out_raygen_slot,
+    input slv_slot_t out_raygen_skip_slot,
 
     // Records to the issue stage
     input  logic           [RECORD_COUNT_W-1:0] record_count,
@@ -102,7 +102,7 @@ module slv_raygen_walk
 
   assign cell_listed = binner_raygen_bank_listed[bank] > {1'b0, cell_q};
 
-  // The pair's first slot has gone by on the stream
+  // The pair's first slot comes before the skip slot
   assign pair_passed = (slot_q.frame == parity_q) &&
                        ((slot_q.row > pair_row) ||
                         ((slot_q.row == pair_row) && (slot_q.col != '0)));
@@ -122,7 +122,7 @@ module slv_raygen_walk
     if (!rst_n) begin
       slot_q <= '0;
     end else begin
-      slot_q <= out_raygen_slot;
+      slot_q <= out_raygen_skip_slot;
     end
   end
 

@@ -62,6 +62,7 @@ slv_filter.sv
 slv_blend_order.sv
 slv_blend.sv
 slv_pixel_buffer.sv
+slv_stream_flight.sv
 slv_stream_out.sv
 slv_eye.sv
 slv_top.sv

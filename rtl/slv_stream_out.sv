@@ -25,8 +25,13 @@ module slv_stream_out
     input  slv_pixel_tag_t fetch_out_head_tag,
     output logic           out_fetch_ready,
 
-    // Next slot, for the ray generator's row pair skip
+    // Pixels leaving the ray generator, for the flight measurement
+    input logic           raygen_out_valid,
+    input slv_pixel_tag_t raygen_out_tag,
+
+    // Next slot, and the slot that decides row pair skips
     output slv_slot_t out_raygen_slot,
+    output slv_slot_t out_raygen_skip_slot,
 
     // AXI4-Stream
     output logic [TDATA_W-1:0] axis_tdata,
@@ -218,6 +223,60 @@ module slv_stream_out
   end
 
   assign out_raygen_slot = '{frame: current_frame, row: issue_row, col: issue_col};
+
+  // ---------------------------------------------------------------------------
+  // Behind
+  // ---------------------------------------------------------------------------
+  // The engine counts as behind from a background slot in production to the
+  // end of the next row that has none, and never into a new frame.
+  logic behind_q;
+  logic row_background_q;
+  logic slot_background;
+
+  assign slot_background = issue_background && issue_live && issue_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      behind_q         <= 1'b0;
+      row_background_q <= 1'b0;
+    end else if (flush || frame_done) begin
+      behind_q         <= 1'b0;
+      row_background_q <= 1'b0;
+    end else if (issue_slot && last_slot_of_row) begin
+      behind_q         <= row_background_q || slot_background;
+      row_background_q <= 1'b0;
+    end else if (slot_background) begin
+      behind_q         <= 1'b1;
+      row_background_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Skip slot
+  // ---------------------------------------------------------------------------
+  logic flight_active;
+  logic flight_cancel;
+  logic head_pop;
+
+  assign flight_active = state == STREAM_ACTIVE;
+  assign flight_cancel = flush || frame_done;
+  assign head_pop      = fetch_out_head_valid && out_fetch_ready;
+
+  slv_stream_flight u_flight (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .stream_flight_active   (flight_active),
+      .stream_flight_cancel   (flight_cancel),
+      .stream_flight_behind   (behind_q),
+      .stream_flight_slot     (out_raygen_slot),
+      .stream_flight_width    (cdc_eye_global.width),
+      .stream_flight_last_col (last_col),
+      .raygen_flight_valid    (raygen_out_valid),
+      .raygen_flight_tag      (raygen_out_tag),
+      .fetch_flight_pop       (head_pop),
+      .fetch_flight_tag       (fetch_out_head_tag),
+      .flight_raygen_skip_slot(out_raygen_skip_slot)
+  );
 
   // ---------------------------------------------------------------------------
   // Buffer writes

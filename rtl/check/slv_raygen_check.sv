@@ -18,7 +18,12 @@ module slv_raygen_check
     input logic                               raygen_lane_valid,
     input slv_quad_pos_e                      raygen_lane_quad_pos,
     input logic                               raygen_eye_frame_done,
-    input logic                               raygen_eye_slice_done
+    input logic                               raygen_eye_slice_done,
+    input logic                               late_drop,
+    input logic                               record_begin,
+    input logic                               head_first,
+    input logic                               head_late,
+    input logic                               pair_skip_q
 );
 
   // ---------------------------------------------------------------------------
@@ -63,6 +68,20 @@ module slv_raygen_check
     raygen_eye_frame_done |-> raygen_eye_slice_done)
   else $error("%m: frame done without slice done");
 
+  // ---------------------------------------------------------------------------
+  // Late records and skipped pairs
+  // ---------------------------------------------------------------------------
+  a_drop_not_begun :
+  assert property (@(posedge clk) disable iff (!rst_n) late_drop |-> record_begin && !issue)
+  else $error("%m: record dropped after its first pixel");
+
+  // Cells that reach the stream are always the last ones of their row, so a
+  // cell still ahead of the stream is dropped only with its whole pair
+  a_drop_whole_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    late_drop && !head_late && !head_first |-> pair_skip_q)
+  else $error("%m: cell dropped ahead of the stream after its pair began");
+
   a_credit_return_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fetch_raygen_credit))
   else $error("%m: credit return unknown");
@@ -82,5 +101,10 @@ bind slv_raygen slv_raygen_check u_raygen_check (
     .raygen_lane_valid    (raygen_lane_valid),
     .raygen_lane_quad_pos (raygen_lane_tag.quad_pos),
     .raygen_eye_frame_done(raygen_eye_frame_done),
-    .raygen_eye_slice_done(raygen_eye_slice_done)
+    .raygen_eye_slice_done(raygen_eye_slice_done),
+    .late_drop            (late_drop),
+    .record_begin         (record_begin),
+    .head_first           (head_first),
+    .head_late            (record_late_q[record_rd_q]),
+    .pair_skip_q          (pair_skip_q)
 );

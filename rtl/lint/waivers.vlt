@@ -57,3 +57,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_texel_fetch.sv" -match "*'latency_co
 // Each over step passes on one layer fewer, so the last step's rest is empty
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_blend.sv" -match "*'rest_add'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_blend.sv" -match "*'layer'*"
+
+// The stream's flight sampler takes whole pixel tags and reads only their
+// frame, position and pass bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_stream_flight.sv" -match "*'raygen_flight_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_stream_flight.sv" -match "*'fetch_flight_tag'*"

@@ -71,6 +71,7 @@ module tb_raygen #(
       .grid_raygen_corner        (grid_corner),
       .fetch_raygen_credit       (credit),
       .out_raygen_slot           (slot),
+      .out_raygen_skip_slot      (slot),
       .raygen_lane_valid         (pixel_valid),
       .raygen_lane_tag           (pixel_tag),
       .raygen_lane_ray           (pixel_ray),
