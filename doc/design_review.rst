@@ -5,7 +5,7 @@ Silvester-LCE Design Review
 1. Findings
 ===========
 
-The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, the protocol models added M1 to M3, the top-level geometry tests added V1, and the load tests added V2 and V3. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
+The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, the protocol models added M1 to M3, the top-level geometry tests added V1, and the load tests added V2 to V4. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -152,7 +152,7 @@ The plan was reviewed before design work by readers who had only the requirement
      - The height range also takes the heights where the corner rays cross the vertical plane that touches the cylinder at corner 0's far hit, which bound every ray of the cell. A cell whose corners do not all face that plane is listed.
      - top_cylinder_rim, binner_lanes4 (wall seen from above its rim)
    * - V2
-     - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled up to 45 degrees, at 256 x 256 with latency 100 to 425 cycles. A rolled layer's row pair crosses many tile rows, so each line in view is fetched about 1.7 times and the demand (20.45 bytes per pixel) fills 87% of the bus. The first row pair falls behind its slots and the frame shows the background.
+     - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled up to 45 degrees, at 256 x 256 with latency 100 to 425 cycles. A rolled layer's row pair crosses many tile rows, so lines in view are fetched more than once. The texel fetch delivers a row pair of 512 pixels in 1,400 to 2,500 cycles against 697 cycles of display, at about 54 bytes per delivered pixel. The first row pair falls behind its slots, and since V4 the engine keeps 33,285 of the frame's 131,072 pixels and fills the other slots with the background.
      - High
      - None yet. The budget of section 11 of the architecture counts each line once, which holds only for layers aligned with the tiles. A fix needs more reuse per line (a cache slice that holds the lines of a rolled row pair, or a traversal or tiling that follows the layer) or a stated limit on rolled layers at this density.
      - top_uc4_dense_load (known failure)
@@ -161,3 +161,8 @@ The plan was reviewed before design work by readers who had only the requirement
      - Medium
      - None yet. The right eye needs the same head start as the left, for example by a lead that counts the right eye's setup, or by writing the first cells' transforms of both eyes before the rest.
      - ``make test-top_full_frame`` (known failure, outside ``make test``)
+   * - V4
+     - In the case of V2, after the first row pair fell behind, the rest of the frame showed the background (130,162 of 131,072 slots) while the texel fetch kept the bus 87% busy. The ray generator started every row pair whose first slot had not yet passed, but up to 256 pixels in the skid buffer and 512 in the latency FIFO lay ahead of it and drained at the fetch's rate. Each started pair arrived rows late and was fetched in full only to be discarded.
+     - High
+     - While the eye is behind, a row pair is skipped whole when the measured flight of the last sampled pair says that its top row would end late. The ray generator judges the pair when it reads the cell lists and again at its first cell, and never issues a cell whose slots have all passed (interface specification, section 13). The frame now keeps 33,285 pixels, against 910, at 18.17 bytes per pixel and 77.3% bus occupancy.
+     - top_uc4_dense_load (pixels kept and background slots reported), top_lanes2_overload, top_underflow, slv_raygen_check (a_drop_not_begun, a_drop_whole_pair), slv_stream_flight_check
