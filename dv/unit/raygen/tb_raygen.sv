@@ -39,6 +39,7 @@ module tb_raygen #(
   slv_ray_t        [             1:0]              grid_corner;
   logic            [             2:0]              credit;
   slv_slot_t                                       slot;
+  slv_slot_t                                       skip_slot;
   logic                                            pixel_valid;
   slv_pixel_tag_t                                  pixel_tag;
   slv_ray_t                                        pixel_ray;
@@ -71,7 +72,7 @@ module tb_raygen #(
       .grid_raygen_corner        (grid_corner),
       .fetch_raygen_credit       (credit),
       .out_raygen_slot           (slot),
-      .out_raygen_skip_slot      (slot),
+      .out_raygen_skip_slot      (skip_slot),
       .raygen_lane_valid         (pixel_valid),
       .raygen_lane_tag           (pixel_tag),
       .raygen_lane_ray           (pixel_ray),
@@ -300,6 +301,60 @@ module tb_raygen #(
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Stream that overtakes production, and the cells it lets the design drop
+  // ---------------------------------------------------------------------------
+  bit          stream_moving = 1'b0;
+  int unsigned stream_period = 2;
+  int unsigned skip_lead_rows = 0;
+  int unsigned stream_count = 0;
+  int unsigned cells_dropped = 0;
+  int          skipping_row = -1;
+
+  always @(negedge clk) begin
+    if (stream_moving) begin
+      stream_count++;
+      if (stream_count >= stream_period) begin
+        stream_count = 0;
+        if (int'(slot.col) == width - 1) begin
+          slot.col = '0;
+          slot.row = slot.row + COORD_W'(1);
+        end else begin
+          slot.col = slot.col + COORD_W'(1);
+        end
+      end
+      skip_slot = slot;
+      skip_slot.row = slot.row + COORD_W'(skip_lead_rows);
+    end
+  end
+
+  function automatic bit slot_after(slv_slot_t position, int unsigned row, int unsigned col);
+    return (position.frame == frame_parity) &&
+        ((int'(position.row) > row) || ((int'(position.row) == row) && (int'(position.col) > col)));
+  endfunction
+
+  // The head cell may be missing if its slots have all passed, or if its pair
+  // was skipped whole from its first cell on. The slots only move forward, so
+  // their values now allow at least what the design saw when it decided.
+  function automatic bit drop_head_cell();
+    pixel_t head;
+    bit     late;
+    bit     skipped;
+    head = expected[0];
+    if (head.position != 0 || head.col % 32 != 0 || !head.first_pass || head.row % 2 != 0)
+      return 1'b0;
+    late = slot_after(slot, head.row + 1, head.col + 31);
+    skipped = slot_after(skip_slot, head.row, 0) &&
+        ((head.column == 0) || (skipping_row == int'(head.row)));
+    if (!late && !skipped) return 1'b0;
+    if (skipped && head.column == 0) skipping_row = int'(head.row);
+    while (expected.size() != 0 && expected[0].row / 2 == head.row / 2 &&
+           expected[0].column == head.column && expected[0].slice == head.slice)
+    void'(expected.pop_front());
+    cells_dropped++;
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     if (slice_done) slice_done_count++;
     if (frame_done) frame_done_count++;
@@ -318,6 +373,13 @@ module tb_raygen #(
       if (pixels_seen == 0) first_pixel_cycle = cycle;
       last_pixel_cycle = cycle;
       pixels_seen++;
+      while (expected.size() != 0 &&
+             (int'(pixel_tag.row) != expected[0].row || int'(pixel_tag.col) != expected[0].col ||
+              pixel_tag.first_pass != expected[0].first_pass) && drop_head_cell())
+      ;
+      if (expected.size() != 0 && expected[0].position == 0 && expected[0].col == 0 &&
+          expected[0].first_pass)
+        skipping_row = -1;
       if (expected.size() == 0) begin
         $error("unexpected pixel row %0d col %0d", pixel_tag.row, pixel_tag.col);
         errors++;
@@ -396,6 +458,10 @@ module tb_raygen #(
     slot.row = COORD_W'(skip_row);
     slot.col = (skip_row == 0) ? '0 : COORD_W'(1);
     if (skip_row > 0) slot.row = COORD_W'(skip_row - 1);
+    skip_slot = slot;
+    skipping_row = -1;
+    cells_dropped = 0;
+    stream_count = 0;
     rows_loaded = '0;
     bank_valid = '0;
     next_slice_to_list = 0;
@@ -428,6 +494,7 @@ module tb_raygen #(
       end
     end
     repeat (40) @(negedge clk);
+    while (expected.size() != 0 && drop_head_cell());
     if (abandon_after == 0) begin
       if (expected.size() != 0) begin
         $error("%0d pixels missing at frame end", expected.size());
@@ -461,6 +528,7 @@ module tb_raygen #(
     frame_parity = 1'b0;
     abandon = 1'b0;
     slot = '0;
+    skip_slot = '0;
     rows_loaded = '0;
     bank_valid = '0;
     bank_slice = '0;
@@ -491,6 +559,21 @@ module tb_raygen #(
     drain_percent = 100;
     list_period   = 8;
     run_frame(256, 128, 1'b0, 70, 0);
+
+    // A stream that overtakes a slow producer, with the skip slot four rows
+    // ahead of it: late cells and skipped pairs only, never a hole in a row
+    drain_percent  = 30;
+    stream_period  = 2;
+    skip_lead_rows = 4;
+    stream_moving  = 1'b1;
+    run_frame(256, 128, 1'b1, 0, 0);
+    stream_moving = 1'b0;
+    $display("overtaken: %0d pixels, %0d cells dropped", pixels_seen, cells_dropped);
+    if (cells_dropped == 0 || pixels_seen == 0) begin
+      $error("overtaken frame dropped %0d cells and kept %0d pixels", cells_dropped, pixels_seen);
+      errors++;
+    end
+    drain_percent = 100;
 
     // Abandon in mid-frame
     run_frame(256, 256, 1'b1, 0, 20_000);
