@@ -83,19 +83,19 @@ The proofs, their sizes and their results are listed in the following table. Run
      - PASS
      - 7 s
    * - slv_stream_out.prove
-     - slv_stream_out with slv_pixel_buffer
-     - MAX_WIDTH = 4, every input free
+     - slv_stream_out with slv_pixel_buffer and slv_stream_flight
+     - MAX_WIDTH = 4, every input free but the ray generator's pixels, held low, so the skip slot is not proved
      - abc pdr
      - Full
      - PASS
-     - 10 s
+     - 11 s
    * - slv_stream_out.order
-     - slv_stream_out with slv_pixel_buffer
-     - 2 x 2 display, 3 lines a frame, MAX_WIDTH = 2
+     - slv_stream_out with slv_pixel_buffer and slv_stream_flight
+     - 2 x 2 display, 3 lines a frame, MAX_WIDTH = 2, the ray generator's pixels held low
      - abc pdr
      - Full
      - PASS
-     - 198 s
+     - 109 s
 
 The tag pipeline is proved at 4 and 8 lines, below the smallest shipped slice of 16. The pipeline has the same structure at every size, and 4 lines already let a lookup, a hit on a pending line, an allocation and a release meet on one line in one cycle. At 16 lines and more the order queue of the fill unit moves to RAM storage, and the harness then adds invariants on the head queue, the read under way and the RAM contents. Without i_head_refill and i_head_ready the induction step at depth 2 failed in 232 s from a state that cannot be reached, with the head queue empty, one entry in the RAM, no read under way and the last beat of a fill due. These two invariants exclude it, because the RAM read starts as soon as the head empties and refills it before the first beat of the next fill. With them the induction step ran for 20 minutes on a loaded machine without an answer and was stopped. 8 lines is therefore the largest size proved, and the proof is not run at 16 lines in CI. ``slv_fifo.ram`` proves the RAM variant of the queue on its own.
 
