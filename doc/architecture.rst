@@ -71,7 +71,7 @@ The units and their instance counts are listed in the following table.
    * - Stream output
      - slv_stream_out
      - 2
-     - Three-row pixel buffer, slot-locked AXI4-Stream
+     - Three-row pixel buffer, slot-locked AXI4-Stream, row pair flight
 
 2. Data Flow
 ============
