@@ -40,6 +40,8 @@ module tb_slv_stream_out;
   slv_pixel_tag_t                fetch_out_head_tag = '0;
   logic                          out_fetch_ready;
   slv_slot_t                     out_raygen_slot;
+  slv_slot_t                     out_raygen_skip_slot;
+  logic                          raygen_out_valid;
   logic            [TDATA_W-1:0] axis_tdata;
   logic                          axis_tvalid;
   logic                          axis_tready = 1'b0;
@@ -73,10 +75,10 @@ module tb_slv_stream_out;
       .fetch_out_head_valid  (fetch_out_head_valid),
       .fetch_out_head_tag    (fetch_out_head_tag),
       .out_fetch_ready       (out_fetch_ready),
-      .raygen_out_valid      (1'b0),
-      .raygen_out_tag        ('0),
+      .raygen_out_valid      (raygen_out_valid),
+      .raygen_out_tag        (fetch_out_head_tag),
       .out_raygen_slot       (out_raygen_slot),
-      .out_raygen_skip_slot  (),
+      .out_raygen_skip_slot  (out_raygen_skip_slot),
       .axis_tdata            (axis_tdata),
       .axis_tvalid           (axis_tvalid),
       .axis_tready           (axis_tready),
@@ -84,6 +86,25 @@ module tb_slv_stream_out;
       .axis_tlast            (axis_tlast),
       .out_event_underflow   (out_event_underflow)
   );
+
+  // The producer model has no ray generator, so each pixel counts as issued
+  // when the head releases it. A row pair's flight is then the time its top
+  // row takes to leave, which a stall lengthens.
+  assign raygen_out_valid = fetch_out_head_valid && out_fetch_ready;
+
+  // Cycles with the skip slot more than a row ahead of the next slot it was
+  // formed from, two cycles earlier, counted per scenario
+  int unsigned projected_cycles = 0;
+  slv_slot_t slot_delayed[2];
+
+  always @(posedge clk) begin
+    if (rst_n && (out_raygen_skip_slot.frame == slot_delayed[1].frame) &&
+        (out_raygen_skip_slot.row > slot_delayed[1].row + COORD_W'(1))) begin
+      projected_cycles++;
+    end
+    slot_delayed[1] <= slot_delayed[0];
+    slot_delayed[0] <= out_raygen_slot;
+  end
 
   // Every pixel carries its own frame parity and position
   function automatic logic [PIXEL_W-1:0] pixel_value(input logic frame, input int row,
@@ -671,6 +692,10 @@ module tb_slv_stream_out;
     run_frame(1'b1);
     run_frame(1'b1);
     check_counts("clean frames", 0, 0);
+    if (projected_cycles != 0) begin
+      fail($sformatf("skip slot ahead of the stream in %0d cycles of clean frames", projected_cycles
+           ));
+    end
     if ($value$plusargs("restart=%d", late_rows)) begin
       strict_runs = 1'b1;
       run_restart_scenarios(late_rows);
@@ -714,12 +739,18 @@ module tb_slv_stream_out;
     run_frame(1'b1);
     check_counts("frame after the missing rows", 0, 0);
 
-    // A memory stall of two lines in mid-line
+    // A memory stall of two lines in mid-line, which the skip slot projects
+    // ahead while the stream is behind
     stall_row = HEIGHT / 2;
     stall_col = WIDTH / 2;
     stall_cycles = 2 * LINE_CYCLES;
+    projected_cycles = 0;
     run_frame(1'b1);
     check_counts("stall in mid-line", 1, 3 * WIDTH);
+    $display("tb_slv_stream_out: skip slot ahead in %0d cycles", projected_cycles);
+    if (projected_cycles == 0) begin
+      fail("skip slot never ahead of the stream behind a stall");
+    end
     run_frame(1'b0);
     check_counts("frame after the stall", 0, 0);
 
