@@ -1,0 +1,89 @@
+// =============================================================================
+// tb_top_limits.sv : register values at the ends of their ranges
+// =============================================================================
+
+module tb_top_limits #(
+    parameter int MAX_LAYERS    = 16,
+    parameter int LANES_PER_EYE = 4,
+    parameter int CACHE_KIB     = 32,
+    parameter int MAX_WIDTH     = 1920
+);
+
+  import slv_pkg::*;
+  import slv_tb_pkg::*;
+  import slv_tb_sb_pkg::*;
+
+  slv_tb_env #(
+      .MAX_LAYERS     (MAX_LAYERS),
+      .LANES_PER_EYE  (LANES_PER_EYE),
+      .CACHE_KIB      (CACHE_KIB),
+      .MAX_WIDTH      (MAX_WIDTH),
+      .TEST_NAME      ("limits"),
+      .WATCHDOG_CYCLES(600_000)
+  ) u_env ();
+
+  initial begin
+    tb_layer_t layer;
+    int        window;
+    int        lead_cycles;
+    int        display_delay;
+    int        wide_exponent;
+    real       wide;
+
+    // Plusargs: pose window and lead, cycles from reset to the display's first
+    // strobe, and the wide quad's width as a power of two
+    if (!$value$plusargs("window=%d", window)) window = 1;
+    if (!$value$plusargs("lead_cycles=%d", lead_cycles)) lead_cycles = 0;
+    if (!$value$plusargs("display_delay=%d", display_delay)) display_delay = 0;
+    if (!$value$plusargs("wide_exponent=%d", wide_exponent)) wide_exponent = 126;
+    wide = 2.0 ** wide_exponent;
+
+    u_env.reset_all();
+    u_env.set_display(256, 256, 288, 276, 11, lead_cycles, window);
+    u_env.set_optics();
+    u_env.set_background(30'h0C03_0080);
+
+    // Band of a quad across the whole view. At the default width of 2^126 m
+    // the reciprocal of the width is below the smallest normal number.
+    layer = u_env.quad(pose_facing(3.0, 0.0, -10.0, 0.0, 15.0, 5.0), wide, 0.8, 64, 32, 21);
+    u_env.write_layer(0, layer);
+
+    // LEVELS of 15, above the range of 1 to 13, with a bias that keeps the
+    // chosen level below 13. The texture holds all fifteen levels.
+    layer = u_env.quad(
+        pose_facing(
+            2.5, -12.0, 8.0, 10.0, -20.0, 0.0
+        ),
+        0.9,
+        0.9,
+        128,
+        128,
+        22,
+        FMT_RGBA8,
+        1'b1,
+        1'b1
+    );
+    layer.levels = 15;
+    layer.lod_bias = 6.5;
+    layer.tex_base = u_env.add_texture(128, 128, 15, 22, FMT_RGBA8);
+    u_env.write_layer(1, layer);
+
+    // Natural chain and the largest bias, clamped at the last level
+    layer = u_env.quad(pose_facing(2.0, 14.0, 6.0, -15.0, 10.0, 0.0), 0.7, 0.5, 64, 64, 23,
+                       FMT_RGB10A2);
+    layer.lod_bias = 7.9375;
+    u_env.write_layer(2, layer);
+    u_env.commit();
+
+    repeat (display_delay) @(posedge u_env.clk);
+    u_env.u_pose.max_angle = 1.0;
+    u_env.u_pose.max_shift = 0.01;
+    u_env.start();
+    u_env.wait_frames(1);
+    u_env.stop();
+    u_env.check_counters();
+    sb.check_accuracy(2 * 256 * 256);
+    u_env.finish();
+  end
+
+endmodule
