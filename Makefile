@@ -115,7 +115,8 @@ COVER_EXCLUSIONS := dv/coverage_exclusions.tsv
 COVER_POINTS     := dv/cover_points.tsv
 # A top-level build takes about 7 minutes of processor time, so only the
 # tests of COVER_TOP_TESTS join the unit tests. coverage-full runs them all.
-COVER_TOP_TESTS  ?= top_quad_world
+# The limits tests share one build and reach points that no unit test can.
+COVER_TOP_TESTS  ?= top_quad_world top_limits_levels top_limits_wide top_limits_small
 COVER_TESTS      ?= $(filter-out top_%,$(TESTS)) $(COVER_TOP_TESTS)
 VERILATOR_COVER  := verilator --binary --timing --assert --coverage-line --quiet \
                     -Wno-fatal -Wno-lint -Wno-style --prefix Vsim --build-jobs 2 \

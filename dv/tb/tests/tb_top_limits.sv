@@ -29,17 +29,27 @@ module tb_top_limits #(
     int        display_delay;
     int        wide_exponent;
     real       wide;
+    bit        small_display;
 
     // Plusargs: pose window and lead, cycles from reset to the display's first
-    // strobe, and the wide quad's width as a power of two
+    // strobe, the wide quad's width as a power of two, and the small display
     if (!$value$plusargs("window=%d", window)) window = 1;
     if (!$value$plusargs("lead_cycles=%d", lead_cycles)) lead_cycles = 0;
     if (!$value$plusargs("display_delay=%d", display_delay)) display_delay = 0;
     if (!$value$plusargs("wide_exponent=%d", wide_exponent)) wide_exponent = 126;
     wide = 2.0 ** wide_exponent;
 
+    small_display = $test$plusargs("small_display");
+
     u_env.reset_all();
-    u_env.set_display(256, 256, 288, 276, 11, lead_cycles, window);
+    if (small_display) begin
+      // Smallest display, one slice a frame, with a lead of two lines. The
+      // next take point comes while the slice setup still runs, and every
+      // slot of the frame passes before its pixels can be produced.
+      u_env.set_display(32, 32, 36, 200, 2, lead_cycles, window);
+    end else begin
+      u_env.set_display(256, 256, 288, 276, 11, lead_cycles, window);
+    end
     u_env.set_optics();
     u_env.set_background(30'h0C03_0080);
 
@@ -78,11 +88,24 @@ module tb_top_limits #(
     repeat (display_delay) @(posedge u_env.clk);
     u_env.u_pose.max_angle = 1.0;
     u_env.u_pose.max_shift = 0.01;
-    u_env.start();
-    u_env.wait_frames(1);
-    u_env.stop();
-    u_env.check_counters();
-    sb.check_accuracy(2 * 256 * 256);
+    if (small_display) begin
+      // ENABLE falls well after a take point, because a frame here is
+      // shorter than the crossing of a write in the usual stop
+      u_env.start(100);
+      u_env.wait_frames(2);
+      u_env.wait_line(100);
+      u_env.enable(1'b0);
+      u_env.wait_frames(2);
+      u_env.wait_line(4);
+      u_env.check_counters();
+      sb.check_accuracy(0);
+    end else begin
+      u_env.start();
+      u_env.wait_frames(1);
+      u_env.stop();
+      u_env.check_counters();
+      sb.check_accuracy(2 * 256 * 256);
+    end
     u_env.finish();
   end
 
