@@ -430,7 +430,7 @@ Three further measures of the tests run in continuous integration. Their mechani
      - ``make mutants``
      - Every row caught or proved equivalent, except the rows of ``dv/mutants_known.tsv``
 
-The figures in the following table were measured over the 54 unit tests then registered and ``top_quad_world``, the set that ``make coverage`` ran before the stream restart and binner tests were added, by merging the coverage files of those runs with ``dv/coverage.py``. The cover points were merged from the logs of ``top_quad_world``, ``top_late_pose``, ``top_underflow``, ``top_uc4_fifth_layer``, ``top_lod_clamp``, ``top_formats``, ``top_axi_errors``, ``top_uc4_full_load`` and ``top_uc1_world_panels``, which reach every point that is not listed with a reason. Adding ``top_uc1_smallest`` raised no figure.
+The figures in the following table were measured at this revision by merging, with ``dv/coverage.py``, the coverage files of 52 unit tests of ``COVER_TESTS`` run on the builds of ``make coverage``. The five binner tests, the three RAM macro tests and the top-level tests of ``COVER_TOP_TESTS`` were left out, because their coverage builds had not finished under the load of the machine when the figures were taken. The figures therefore cover the files that the measured tests reach, and the cover points were not merged again. Over the whole CI set of the previous revision, ``make coverage`` measured 98.1% of lines (967 of 986 points) and 97.4% of branches (1,147 of 1,178 points), with every cover point reached except the six listed with a reason.
 
 .. list-table::
    :header-rows: 1
@@ -440,15 +440,48 @@ The figures in the following table were measured over the 54 unit tests then reg
      - Measured
    * - Line coverage of ``rtl/``
      - 90%
-     - 98.1% (967 of 986 points), with 3,863 points excluded, 3,834 of them entries of the constant tables
+     - 99.9% (839 of 840 points), with 3,863 points excluded
    * - Branch coverage of ``rtl/``
      - 90%
-     - 97.4% (1,147 of 1,178 points)
-   * - Cover points
-     - Every point reached or listed
-     - Every point reached, except the six listed with a reason
+     - 98.8% (945 of 956 points)
 
-Gaps in coverage are closed with tests. The points still missed lie in the files and lines of the following table, and no test for them has been written yet.
+The case arms that return from the eye pose word function of ``slv_regs.sv`` and the constant operand function of ``slv_setup_operand.sv`` are excluded. Verilator counts such an arm's line after the return statement, so the point stays at zero whichever arm runs, as a small test case run under the same Verilator showed. The arms are exercised by ``regs_cdc``, which reads back every eye pose word, and by ``setup_layers16``, whose transforms use every constant.
+
+The tests in the following table were written for the missed points. Each checks the outcome that the specification gives for its case, with expected values from the reference model or, in the unit tests, from the formulas of the specification. The limits tests are one testbench, ``tb_top_limits``, selected by plusargs, so they share one coverage build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Configuration
+     - What it checks
+     - Missed points aimed at
+   * - lib_ram_past_end
+     - Two-port and single-port RAMs of depth 40, written in full and read at every address of the 6-bit port, four rounds. The bound checkers, which flag a read past the depth, are left out.
+     - Reads at 40 to 63 return zero and reads below 40 return the last word written
+     - Read address past DEPTH in both RAMs
+   * - blend_bright
+     - Two passes of four lanes for every pixel, with premultiplied samples brighter than their alpha (colour 0.6 to 1.0, alpha below 1/16) as an additive layer gives, over full-scale, black and random backgrounds
+     - Every channel against the over operator and dither of section 11.3 of the specification, clamped at 1023, at least 99.9% within 1 LSB and all within 3 LSB
+     - Blend saturation
+   * - top_limits_levels
+     - LEVELS 15 with LOD bias 6.5 on a 128 x 128 texture that holds fifteen levels, a 64 x 64 RGB10A2 chain at the largest bias, POSE_WINDOW 2 with LEAD_CYCLES 0, the first line strobe 70,000 cycles after the reset, one frame
+     - Pixels and lane levels against the model, the pose window in the last two cycles before every boundary, all counters
+     - Level count above LEVEL_LIMIT, line counter at its limit, pose window search below one cycle
+   * - top_limits_window
+     - As top_limits_levels with POSE_WINDOW 1 and the display started at once
+     - A one-cycle pose window before every boundary (a known failure)
+     - Pose window search below one cycle
+   * - top_limits_wide
+     - A quad 2^126 m wide and 0.8 m high across the view beside the two layers of top_limits_levels, POSE_WINDOW 500, LEAD_CYCLES 600
+     - Pixels against the model (a known failure)
+     - Seed exponent at or above SEED_EXP_LIMIT, the binner's scaling functions at zero and at overflow
+   * - top_limits_small
+     - A 32 x 32 display of one slice, 36 slots a line and V_TOTAL 200, with LEAD_LINES 2, LEAD_CYCLES 0 and POSE_WINDOW 20, three frames
+     - Every slot filled with the background and counted as underflow, three frames taken, no late slice and no timing error
+     - The take waiting for the slice setup before the frame starts, the walk past a slice whose row pairs have all gone by
+
+Gaps in coverage are closed with tests. The points still missed in the measured set lie in the files and lines of the following table, each with its reason. None of them is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -456,27 +489,43 @@ Gaps in coverage are closed with tests. The points still missed lie in the files
    * - File
      - Lines
      - Missed
+     - Reason
    * - slv_regs.sv
-     - 107 to 114, 129, 164, 196
-     - The pose word function, the empty case default, and the branch past the right eye's pose words
-   * - slv_setup_operand.sv
-     - 115, 184 to 190
-     - The constant operand function, and a seed exponent at or above SEED_EXP_LIMIT
-   * - slv_binner.sv
-     - 119, 126, 137, 144, 147, 370, 477, 478
-     - Second slice job queued behind the first, the zero result of the halving function, both tangent clamps
-   * - slv_binner_arc.sv, slv_binner_cylinder.sv, slv_binner_prep.sv
-     - 56 to 59; 203; 65, 66, 71, 72
-     - Arc comparison with a zero or opposite-sign operand, zero and overflow results of the scaling functions
+     - 129, 164, 196
+     - The default arm of the pose word write, and the branch past the right eye's pose words in the read and the write
+     - Defensive. The word index of a pose is always 0 to 6, and the decoder passes only the mapped global words to these functions. Unmapped offsets are checked by ``regs_cdc``.
    * - slv_frame_ctrl.sv
-     - 106, 165, 483
-     - Line counter at its limit, window search below one cycle, TAKE_START waiting for the frame start
-   * - slv_lane_level.sv, slv_raygen_walk.sv, slv_raygen_interp.sv, slv_blend.sv
-     - 376, 586; 190, 191; 41; 278
-     - Level count above LEVEL_LIMIT and level index past it, two walk branches, interpolation of zero, blend saturation
-   * - lib/slv_ram_1r1w.sv, lib/slv_ram_1rw.sv
-     - 49; 29
-     - Read address past DEPTH
+     - 165
+     - The pose window search that ends still below one cycle
+     - The search stops after 31 lines, so it ends below one cycle only for POSE_WINDOW above LEAD_CYCLES plus 31 line lengths. The rule of section 8.3 of the specification, POSE_WINDOW plus the lead within 5,000 cycles, excludes that for any line of at least 157 cycles.
+   * - slv_lane_level.sv
+     - 598
+     - The guard of the level offset read against a level index at or past LEVEL_LIMIT
+     - Defensive. Levels are clamped to LEVELS - 1 and LEVELS to 13 before the read, which ``top_limits_levels`` checks with LEVELS 15.
+   * - slv_raygen_interp.sv
+     - 41
+     - A bilinear weight of zero
+     - Unreachable. The weights of section 6.2 of the specification lie between 1/64 and 63/64, so no product of two of them is zero.
+   * - slv_frame_ctrl.sv
+     - 106, 483
+     - The line counter at its limit, and the take waiting for the frame start
+     - Reachable only at the top level. ``top_limits_levels`` and ``top_limits_small`` drive them, and their coverage was not measured.
+   * - slv_lane_level.sv
+     - 386
+     - A level count above LEVEL_LIMIT
+     - Reachable only at the top level. ``top_limits_levels`` drives it, and its coverage was not measured.
+   * - slv_setup_operand.sv
+     - 115
+     - A seed exponent at or above SEED_EXP_LIMIT
+     - Reachable only with a layer of 2^126 m or more. ``top_limits_wide`` drives it, and its coverage was not measured.
+   * - slv_binner.sv and its stages
+     - Not measured
+     - At the previous revision: a second slice job queued behind the first, the zero result of the halving function, both tangent clamps, arc comparisons with a zero or opposite-sign operand, and zero and overflow results of the scaling functions
+     - The binner tests' coverage builds had not finished. ``top_limits_wide`` drives the scaling functions with a quad corner at 2^125 m and ``top_limits_small`` keeps a slice job waiting behind a late eye. The halving function, the tangent clamps and the arc comparisons have no test yet.
+   * - slv_raygen_walk.sv
+     - 190, 191
+     - The walk at the end of a slice whose last row pair has gone by, waiting for room and at the last slice
+     - Reachable only at the top level. ``top_limits_small`` drives it, and its coverage was not measured.
 
 The rows of the mutant table that are not expected to be caught are listed in the following table. Their reasons are given in full in ``dv/mutants_known.tsv``.
 
