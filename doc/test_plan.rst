@@ -521,7 +521,7 @@ Gaps in coverage are closed with tests. The points still missed in the measured 
    * - slv_binner.sv and its stages
      - Not measured
      - At the previous revision: a second slice job queued behind the first, the zero result of the halving function, both tangent clamps, arc comparisons with a zero or opposite-sign operand, and zero and overflow results of the scaling functions
-     - The binner tests' coverage builds had not finished. ``top_limits_wide`` drives the scaling functions with a quad corner at 2^125 m and ``top_limits_small`` keeps a slice job waiting behind a late eye. The halving function, the tangent clamps and the arc comparisons have no test yet.
+     - The binner tests' coverage builds had not finished. ``top_limits_wide`` drives the scaling functions with a quad corner at 2^125 m. The queued slice job, the halving function, the tangent clamps and the arc comparisons have no test of their own yet.
    * - slv_raygen_walk.sv
      - 190, 191
      - The walk at the end of a slice whose last row pair has gone by, waiting for room and at the last slice
