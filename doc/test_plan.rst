@@ -430,7 +430,7 @@ Three further measures of the tests run in continuous integration. Their mechani
      - ``make mutants``
      - Every row caught or proved equivalent, except the rows of ``dv/mutants_known.tsv``
 
-The figures in the following table were measured at this revision by merging, with ``dv/coverage.py``, the coverage files of 52 unit tests of ``COVER_TESTS`` run on the builds of ``make coverage``. The five binner tests, the three RAM macro tests and the top-level tests of ``COVER_TOP_TESTS`` were left out, because their coverage builds had not finished under the load of the machine when the figures were taken. The figures therefore cover the files that the measured tests reach, and the cover points were not merged again. Over the whole CI set of the previous revision, ``make coverage`` measured 98.1% of lines (967 of 986 points) and 97.4% of branches (1,147 of 1,178 points), with every cover point reached except the six listed with a reason.
+The figures in the following table were measured at this revision by merging, with ``dv/coverage.py``, the coverage files of 55 unit tests of ``COVER_TESTS`` run on the builds of ``make coverage``. The five binner tests and the top-level tests of ``COVER_TOP_TESTS`` were left out, because their coverage builds had not finished under the load of the machine when the figures were taken. The figures therefore cover the files that the measured tests reach, and the cover points were not merged again. Over the whole CI set of the previous revision, ``make coverage`` measured 98.1% of lines (967 of 986 points) and 97.4% of branches (1,147 of 1,178 points), with every cover point reached except the six listed with a reason.
 
 .. list-table::
    :header-rows: 1
@@ -440,10 +440,10 @@ The figures in the following table were measured at this revision by merging, wi
      - Measured
    * - Line coverage of ``rtl/``
      - 90%
-     - 99.9% (839 of 840 points), with 3,863 points excluded
+     - 99.9% (840 of 841 points), with 3,880 points excluded
    * - Branch coverage of ``rtl/``
      - 90%
-     - 98.8% (945 of 956 points)
+     - 98.9% (949 of 960 points)
 
 The case arms that return from the eye pose word function of ``slv_regs.sv`` and the constant operand function of ``slv_setup_operand.sv`` are excluded. Verilator counts such an arm's line after the return statement, so the point stays at zero whichever arm runs, as a small test case run under the same Verilator showed. The arms are exercised by ``regs_cdc``, which reads back every eye pose word, and by ``setup_layers16``, whose transforms use every constant.
 
