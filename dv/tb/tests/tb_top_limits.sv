@@ -89,8 +89,9 @@ module tb_top_limits #(
     u_env.u_pose.max_angle = 1.0;
     u_env.u_pose.max_shift = 0.01;
     if (small_display) begin
-      // ENABLE falls well after a take point, because a frame here is
-      // shorter than the crossing of a write in the usual stop
+      // ENABLE rises about 96 lines before slice 0's boundary, so that the
+      // immediate take is sure to produce the next frame, and falls after
+      // the take point at line 32, so that the frame taken there is the last
       u_env.start(100);
       u_env.wait_frames(2);
       u_env.wait_line(100);
