@@ -430,7 +430,7 @@ Three further measures of the tests run in continuous integration. Their mechani
      - ``make mutants``
      - Every row caught or proved equivalent, except the rows of ``dv/mutants_known.tsv``
 
-The figures in the following table were measured at this revision by merging, with ``dv/coverage.py``, the coverage files of 55 unit tests of ``COVER_TESTS`` run on the builds of ``make coverage``. The five binner tests and the top-level tests of ``COVER_TOP_TESTS`` were left out, because their coverage builds had not finished under the load of the machine when the figures were taken. The figures therefore cover the files that the measured tests reach, and the cover points were not merged again. Over the whole CI set of the previous revision, ``make coverage`` measured 98.1% of lines (967 of 986 points) and 97.4% of branches (1,147 of 1,178 points), with every cover point reached except the six listed with a reason.
+The figures in the following table were measured at this revision by merging, with ``dv/coverage.py``, the coverage files of 57 unit tests of ``COVER_TESTS`` and of ``top_limits_levels``, ``top_limits_wide`` and ``top_limits_window``, run on the builds of ``make coverage``. The binner tests ``binner_lanes3``, ``binner_lanes2`` and ``binner_layers4``, ``top_quad_world`` and ``top_limits_small`` were left out, because their coverage builds had not finished under the load of the machine when the figures were taken. The limits tests ran on a build made before the small display was added to their testbench, with the same RTL. The figures therefore cover the files that the measured tests reach, and the cover points were not merged again. Over the whole CI set of the previous revision, ``make coverage`` measured 98.1% of lines (967 of 986 points) and 97.4% of branches (1,147 of 1,178 points), with every cover point reached except the six listed with a reason.
 
 .. list-table::
    :header-rows: 1
@@ -440,10 +440,10 @@ The figures in the following table were measured at this revision by merging, wi
      - Measured
    * - Line coverage of ``rtl/``
      - 90%
-     - 99.9% (840 of 841 points), with 3,880 points excluded
+     - 99.7% (1,016 of 1,019 points), with 3,906 points excluded
    * - Branch coverage of ``rtl/``
      - 90%
-     - 98.9% (949 of 960 points)
+     - 98.4% (1,208 of 1,228 points)
 
 The case arms that return from the eye pose word function of ``slv_regs.sv`` and the constant operand function of ``slv_setup_operand.sv`` are excluded. Verilator counts such an arm's line after the return statement, so the point stays at zero whichever arm runs, as a small test case run under the same Verilator showed. The arms are exercised by ``regs_cdc``, which reads back every eye pose word, and by ``setup_layers16``, whose transforms use every constant.
 
@@ -475,7 +475,7 @@ The tests in the following table were written for the missed points. Each checks
    * - top_limits_wide
      - A quad 2^126 m wide and 0.8 m high across the view beside the two layers of top_limits_levels, POSE_WINDOW 500, LEAD_CYCLES 600
      - Pixels against the model (a known failure)
-     - Seed exponent at or above SEED_EXP_LIMIT, the binner's scaling functions at zero and at overflow
+     - Seed exponent at or above SEED_EXP_LIMIT
    * - top_limits_small
      - A 32 x 32 display of one slice, 36 slots a line and V_TOTAL 200, with LEAD_LINES 2, LEAD_CYCLES 0 and POSE_WINDOW 20, three frames
      - Every slot filled with the background and counted as underflow, three frames taken, no late slice and no timing error
@@ -507,25 +507,29 @@ Gaps in coverage are closed with tests. The points still missed in the measured 
      - A bilinear weight of zero
      - Unreachable. The weights of section 6.2 of the specification lie between 1/64 and 63/64, so no product of two of them is zero.
    * - slv_frame_ctrl.sv
-     - 106, 483
-     - The line counter at its limit, and the take waiting for the frame start
-     - Reachable only at the top level. ``top_limits_levels`` and ``top_limits_small`` drive them, and their coverage was not measured.
-   * - slv_lane_level.sv
-     - 386
-     - A level count above LEVEL_LIMIT
-     - Reachable only at the top level. ``top_limits_levels`` drives it, and its coverage was not measured.
-   * - slv_setup_operand.sv
-     - 115
-     - A seed exponent at or above SEED_EXP_LIMIT
-     - Reachable only with a layer of 2^126 m or more. ``top_limits_wide`` drives it, and its coverage was not measured.
-   * - slv_binner.sv and its stages
-     - Not measured
-     - At the previous revision: a second slice job queued behind the first, the zero result of the halving function, both tangent clamps, arc comparisons with a zero or opposite-sign operand, and zero and overflow results of the scaling functions
-     - The binner tests' coverage builds had not finished. ``top_limits_wide`` drives the scaling functions with a quad corner at 2^125 m. The queued slice job, the halving function, the tangent clamps and the arc comparisons have no test of their own yet.
+     - 483
+     - The take waiting for the frame start
+     - Reachable only at the top level, with a take point that comes while the slice setup runs. ``top_limits_small`` is aimed at it, and its coverage was not measured.
+   * - slv_binner.sv
+     - 123, 130, 141, 148, 151
+     - A second slice job queued behind the first
+     - No test yet. It needs the setup of a slice to finish while the binner still holds the job of the slice before.
+   * - slv_binner.sv
+     - 502, 503
+     - Both tangent clamps of a grown cell bound
+     - No test yet. It needs a cell whose grown corner tangents pass the binner's tangent range.
+   * - slv_binner_extent.sv
+     - 29, 35
+     - The zero result of the halving function, and the clamp of the half angle at one
+     - No test yet. They need a size below 2^-125 m, and a cylinder of more than 2 radians in a measured test.
+   * - slv_binner_prep.sv
+     - 47, 48, 530
+     - Zero and overflow results of the scaling by 2^10, and an edge of zero length
+     - No test yet. ``top_limits_wide`` did not reach them.
    * - slv_raygen_walk.sv
      - 190, 191
      - The walk at the end of a slice whose last row pair has gone by, waiting for room and at the last slice
-     - Reachable only at the top level. ``top_limits_small`` drives it, and its coverage was not measured.
+     - Reachable only at the top level. ``top_limits_small`` is aimed at it, and its coverage was not measured.
 
 The rows of the mutant table that are not expected to be caught are listed in the following table. Their reasons are given in full in ``dv/mutants_known.tsv``.
 
