@@ -50,7 +50,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Proof properties a_settle_req and a_settle_ack have no concurrent assertion
      - The crossing's settling bound after reset is proved, but no bound checker holds it, so the simulator does not check it (``doc/formal.rst``, section 6).
    * - Coverage of the CI set not measured in full at this revision (``make coverage``)
-     - A run of ``make coverage`` on a machine loaded with about 40 runnable jobs had built 45 of its 48 coverage builds after 110 minutes, with two binner builds and the top-level build still to finish, and was stopped. The figures of ``doc/test_plan.rst``, section 8, are those of the 58 unit tests and three limits tests that were run, and meet the 90% targets. The points still missed, each with its reason, are listed there. The coverage of ``top_quad_world``, ``top_limits_small``, ``binner_lanes2`` and ``binner_layers4`` was not measured.
+     - A run of ``make coverage`` on a machine loaded with about 40 runnable jobs had built 47 of its 48 coverage builds after two hours, with the top-level build still compiling, and was stopped. The figures of ``doc/test_plan.rst``, section 8, are those of all 60 unit tests and three limits tests, and meet the 90% targets. The points still missed, each with its reason, are listed there. The coverage of ``top_quad_world`` and ``top_limits_small`` was not measured.
    * - A one-cycle pose window that starts in the line before its boundary never opens (``top_limits_window``, a known failure)
      - With POSE_WINDOW 1 and LEAD_CYCLES 0, ``pose_ready`` stayed low before all eight boundaries of the produced frame, where the specification raises it in cycle b - 1. The window is placed at an offset after an earlier line start, found from the measured line length. The test's display gives lines of 348 and 349 core cycles (its slots come at 351/425 of the core clock), so when the line before the boundary is one cycle shorter than the measured length, the offset of 348 is never reached. A window of two cycles from the same line start (``top_limits_levels``) and a window of one cycle inside the boundary's own line (POSE_WINDOW 1, LEAD_CYCLES 600) were opened as specified.
    * - A quad 2^25 m wide or wider is missing from cells of the right eye (``top_limits_wide``, a known failure)
