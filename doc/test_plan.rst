@@ -430,7 +430,7 @@ Three further measures of the tests run in continuous integration. Their mechani
      - ``make mutants``
      - Every row caught or proved equivalent, except the rows of ``dv/mutants_known.tsv``
 
-The figures in the following table were measured at this revision by merging, with ``dv/coverage.py``, the coverage files of all 60 unit tests of ``COVER_TESTS`` and of ``top_limits_levels``, ``top_limits_wide`` and ``top_limits_window``, run on the builds of ``make coverage``. ``top_quad_world`` and ``top_limits_small`` were left out, because their coverage builds had not finished under the load of the machine when the figures were taken. The limits tests ran on a build made before the small display was added to their testbench, with the same RTL. The cover points were not merged again. Over the whole CI set of the previous revision, ``make coverage`` measured 98.1% of lines (967 of 986 points) and 97.4% of branches (1,147 of 1,178 points), with every cover point reached except the six listed with a reason.
+The figures in the following table were measured at this revision by merging, with ``dv/coverage.py``, the coverage files of all 60 unit tests of ``COVER_TESTS`` and of ``top_limits_levels``, ``top_limits_wide`` and ``top_limits_window``, run on the builds of ``make coverage``. ``top_quad_world`` was left out, because its coverage build had not finished under the load of the machine when the figures were taken. The limits tests ran on a build made before the small display was added to their testbench, with the same RTL, so ``top_limits_small`` was left out as well. The cover points were not merged again. Over the whole CI set of the previous revision, ``make coverage`` measured 98.1% of lines (967 of 986 points) and 97.4% of branches (1,147 of 1,178 points), with every cover point reached except the six listed with a reason.
 
 .. list-table::
    :header-rows: 1
