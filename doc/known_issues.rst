@@ -16,7 +16,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. Full rate is measured at 32 and 64 KiB and with three lanes.
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
-     - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0, 15, 30 and 45 degrees, with slow memory and read backpressure, give DENSE_FIGURES against a target of 0. The layers rolled 30 and 45 degrees exceed the reuse limit of a 64-line slice (section 12.2 of the specification), so their lines are read 3 to 4 times, and the lines that the queued pixels pin fill the slice, so misses wait on memory latency. The texel fetch then delivers a row pair of 512 pixels in well over the 697 cycles of its display. Read once, the scene's texels alone would take two thirds of the bus. The engine skips the row pairs that would end late and keeps the others, every kept pixel within 1 LSB. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
+     - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0, 15, 30 and 45 degrees, with slow memory and read backpressure, give 87 underflow cycles and 91,127 background slots (48,006 left, 43,121 right) against a target of 0, and keep 39,858 of the frame's 131,072 pixels. The scene reads 16.85 bytes per slot with 128 reads outstanding, at 71.7% bus occupancy over the frame and 90.3% over rows 0 to 31. The layers rolled 30 and 45 degrees exceed the reuse limit of a 64-line slice (section 12.2 of the specification), so their lines are read 3 to 4 times, and the lines that the queued pixels pin fill the slice, so misses wait on memory latency. The texel fetch then delivers a row pair of 512 pixels in well over the 697 cycles of its display. Read once, the scene's texels alone would take two thirds of the bus. The engine skips the row pairs that would end late and keeps the others, every kept pixel within 1 LSB. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
      - At 1920 x 1920 with a lead of 4,500 cycles, the right eye missed the last slots of the first row of slices that meet the panel, between rows 576 and 1,280 (the first near pixel (1757, 576)), with 32 underflow cycles and 5,095 background slots against a target of 0, and the left eye had none. Every produced pixel was within 1 LSB of the model. That run predates the origin formed by the transform table and the read master's eye priority, which cleared the same fault in ``make test-top_full_width`` (rows 576 to 703 of the same scene). The full-size run needs about 7 GB and was not repeated, because the machine had at most 6 GB free at the time, so the test stays a known failure.
    * - The eye written last keeps little margin at full width (``make test-top_full_width``)
