@@ -164,5 +164,5 @@ The plan was reviewed before design work by readers who had only the requirement
    * - V4
      - In the case of V2, after the first row pair fell behind, the rest of the frame showed the background (130,162 of 131,072 slots) while the texel fetch kept the bus 87% busy. The ray generator started every row pair whose first slot had not yet passed, but up to 256 pixels in the skid buffer and 512 in the latency FIFO lay ahead of it and drained at the fetch's rate. Each started pair arrived rows late and was fetched in full only to be discarded.
      - High
-     - While the eye is behind, a row pair is skipped whole when the measured flight of the last sampled pair says that its top row would end late. The ray generator judges the pair when it reads the cell lists and again at its first cell, and never issues a cell whose slots have all passed (interface specification, section 13). The frame now keeps 33,285 pixels, against 910, at 18.17 bytes per pixel and 77.3% bus occupancy.
+     - While the eye is behind, a row pair is skipped whole when the measured flight of the last sampled pair says that its top row would end late. The ray generator judges the pair when it reads the cell lists and again at its first cell, and never issues a cell whose slots have all passed (interface specification, section 13). The frame now keeps 39,858 pixels, against 910, at 16.85 bytes per slot and 71.7% bus occupancy, together with the victim choice of V2.
      - top_uc4_dense_load (pixels kept and background slots reported), top_lanes2_overload, top_underflow, slv_raygen_check (a_drop_not_begun, a_drop_whole_pair), slv_stream_flight_check
