@@ -253,7 +253,7 @@ gates-synth:
 
 $(GATES_BUILD)/gates_reset_from_x/result: FORCE
 	@dv/run_test.sh gates_reset_from_x $(@D) $(GATES_TIMEOUT) no \
-	  $(call GATES_SIM_RUN,$(GATES_DUT) dv/tb/tb_reset_from_x.sv,tb_reset_from_x,1,,)
+	  $(call GATES_SIM_RUN,$(GATES_TB) dv/tb/tb_reset_from_x.sv,tb_reset_from_x,1,$(BUILD_smallest),SLV_TB_NETLIST)
 
 $(GATES_BUILD)/gates_world_panels/result: FORCE
 	@dv/run_test.sh gates_world_panels $(@D) $(GATES_TIMEOUT) no \

@@ -294,7 +294,7 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Reset values, implemented bits, byte strobes, PSLVERR on read-only and unmapped offsets, W1C interrupt status, ``irq``, counter reads during a core reset, accesses in the first cycle after each reset
      - Registers, R15
    * - top_reset_from_x
-     - Both resets held from time zero with every flop unknown, then 2,000 idle cycles with line strobes, also run on the netlist (``make gates``)
+     - Both resets held from time zero with every flop unknown, then 2,000 cycles with the environment's models idle and the display model giving line strobes from line 250, also run on the netlist (``make gates``)
      - ``pose_ready``, ARVALID, RREADY, each stream's TVALID, TUSER and TLAST, PREADY, PSLVERR and ``irq`` known in and after reset
      - Reset from unknown state
 

@@ -308,16 +308,25 @@ module slv_tb_env
   // ---------------------------------------------------------------------------
   // Resets
   // ---------------------------------------------------------------------------
-  task automatic reset_all();
+  task automatic assert_resets();
     build();
     rst_n   = 1'b0;
     presetn = 1'b0;
     sb.core_reset(1'b1);
     sb.apb_reset();
-    repeat (20) @(posedge pclk);
+  endtask
+
+  // The APB side leaves reset first
+  task automatic release_resets();
     @(negedge pclk) presetn = 1'b1;
     @(negedge clk) rst_n = 1'b1;
     sb.core_reset(1'b0);
+  endtask
+
+  task automatic reset_all();
+    assert_resets();
+    repeat (20) @(posedge pclk);
+    release_resets();
   endtask
 
   task automatic core_reset(input int cycles);
