@@ -5,7 +5,7 @@ Silvester-LCE Formal Proofs
 1. Method
 =========
 
-Each proof has a harness module in ``formal/`` that is the top of the proof. The harness instantiates the unit, leaves its inputs free except for the assumptions stated in section 4, and keeps its own shadow state written from the architecture and the interface specification. The proofs run in SymbiYosys on Yosys's SystemVerilog reader, which accepts no sequence operators, so the properties are immediate assertions evaluated in every cycle. Internal signals are read through hierarchical references. The properties are also written as concurrent SVA in the units' bound checkers, so the simulator checks them on every test, and section 6 lists where they stand. The invariants of section 3.1 serve the proof alone.
+Each proof has a harness module in ``formal/`` that is the top of the proof. The harness instantiates the unit, leaves its inputs free except for the assumptions stated in section 4, and keeps its own shadow state written from the architecture and the interface specification. The proofs run in SymbiYosys on Yosys's SystemVerilog reader, which accepts no sequence operators, so the properties are immediate assertions evaluated in every cycle. Internal signals are read through hierarchical references. The properties are also written as concurrent SVA in the units' bound checkers, so the simulator checks them on every test, and section 6 lists where they stand. The invariants of section 3.1 serve the proof alone (section 6).
 
 Every proof is unbounded, and none is a bounded check. The tag pipeline is proved by k-induction at depth 2, closed by the invariants listed with its properties. The other proofs use property-directed reachability (PDR), which needs no invariants. Every harness holds its reset in the first cycle and starts from arbitrary values in every register that has no reset.
 
@@ -114,6 +114,8 @@ The harness follows every allocation, release, error release and invalidation at
      - Statement
    * - a_alloc_free
      - A line is allocated only while it owes no pixel use and has no fill in flight
+   * - a_alloc_room
+     - An allocation names a line inside the slice
    * - a_alloc_unique
      - An allocated line address is held by no valid line
    * - a_tags_unique
@@ -364,7 +366,10 @@ The concurrent assertion that holds each proof property in simulation is listed 
      - Same name in slv_handshake_req_check
      - lib_handshake*
    * - a_reset_idle, a_ack_bound
-     - Same names in slv_cfg_cdc_check
+     - Same names in slv_cfg_cdc_check, on the take, counter and event crossings
+     - regs_cdc*
+   * - a_settle_req, a_settle_ack
+     - Same names in slv_handshake_pair_check, bound into each event crossing
      - regs_cdc*
    * - Properties of section 3.4
      - Same names in slv_rr_arbiter_check
@@ -373,6 +378,29 @@ The concurrent assertion that holds each proof property in simulation is listed 
      - a_tvalid_held, a_tdata_padding, a_reset_quiet (slv_stream_out_check)
      - stream_out_*
 
+The settling properties are checked on the eleven event crossings of ``slv_cfg_cdc``, the only places where both halves of the proved pair meet. The take and counter crossings have requesters of their own and are not covered by them. Every event crossing answers at once, inside the proof's answer bound. The proof counts base cycles, and a clock period is at most 4 of them. The checker therefore counts the periods of each clock since the last start or the last release of either half's reset, and asserts both halves idle once both counts have reached 17, which is the proof's bound rounded up to whole periods of the slower clock. The acknowledging side sees a start one edge late at worst, so its count never overstates the time that has passed. The unit tests of the crossing run the APB clock at 1.85 times the core clock period, inside the proof's ratio of 2. The top-level tests run it at 3.4 times, outside the proof, where the assertions are a simulation check alone. The pair checker is not bound in the library test of the handshake (``lib_handshake*``), because that testbench answers after up to 4 cycles and has no cross reset, both outside the proof's assumptions.
+
+Each new assertion was seen to fire with a fault planted by hand in a scratch copy of the RTL, which was not committed. The runs are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Test
+     - Result
+   * - The requesting half of every event crossing sees a constant-high acknowledge
+     - regs_cdc
+     - a_settle_req fails on every event crossing
+   * - The acknowledging half of every event crossing sees a constant-high request
+     - regs_cdc
+     - a_settle_ack fails on every event crossing
+   * - The acknowledging half resets into its busy state, so only the hold is high
+     - regs_cdc
+     - a_reset_idle and a_reset_idle_pclk fail
+   * - Settling bound of 8 periods in place of 17
+     - regs_cdc
+     - a_settle_req fails, and at 10 periods the test passes
+
 The properties in the following table have no concurrent counterpart in a bound checker.
 
 .. list-table::
@@ -380,8 +408,8 @@ The properties in the following table have no concurrent counterpart in a bound 
 
    * - Property
      - Where it stands instead
-   * - a_settle_req, a_settle_ack
-     - Nowhere in simulation. They belong in slv_cfg_cdc_check.
+   * - Invariants of section 3.1
+     - Nowhere in simulation. They close the induction and compare the design with the harness's own shadow of every line and queue entry, which no checker keeps.
    * - a_slot_served, a_slot_user, a_slot_last, a_slot_pixel
      - They need the display's position, so the display pipe sink of the top-level testbench and the stream output unit testbench check them
 

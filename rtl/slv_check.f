@@ -4,6 +4,7 @@ check/slv_sync_bit_check.sv
 check/slv_sync_pulse_check.sv
 check/slv_handshake_req_check.sv
 check/slv_handshake_ack_check.sv
+check/slv_handshake_pair_check.sv
 check/slv_rr_arbiter_check.sv
 check/slv_delay_check.sv
 check/slv_fifo_check.sv

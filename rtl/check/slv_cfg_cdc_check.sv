@@ -14,6 +14,7 @@ module slv_cfg_cdc_check
     input logic                               take_req,
     input logic                               take_ack_sync,
     input logic                               take_ack,
+    input logic                               take_hold,
     input logic                               apb_alive,
     input logic                               cdc_regs_take_busy,
     input logic                               cdc_frame_take_done,
@@ -24,10 +25,12 @@ module slv_cfg_cdc_check
     input logic [         3:0]                fetch_index,
     input logic                               core_down,
     input logic                               count_ack,
+    input logic                               count_hold,
     input logic                               regs_cdc_count_req,
     input logic                               cdc_regs_count_ack,
     input logic [IRQ_BITS-1:0]                event_req,
-    input logic [IRQ_BITS-1:0]                event_ack
+    input logic [IRQ_BITS-1:0]                event_ack,
+    input logic [IRQ_BITS-1:0]                event_hold
 );
 
   localparam int unsigned HOLD_CYCLES = 4;
@@ -144,28 +147,24 @@ module slv_cfg_cdc_check
   // ---------------------------------------------------------------------------
   // Crossing pairs
   // ---------------------------------------------------------------------------
-  // Each acknowledging half is reset by either domain, and so is the
-  // requesting half of every event pair. The take and counter requesters
-  // withdraw only once they see the other side down, so their requests are
-  // left out. Unknown wires are let through, because a reset held from time
-  // zero reaches the flops at their first edge.
+  // Each acknowledging half, its hold included, is reset by either domain,
+  // and so is the requesting half of every event pair. The take and counter
+  // requesters withdraw only once they see the other side down, so their
+  // requests are left out. Unknown wires are let through, because a reset
+  // held from time zero reaches the flops at their first edge.
   logic reset_wires;
 
-  assign reset_wires = |{event_req, event_ack, take_ack, count_ack};
+  assign reset_wires = |{
+    event_req, event_ack, event_hold, take_ack, take_hold, count_ack, count_hold
+  };
 
   a_reset_idle :
   assert property (@(posedge clk) (!rst_n || !presetn) |-> (reset_wires !== 1'b1))
-  else
-    $error(
-        "%m: handshake wires %b %b high during a reset", $sampled(event_req), $sampled(event_ack)
-    );
+  else $error("%m: handshake wire or hold high during a reset");
 
   a_reset_idle_pclk :
   assert property (@(posedge pclk) (!rst_n || !presetn) |-> (reset_wires !== 1'b1))
-  else
-    $error(
-        "%m: handshake wires %b %b high during a reset", $sampled(event_req), $sampled(event_ack)
-    );
+  else $error("%m: handshake wire or hold high during a reset");
 
   // Acknowledging clock cycles spent with the request high and no acknowledge.
   // A request is answered at once, so the acknowledge follows the
@@ -221,6 +220,7 @@ bind slv_cfg_cdc slv_cfg_cdc_check u_cfg_cdc_check (
     .take_req(u_take.core_take_req_q),
     .take_ack_sync(u_take.core_ack_sync),
     .take_ack(u_take.pclk_take_ack),
+    .take_hold(u_take.pclk_take_hold),
     .apb_alive(clk_apb_alive),
     .cdc_regs_take_busy(cdc_regs_take_busy),
     .cdc_frame_take_done(cdc_frame_take_done),
@@ -231,6 +231,7 @@ bind slv_cfg_cdc slv_cfg_cdc_check u_cfg_cdc_check (
     .fetch_index(u_counters.pclk_fetch_index_q),
     .core_down(u_counters.core_down),
     .count_ack(u_counters.core_regs_ack),
+    .count_hold(u_counters.core_hold),
     .regs_cdc_count_req(regs_cdc_count_req),
     .cdc_regs_count_ack(cdc_regs_count_ack),
     .event_req({
@@ -258,5 +259,18 @@ bind slv_cfg_cdc slv_cfg_cdc_check u_cfg_cdc_check (
       g_event[2].u_event_sync.regs_core_ack,
       g_event[1].u_event_sync.regs_core_ack,
       g_event[0].u_event_sync.regs_core_ack
+    }),
+    .event_hold({
+      g_event[10].u_event_sync.regs_hold,
+      g_event[9].u_event_sync.regs_hold,
+      g_event[8].u_event_sync.regs_hold,
+      g_event[7].u_event_sync.regs_hold,
+      g_event[6].u_event_sync.regs_hold,
+      g_event[5].u_event_sync.regs_hold,
+      g_event[4].u_event_sync.regs_hold,
+      g_event[3].u_event_sync.regs_hold,
+      g_event[2].u_event_sync.regs_hold,
+      g_event[1].u_event_sync.regs_hold,
+      g_event[0].u_event_sync.regs_hold
     })
 );
