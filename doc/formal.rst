@@ -377,8 +377,13 @@ The concurrent assertion that holds each proof property in simulation is listed 
    * - a_beat_held, a_padding, a_reset_quiet
      - a_tvalid_held, a_tdata_padding, a_reset_quiet (slv_stream_out_check)
      - stream_out_*
+   * - a_slot_served
+     - Same name in slv_stream_out_check, from the first line 0 after a reset
+     - stream_out_*
 
-The settling properties are checked on the eleven event crossings of ``slv_cfg_cdc``, the only places where both halves of the proved pair meet. The take and counter crossings have requesters of their own and are not covered by them. Every event crossing answers at once, inside the proof's answer bound. The proof counts base cycles, and a clock period is at most 4 of them. The checker therefore counts the periods of each clock since the last start or the last release of either half's reset, and asserts both halves idle once both counts have reached 17, which is the proof's bound rounded up to whole periods of the slower clock. The acknowledging side sees a start one edge late at worst, so its count never overstates the time that has passed. The unit tests of the crossing run the APB clock at 1.85 times the core clock period, inside the proof's ratio of 2. The top-level tests run it at 3.4 times, outside the proof, where the assertions are a simulation check alone. The pair checker is not bound in the library test of the handshake (``lib_handshake*``), because that testbench answers after up to 4 cycles and has no cross reset, both outside the proof's assumptions.
+The settling properties are checked on the eleven event crossings of ``slv_cfg_cdc``, the only places where both halves of the proved pair meet. The take and counter crossings have requesters of their own and are not covered by them. Every event crossing answers at once, inside the proof's answer bound. The proof counts base cycles, and a clock period is at most 4 of them. The checker therefore counts the periods of each clock since the last start or the last release of either half's reset, and asserts both halves idle once both counts have reached 17, which is the proof's bound rounded up to whole periods of the slower clock. The acknowledging side sees a start one edge late at worst, so its count never overstates the time that has passed. The unit tests of the crossing run the core clock 2.7 times faster than the APB clock and then 1.85 times slower, so either clock is the slower one in turn, and the top-level tests run the APB clock 3.4 times slower. Only the ratio of 1.85 lies inside the proof's bound of 2, so at the other two the assertions are a simulation check alone. The pair checker is not bound in the library test of the handshake (``lib_handshake*``), because that testbench answers after up to 4 cycles and has no cross reset, both outside the proof's assumptions.
+
+a_slot_served counts the cycles in which TREADY is high without a beat, from the first line 0 after a reset on, where the order checks of the proof also start (section 4). Before that line an armed stream leaves the slots unanswered, which the top-level display offers at a fixed pace from line 250 on. After it the assertion runs under the display of each testbench, including lines that start whether or not their slots were taken, which the proof leaves out (section 5).
 
 Each new assertion was seen to fire with a fault planted by hand in a scratch copy of the RTL, which was not committed. The runs are listed in the following table.
 
@@ -400,6 +405,9 @@ Each new assertion was seen to fire with a fault planted by hand in a scratch co
    * - Settling bound of 8 periods in place of 17
      - regs_cdc
      - a_settle_req fails, and at 10 periods the test passes
+   * - The stream output offers no background in an underflow cycle
+     - stream_out_small
+     - a_slot_served fails, as does the testbench's own check of the beat after an underflow
 
 The properties in the following table have no concurrent counterpart in a bound checker.
 
@@ -410,7 +418,7 @@ The properties in the following table have no concurrent counterpart in a bound 
      - Where it stands instead
    * - Invariants of section 3.1
      - Nowhere in simulation. They close the induction and compare the design with the harness's own shadow of every line and queue entry, which no checker keeps.
-   * - a_slot_served, a_slot_user, a_slot_last, a_slot_pixel
+   * - a_slot_user, a_slot_last, a_slot_pixel
      - They need the display's position, so the display pipe sink of the top-level testbench and the stream output unit testbench check them
 
 7. Proof Sensitivity

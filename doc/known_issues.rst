@@ -49,7 +49,7 @@ Every failing test, missed target, open check and missing feature is listed in t
      - ``.ci/run`` on a clean clone with an empty HOME passed in 1,388 s on eight cores (lint 67 s, test 371 s, elab 5 s, coverage 771 s, formal 124 s, mutants 50 s), with the machine otherwise lightly loaded. Coverage builds take 3,110 s of processor time, of which 435 s is the one top-level build, so a two-core machine is expected to need about an hour. That figure was not measured.
    * - The invariants of the tag pipeline proof have no concurrent assertion
      - They close the induction and compare the design with the harness's own shadow of every line and queue entry, which no checker keeps, so the simulator does not check them. The properties they support are asserted in ``slv_fetch_tag_check`` (``doc/formal.rst``, section 6).
-   * - The stream order properties are checked by testbench code, not by concurrent assertions
-     - a_slot_served, a_slot_user, a_slot_last and a_slot_pixel need the display's position and the pixel that each slot should carry, which only the top-level and stream output testbenches hold (``doc/formal.rst``, section 6).
+   * - Three stream order properties are checked by testbench code, not by concurrent assertions
+     - a_slot_user, a_slot_last and a_slot_pixel need the display's position and the pixel that each slot should carry, which only the top-level and stream output testbenches hold (``doc/formal.rst``, section 6).
    * - 50 coverage points of the CI set are missed (``make coverage``)
      - The figures meet the 90% targets, and the files and lines are listed in ``doc/test_plan.rst``, section 8. No tests for them have been written yet.

@@ -11,6 +11,7 @@ module slv_stream_out_check
     input logic               issue_live,
     input logic               issue_active,
     input logic               flush,
+    input logic               line_zero,
     input logic               restart,
     input logic               restart_held,
     input logic               frame_eye_running,
@@ -40,6 +41,7 @@ module slv_stream_out_check
   localparam logic [1:0] WAIT = 2'd0;
   localparam int unsigned BEATS = 4;
   localparam int unsigned BEAT_COUNT_W = 3;
+  localparam int unsigned HOLD_LIMIT = 3;
 
   logic beat_taken;
   assign beat_taken = axis_tvalid && axis_tready;
@@ -149,6 +151,23 @@ module slv_stream_out_check
   logic [TDATA_W+1:0] beat;
   assign beat = {axis_tdata, axis_tuser, axis_tlast};
 
+  // Slots are served from the first line 0 after a reset on. Before it an
+  // armed stream leaves the display's slots unanswered until its frame starts.
+  logic locked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q <= 1'b0;
+    end else if (line_zero) begin
+      locked_q <= 1'b1;
+    end
+  end
+
+  a_slot_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (locked_q && axis_tready && !axis_tvalid) [* HOLD_LIMIT] |=> !(axis_tready && !axis_tvalid))
+  else $error("%m: TREADY held %0d cycles without a beat", HOLD_LIMIT + 1);
+
   a_tvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (axis_tvalid && !axis_tready) |=> axis_tvalid && $stable(
@@ -209,6 +228,7 @@ bind slv_stream_out slv_stream_out_check u_stream_out_check (
     .issue_live         (issue_live),
     .issue_active       (issue_active),
     .flush              (flush),
+    .line_zero          (line_zero),
     .restart            (restart),
     .restart_held       (restart_held),
     .frame_eye_running  (frame_eye_running),
