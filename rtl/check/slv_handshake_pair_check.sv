@@ -20,7 +20,7 @@ module slv_handshake_pair_check #(
   // Settling bound
   // ---------------------------------------------------------------------------
   // The proof counts base cycles, with a clock period of at most BASE_PERIOD
-  // and an answer within ANSWER_LIMIT. Every pair bound here answers at once.
+  // and an answer within ANSWER_LIMIT. Every event crossing answers at once.
   // Taking the slower clock's period as BASE_PERIOD, the bound is met once
   // both clocks have run SETTLE_CYCLES periods.
   localparam int unsigned CLOCK_LIMIT = 2;
@@ -32,9 +32,9 @@ module slv_handshake_pair_check #(
   localparam int unsigned SETTLE_CYCLES = (BASE_SETTLE_LIMIT + BASE_PERIOD) / BASE_PERIOD;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
-  logic resets_off;
+  logic pair_rst_n;
 
-  assign resets_off = req_rst_n && ack_rst_n;
+  assign pair_rst_n = req_rst_n && ack_rst_n;
 
   // ---------------------------------------------------------------------------
   // Requesting clock
@@ -45,8 +45,8 @@ module slv_handshake_pair_check #(
   logic        [SETTLE_W-1:0] req_quiet_q;
   int unsigned                start_count_q;
 
-  always_ff @(posedge req_clk or negedge resets_off) begin
-    if (!resets_off) begin
+  always_ff @(posedge req_clk or negedge pair_rst_n) begin
+    if (!pair_rst_n) begin
       req_live_q    <= 1'b0;
       req_quiet_q   <= '0;
       start_count_q <= 0;
@@ -72,8 +72,8 @@ module slv_handshake_pair_check #(
   logic        [SETTLE_W-1:0] ack_quiet_q;
   int unsigned                start_seen_q;
 
-  always_ff @(posedge ack_clk or negedge resets_off) begin
-    if (!resets_off) begin
+  always_ff @(posedge ack_clk or negedge pair_rst_n) begin
+    if (!pair_rst_n) begin
       ack_live_q   <= 1'b0;
       ack_quiet_q  <= '0;
       start_seen_q <= 0;
