@@ -301,7 +301,7 @@ Each layer entry holds 16 words, listed in the following table. Words 14 and 15 
      - TEX_SIZE
      - [12:0] level 0 width W0, [28:16] level 0 height H0, 1 to 4096 each
 
-FORMAT is 0 for RGBA8, 1 for RGBA8 with sRGB-encoded colour, 2 for RGB10A2, and 3 is reserved (treated as RGBA8). LEVELS is the number of mip levels, 1 to 13, and 0 is treated as 1. LOD_BIAS is a two's complement number with 4 fraction bits. A layer is shown to an eye only if ENABLE and that eye's bit are set. A higher layer index has higher priority and is composited in front.
+FORMAT is 0 for RGBA8, 1 for RGBA8 with sRGB-encoded colour, 2 for RGB10A2, and 3 is reserved (treated as RGBA8). LEVELS is the number of mip levels, 1 to 13. A value of 0 is treated as 1, and 14 or 15 as 13. LOD_BIAS is a two's complement number with 4 fraction bits. A layer is shown to an eye only if ENABLE and that eye's bit are set. A higher layer index has higher priority and is composited in front.
 
 5.3 Interrupts
 --------------
@@ -450,7 +450,7 @@ After an immediate take (section 7.3), the engine produces the frame that begins
 
 ``pose_ready`` is high only in the POSE_WINDOW cycles that end at each boundary: the cycles b - POSE_WINDOW to b - 1 for a boundary at cycle b. Each handshake in the window overwrites the pending pose. At the boundary the newest pending pose becomes the slice pose. A pose offered after the window has closed waits for the next window. If no handshake came in the window, the previous slice pose is held, LATE_POSES is incremented and LATE_POSE is raised. Before the first pose after a core reset, the slice pose is the identity. The window opens only for slices of a frame that the engine produces, so nothing is counted as a late pose while the engine is stopped or skips a frame.
 
-The time from the latched handshake to the first pixel slot of its slice is at most POSE_WINDOW plus the lead, and does not depend on the number of layers. Software keeps that sum within 5,000 cycles.
+The time from the latched handshake to the first pixel slot of its slice is at most POSE_WINDOW plus the lead, and does not depend on the number of layers. Software keeps that sum within 5,000 cycles, and POSE_WINDOW at most LEAD_CYCLES + 31 N_L. The window's first cycle is placed from the measured length of the latest line. Where line lengths differ by one cycle, as they do when the pixel clock is not a divisor of the core clock, that cycle can move by one cycle for each line start between it and the boundary, so a window that begins in an earlier line than its boundary must be longer than that number of line starts to be sure of opening.
 
 8.4 Slice Setup
 ---------------

@@ -510,7 +510,8 @@ package slv_tb_pkg;
         layer[n].straight_alpha = image[word][5];
         layer[n].use_alpha = image[word][6];
         layer[n].format = (image[word][9:8] == 2'd3) ? 0 : int'(image[word][9:8]);
-        layer[n].levels = (image[word][19:16] == 0) ? 1 : int'(image[word][19:16]);
+        layer[n].levels = (image[word][19:16] == 0) ? 1 :
+            (image[word][19:16] > 13) ? 13 : int'(image[word][19:16]);
         layer[n].lod_bias = real'($signed(image[word][31:24])) / 16.0;
         for (int k = 0; k < 4; k++) layer[n].pose.x[k] = fp32_to_real(image[word+1+k]);
         for (int k = 0; k < 3; k++) layer[n].pose.p[k] = fp32_to_real(image[word+5+k]);
