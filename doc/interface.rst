@@ -301,6 +301,8 @@ Each layer entry holds 16 words, listed in the following table. Words 14 and 15 
      - TEX_SIZE
      - [12:0] level 0 width W0, [28:16] level 0 height H0, 1 to 4096 each
 
+A quad's width and height must be positive and at most 2^20 m. The cell listing of a wider quad is not specified.
+
 FORMAT is 0 for RGBA8, 1 for RGBA8 with sRGB-encoded colour, 2 for RGB10A2, and 3 is reserved (treated as RGBA8). LEVELS is the number of mip levels, 1 to 13. A value of 0 is treated as 1, and 14 or 15 as 13. LOD_BIAS is a two's complement number with 4 fraction bits. A layer is shown to an eye only if ENABLE and that eye's bit are set. A higher layer index has higher priority and is composited in front.
 
 5.3 Interrupts
