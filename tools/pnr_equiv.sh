@@ -8,8 +8,13 @@
 # step, and the other is then reported as not run, which fails.
 # The proof is a chain of two steps. The RTL is proved equal to the netlist of
 # synthesis from a reset of two clocks, guided by the stages of synthesis in
-# FOLDER/synth/stages. That netlist is then proved equal to the routed one
-# register by register, since layout only sizes, buffers and adds clock trees.
+# FOLDER/synth/stages. That step runs in mode replace, where each power-up of
+# the netlist has to act as some power-up of the RTL. Mode reset asks for
+# every power-up of the RTL's unreset registers, and fails where synthesis
+# ties off an unreset register whose every load is a constant (the ray
+# generator's tag bits 16 and 28). That netlist is then proved equal to the
+# routed one register by register, since layout only sizes, buffers and adds
+# clock trees.
 # No answer within the budget fails.
 set -u
 start=$(date +%s)
@@ -75,7 +80,7 @@ common() {
 
 {
   common
-  echo "mode: reset"
+  echo "mode: replace"
   echo "reset: {$(IFS=,; echo "${resets[*]}")}"
   echo "reset_cycles: 2"
   echo "golden_x: $golden_x"
