@@ -34,5 +34,12 @@ PNR_EQUIV = SYN_LIST=$(SYN_LIST) SYN_DEFINES="$(SYN_DEFINES)" SYN_LIBS="$(SYN_LI
 EQUIV_BUDGET ?= 1800
 EQUIV_STEPS  ?= synthesis layout
 
+# $(call RTL_EQUIV,folder,unit)
+# The netlist of synthesis alone, at EQUIV_PARAMS and cut at EQUIV_CUT
+RTL_EQUIV = SYN_LIST=$(SYN_LIST) SYN_DEFINES="$(SYN_DEFINES)" SYN_LIBS="$(SYN_LIBS)" \
+            EQUIV_BUDGET=$(EQUIV_BUDGET) EQUIV_CORES=$(EQUIV_CORES) EQUIV_BOXES="$(PNR_MACROS)" \
+            EQUIV_PARAMS="$(EQUIV_PARAMS)" EQUIV_CUT="$(EQUIV_CUT)" \
+            tools/pnr_equiv.sh $1 $2 synthesis
+
 # $(call PNR_SUMMARY,folder,units)
 PNR_SUMMARY = tools/pnr_summary.sh $1 $2

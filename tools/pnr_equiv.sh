@@ -2,10 +2,14 @@
 # =============================================================================
 # pnr_equiv.sh : eqcheck proof of a routed unit against its RTL
 # =============================================================================
-# Usage: tools/pnr_equiv.sh FOLDER UNIT, with SYN_LIST, SYN_DEFINES, SYN_LIBS,
-# EQUIV_BUDGET (seconds for each step), EQUIV_CORES and EQUIV_BOXES (the RAM
-# macros, compared at their pins) in the environment. EQUIV_STEPS can name one
-# step, and the other is then reported as not run, which fails.
+# Usage: tools/pnr_equiv.sh FOLDER UNIT [synthesis], with SYN_LIST,
+# SYN_DEFINES, SYN_LIBS, EQUIV_BUDGET (seconds for each step), EQUIV_CORES and
+# EQUIV_BOXES (the RAM macros, compared at their pins) in the environment.
+# EQUIV_STEPS can name one step, and the other is then reported as not run,
+# which fails. With the third word only the synthesis step is run and needed,
+# for a netlist synthesized for the proof alone: EQUIV_PARAMS then gives the
+# parameters of the top and EQUIV_CUT the modules that both designs keep as
+# boxes, compared at their pins like the macros.
 # The proof is a chain of two steps. The RTL is proved equal to the netlist of
 # synthesis from a reset of two clocks, guided by the stages of synthesis in
 # FOLDER/synth/stages. That step runs in mode replace, where each power-up of
@@ -21,6 +25,9 @@ start=$(date +%s)
 
 folder=$(cd "$1" && pwd)
 unit=$2
+claim=${3:-routed}
+steps=${EQUIV_STEPS:-synthesis layout}
+[ "$claim" = synthesis ] && steps=synthesis
 work=$folder/equiv
 rm -rf "$work"
 mkdir -p "$work/synthesis/in" "$work/layout/in"
@@ -29,6 +36,15 @@ options=()
 for define in $SYN_DEFINES; do
   options+=(-D "$define")
 done
+if [ "$claim" = synthesis ]; then
+  for param in ${EQUIV_PARAMS:-}; do
+    options+=(-G "$param")
+  done
+  for module in ${EQUIV_CUT:-}; do
+    options+=(--blackbox "$module")
+  done
+  [ -n "${EQUIV_CUT:-}" ] && options+=(--boxes-by-parameters)
+fi
 for library in $SYN_LIBS; do
   name=$(basename "$library" .lib)
   grep -q -w "$name" <<<"${EQUIV_BOXES:-}" && options+=(--lib "$library")
@@ -41,9 +57,11 @@ if ! gatesyn ref --top "$unit" -o "$work/synthesis/in/ref.v" --findings "$work/s
 fi
 cp "$folder/synth/netlist.v" "$work/synthesis/in/net.v"
 cp -r "$folder/synth/stages" "$work/synthesis/in/stages"
-cp "$folder/synth/netlist.v" "$work/layout/in/ref.v"
-cp "$folder/results/asap7/$unit/base/6_final.v" "$work/layout/in/net.v"
-cp "$work/synthesis/in/ref.v.boxes" "$work/layout/in/ref.v.boxes"
+if [ "$claim" = routed ]; then
+  cp "$folder/synth/netlist.v" "$work/layout/in/ref.v"
+  cp "$folder/results/asap7/$unit/base/6_final.v" "$work/layout/in/net.v"
+  cp "$work/synthesis/in/ref.v.boxes" "$work/layout/in/ref.v.boxes"
+fi
 
 # Clocks and resets that the unit has
 header=$(sed -n "/^module $unit\b/,/;/p" "$work/synthesis/in/ref.v")
@@ -97,7 +115,8 @@ common() {
 results=()
 passed=0
 for step in synthesis layout; do
-  if ! grep -q -w "$step" <<<"${EQUIV_STEPS:-synthesis layout}"; then
+  [ "$claim" = synthesis ] && [ "$step" = layout ] && continue
+  if ! grep -q -w "$step" <<<"$steps"; then
     results+=("$step not run")
     continue
   fi
@@ -114,12 +133,17 @@ for step in synthesis layout; do
 done
 echo "equiv $(($(date +%s) - start))" >>"$folder/times.txt"
 
-if [ "$passed" -eq 2 ]; then
+if [ "$claim" = synthesis ] && [ "$passed" -eq 1 ]; then
+  echo "equivalent" >"$folder/equiv.txt"
+  echo "equiv $unit: netlist of synthesis equivalent to the RTL from reset ($(($(date +%s) - start)) s)"
+  exit 0
+fi
+if [ "$claim" = routed ] && [ "$passed" -eq 2 ]; then
   echo "equivalent" >"$folder/equiv.txt"
   echo "equiv $unit: routed netlist equivalent to the RTL from reset"
   exit 0
 fi
 joined=$(printf '%s, ' "${results[@]}")
 echo "${joined%, }" >"$folder/equiv.txt"
-echo "equiv $unit: FAILED (${joined%, }), logs in $work/*/run.log"
+echo "equiv $unit: FAILED (${joined%, }, $(($(date +%s) - start)) s), logs in $work/*/run.log"
 exit 1

@@ -16,6 +16,7 @@
 #   SYN_PIN_ENDPOINTS  endpoints read for the slack with pin loads alone
 #   SYN_FIGURES  figures of the layout estimate (may be empty)
 #   SYN_STAGES   folder for the inner stages that guide eqcheck (may be empty)
+#   SYN_BLACKBOXES modules kept as boxes, for a proof cut at them (may be empty)
 
 proc env_or {name default} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
@@ -73,6 +74,13 @@ foreach define [env_or SYN_DEFINES {}] {
 }
 foreach param [env_or SYN_PARAMS {}] {
   lappend options -parameter $param
+}
+set blackboxes [env_or SYN_BLACKBOXES {}]
+foreach module $blackboxes {
+  lappend options -blackbox $module
+}
+if {[llength $blackboxes]} {
+  lappend options -boxes_by_parameters
 }
 read_rtl {*}$options {*}[list_files $list]
 
