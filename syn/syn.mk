@@ -97,3 +97,20 @@ $(PNR_UNITS:%=layout-%): layout-%: $(PNR_MACROS:%=$(PNR_MACRO_LEF_DIR)/%.lef)
 # Equivalence of the routed unit to its RTL
 $(PNR_UNITS:%=equiv-%): equiv-%:
 	@$(call PNR_EQUIV,$(PNR_BUILD)/$*,$*)
+
+# -----------------------------------------------------------------------------
+# Equivalence from the RTL alone
+# -----------------------------------------------------------------------------
+# A unit or one of its sub-modules is synthesized for the proof alone and its
+# netlist proved equal to its RTL, without layout. EQUIV_PARAMS gives reduced
+# parameters, and the modules of EQUIV_CUT stay boxes in both designs, to be
+# proved by runs of their own. Each parameter set has its own folder.
+EQUIV_BUILD  := $(BUILD)/equiv
+EQUIV_PARAMS ?=
+EQUIV_CUT    ?=
+EQUIV_CORES  ?= 2
+equiv_folder  = $(EQUIV_BUILD)/$1$(subst =,,$(foreach p,$(EQUIV_PARAMS),_$p))
+
+equiv-rtl-%:
+	@$(call SYN_RUN,$(call equiv_folder,$*)/synth,$*,syn/slv_unit.sdc,$(EQUIV_PARAMS),stages,$(EQUIV_CUT))
+	@$(call RTL_EQUIV,$(call equiv_folder,$*),$*)
