@@ -227,15 +227,25 @@ module slv_raygen_walk
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (read_cell || read_end) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_has_cell_q  <= 1'b0;
+      read_epoch_q     <= 1'b0;
+      read_slice_end_q <= 1'b0;
+      read_frame_end_q <= 1'b0;
+    end else if (read_cell || read_end) begin
       read_has_cell_q  <= read_cell;
       read_epoch_q     <= epoch;
-      read_slice_q     <= slice_q;
-      read_pair_q      <= pair_q;
-      read_column_q    <= cell_q;
       read_slice_end_q <= read_end || (pair_last && cell_last);
       read_frame_end_q <= slice_last && (read_end || (pair_last && cell_last));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_cell || read_end) begin
+      read_slice_q  <= slice_q;
+      read_pair_q   <= pair_q;
+      read_column_q <= cell_q;
     end
   end
 
