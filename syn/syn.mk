@@ -104,12 +104,12 @@ $(PNR_UNITS:%=equiv-%): equiv-%:
 # A unit or one of its sub-modules is synthesized for the proof alone and its
 # netlist proved equal to its RTL, without layout. EQUIV_PARAMS gives reduced
 # parameters, and the modules of EQUIV_CUT stay boxes in both designs, to be
-# proved by runs of their own. Each parameter set has its own folder.
+# proved by runs of their own. Each parameter set and cut has its own folder.
 EQUIV_BUILD  := $(BUILD)/equiv
 EQUIV_PARAMS ?=
 EQUIV_CUT    ?=
 EQUIV_CORES  ?= 2
-equiv_folder  = $(EQUIV_BUILD)/$1$(subst =,,$(foreach p,$(EQUIV_PARAMS),_$p))
+equiv_folder  = $(EQUIV_BUILD)/$1$(subst =,,$(foreach p,$(EQUIV_PARAMS),_$p))$(foreach m,$(EQUIV_CUT),_cut_$m)
 
 equiv-rtl-%:
 	@$(call SYN_RUN,$(call equiv_folder,$*)/synth,$*,syn/slv_unit.sdc,$(EQUIV_PARAMS),stages,$(EQUIV_CUT))
