@@ -109,7 +109,7 @@ EQUIV_BUILD  := $(BUILD)/equiv
 EQUIV_PARAMS ?=
 EQUIV_CUT    ?=
 EQUIV_CORES  ?= 2
-equiv_folder  = $(EQUIV_BUILD)/$1$(subst =,,$(foreach p,$(EQUIV_PARAMS),_$p))$(foreach m,$(EQUIV_CUT),_cut_$m)
+equiv_folder  = $(EQUIV_BUILD)/$1$(subst $() ,,$(subst =,,$(foreach p,$(EQUIV_PARAMS),_$p) $(foreach m,$(EQUIV_CUT),_cut_$m)))
 
 equiv-rtl-%:
 	@$(call SYN_RUN,$(call equiv_folder,$*)/synth,$*,syn/slv_unit.sdc,$(EQUIV_PARAMS),stages,$(EQUIV_CUT))
