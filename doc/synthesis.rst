@@ -534,7 +534,10 @@ Every unit in the table met setup and hold at both corners with no router violat
 8. Equivalence
 ==============
 
-``make equiv-<unit>`` proves the routed netlist of a unit equal to its RTL in a chain of two proofs, as listed in the following table. The RAM macros are compared at their pins. The first proof is guided by the inner stages that synthesis writes with the netlist. The second needs no guide, because layout sizes cells, inserts buffers and builds the clock tree but keeps every register. Each proof has a budget of 1,800 s of wall time (``EQUIV_BUDGET``) and runs on ``PNR_CORES`` threads. A proof that ends without an answer fails the target, as does a difference.
+8.1 Proofs
+----------
+
+``make equiv-<unit>`` proves the routed netlist of a unit equal to its RTL in a chain of two proofs, as listed in the following table. The RAM macros are compared at their pins. The first proof is guided by the inner stages that synthesis writes with the netlist. The second needs no guide, because layout sizes cells, inserts buffers and builds the clock tree but keeps every register. Each proof has a wall-time budget (``EQUIV_BUDGET``, 1,800 s by default) and runs on ``PNR_CORES`` threads. A proof that ends without an answer fails the target, as does a difference.
 
 .. list-table::
    :header-rows: 1
@@ -546,17 +549,163 @@ Every unit in the table met setup and hold at both corners with no router violat
    * - Synthesis
      - RTL of the unit
      - Netlist of synthesis
-     - Equal outputs after a reset held for two clocks, with registers free to be merged or recoded
+     - Equal outputs after a reset held for two clocks, for every power-up of the netlist matched by some power-up of the RTL, with registers free to be merged or recoded
    * - Layout
      - Netlist of synthesis
      - Routed netlist
      - Equal outputs and equal next state of every register, register by register
 
+``make equiv-rtl-<unit>`` runs the synthesis proof alone on a netlist that is synthesized for it in ``build/equiv/``, without layout. Synthesis takes the same constraints and options as for layout, and the same inputs give the same netlist, so for a unit whose RTL has not changed since its layout the proved netlist is the one that layout was given. It is set by the variables in the following table, of which the first two narrow a proof that gives no answer for the whole unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Use
+   * - ``EQUIV_PARAMS``
+     - empty
+     - Parameters of the unit as ``NAME=VALUE`` words, for a proof at reduced sizes (``LANES_PER_EYE=2``). Each set has its own folder.
+   * - ``EQUIV_CUT``
+     - empty
+     - Sub-modules kept as boxes in the RTL and in the netlist and compared at their pins. Each is then proved by a run of its own.
+   * - ``EQUIV_BUDGET``
+     - 1,800
+     - Wall time of each proof in seconds
+   * - ``EQUIV_CORES``
+     - 2
+     - Threads of the proof (``make equiv-<unit>`` takes ``PNR_CORES``)
+
 The crossing (``slv_cfg_cdc``), which has both clocks, is proved with the check for pulses on clocks and crossings turned off, so its crossings are covered by the formal proofs and tests of the crossing, not by this proof. Where the reference holds an x (the ray generator's RTL does), the synthesis proof lets it take any value, because synthesis is free to choose it. A planted fault (an AND gate of the routed frame control changed to an OR gate) was found by the layout proof.
 
-The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again at this revision (section 7). Of these, the proofs were run again for the slice setup, stream output and crossing, and both proofs of each passed. The filter's proofs were stopped after 14 minutes without an answer, and those of the lane, ray generator and blend were not run again, so the table gives their results on the earlier netlists.
+8.2 Registers Without Reset
+---------------------------
 
-The results are given in the following table, as measured by ``make equiv-<unit>``, with the time of both proofs together on one or two threads. A proof marked not run was left out for lack of time on the shared machine, and ``make pnr`` counts it as a failure.
+Datapath registers without a reset power up unknown in the RTL. Synthesis replaces such a register by a constant when every value loaded into it is that constant, which is one of the values that the register can power up with. The synthesis proof therefore asks that every power-up of the netlist behaves as some power-up of the RTL. A proof that matches the netlist against every power-up of the RTL fails on such a register.
+
+The ray generator shows the case. Bit 11 of the tag's column and of its row (output bits 16 and 28 of ``raygen_lane_tag``) is always 0 in the RTL, because a column or row within the frame needs only 11 bits. The tag travels in the unreset data registers of the interpolation delay, which synthesis ties to 0. Checked against every power-up of the RTL, the output differs from the reset until the first pixel has passed the delay. The same difference is found in the following module, whose bit 2 is tied off in the same way. Its proof against every power-up of the RTL reports the difference at ``out_data[2]``, and the proof of section 8.1 passes. With ``out_data[2]`` of the netlist tied to 1 instead, the proof of section 8.1 finds the difference.
+
+.. code-block:: systemverilog
+
+   module eq_case (
+       input  logic       clk,
+       input  logic       rst_n,
+       input  logic       in_valid,
+       input  logic [1:0] in_data,
+       output logic       out_valid,
+       output logic [2:0] out_data
+   );
+     logic       valid_q;
+     logic [2:0] data_q;
+
+     always_ff @(posedge clk or negedge rst_n) begin
+       if (!rst_n) valid_q <= 1'b0;
+       else valid_q <= in_valid;
+     end
+
+     always_ff @(posedge clk) begin
+       if (in_valid) data_q <= {1'b0, in_data};
+     end
+
+     assign out_valid = valid_q;
+     assign out_data  = data_q;
+   endmodule
+
+The cell record flags of the ray generator's walk (``read_has_cell_q``, ``read_epoch_q``, ``read_slice_end_q`` and ``read_frame_end_q``), which steer the record queue and the frame done marker, were unreset. They are read only behind the read kind, which is reset, so they did not cause the difference, but as control state they now have a reset.
+
+8.3 Results
+-----------
+
+The synthesis proof was run from the RTL at the default parameters for the units in the following table (``make equiv-rtl-<unit>``, budget 900 s and 1,200 s for the lane, two threads, on a machine shared with other jobs). The slice setup, stream output and crossing were proved in the routed chain further below, and the binner was not proved. The RTL is that of revision 7fadb83, and for the ray generator that of revision e807efd, which adds the reset of section 8.2. The time is that of the proof, without synthesis. The netlists of the blend, filter and lane were compared with the ones given to their layouts and are the same file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Result
+     - Time (s)
+   * - ``slv_raygen``
+     - 28,342
+     - Equivalent
+     - 51
+   * - ``slv_blend``
+     - 18,429
+     - Equivalent
+     - 38
+   * - ``slv_filter``
+     - 28,657
+     - Equivalent
+     - 119
+   * - ``slv_grid_fetch``
+     - 105,962
+     - Equivalent
+     - 253
+   * - ``slv_lane``
+     - 140,783
+     - Equivalent
+     - 587
+   * - ``slv_texel_fetch``
+     - 187,924
+     - Equivalent
+     - 285
+   * - ``slv_frame_ctrl``
+     - 3,420
+     - Equivalent
+     - 8
+   * - ``slv_regs``
+     - 46,611
+     - Equivalent
+     - 88
+   * - ``slv_axi_read``
+     - 1,554
+     - Equivalent
+     - 5
+
+Every unit was decided whole, so no proof had to be cut. Under the earlier claim over every power-up of the RTL (section 8.2), the blend found no relation between its registers, and the grid fetch, lane and filter gave no answer within budgets of 420 s to 1,800 s. A cut was tried once on the filter, with ``slv_filter_unpack`` kept as a box (21,087 cells, equivalent in 56 s). The unpacking has no clock, and the unit constraints stop at their clock lines without one, so it cannot be synthesized alone and was not proved apart. A sub-module without a clock is proved inside its parent.
+
+The units were also proved at the parameters of the other builds, as listed in the following table (``make equiv-rtl-<unit> EQUIV_PARAMS=...``, budget 900 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Result
+     - Time (s)
+   * - ``slv_raygen``
+     - LANES_PER_EYE 2
+     - 27,199
+     - Equivalent
+     - 77
+   * - ``slv_raygen``
+     - LANES_PER_EYE 3
+     - 27,799
+     - Equivalent
+     - 80
+   * - ``slv_blend``
+     - LANES_PER_EYE 2
+     - 17,797
+     - Equivalent
+     - 42
+   * - ``slv_blend``
+     - LANES_PER_EYE 3
+     - 18,169
+     - Equivalent
+     - 34
+   * - ``slv_grid_fetch``
+     - MAX_WIDTH 256
+     - 34,672
+     - Equivalent
+     - 50
+   * - ``slv_lane``
+     - MAX_LAYERS 4
+     - 141,024
+     - Equivalent
+     - 565
+
+The routed chain of section 8.1 was run again for the units in the following table (``make equiv-<unit>``, two threads), on the layouts of section 7 and, for the ray generator, on a new layout of revision e807efd (``make pnr-slv_raygen``, 594 s). The time is that of both proofs.
 
 .. list-table::
    :header-rows: 1
@@ -566,65 +715,38 @@ The results are given in the following table, as measured by ``make equiv-<unit>
      - Layout proof
      - Budget of each (s)
      - Time (s)
-   * - ``slv_frame_ctrl``
-     - Equivalent
-     - Equivalent
-     - 1,800
-     - 9
-   * - ``slv_regs``
-     - Equivalent
-     - Equivalent
-     - 540
-     - 30
-   * - ``slv_cfg_cdc``
-     - Equivalent
-     - Equivalent
-     - 480
-     - 21
-   * - ``slv_grid_fetch``
-     - No answer
-     - Equivalent
-     - 1,800
-     - 1,816
-   * - ``slv_texel_fetch``
-     - Not run
-     - Equivalent
-     - -
-     - 30
-   * - ``slv_axi_read``
-     - Equivalent
-     - Equivalent
-     - 1,800
-     - 10
-   * - ``slv_stream_out``
-     - Equivalent
-     - Equivalent
-     - 1,800
-     - 10
-   * - ``slv_setup``
-     - Equivalent
-     - Equivalent
-     - 480
-     - 28
    * - ``slv_raygen``
-     - Not equivalent
      - Equivalent
-     - 420
-     - 156
+     - Equivalent
+     - 900
+     - 58
    * - ``slv_lane``
-     - No answer
      - Equivalent
-     - 480
-     - 490
+     - Equivalent
+     - 1,200
+     - 1,066
    * - ``slv_filter``
      - Equivalent
      - Equivalent
-     - 420
-     - 133
+     - 900
+     - 125
    * - ``slv_blend``
-     - No answer
      - Equivalent
-     - 420
-     - 415
-
-The layout proof passed for every routed unit, so each routed netlist is equal to the netlist that synthesis gave the flow. The synthesis proof passed for the frame control, register file, crossing, AXI read, stream output, slice setup and filter. The filter's proof, which gave no answer in 20 minutes without guidance, passed in 133 s with the inner stages. The grid fetch, lane and blend gave no answer within their budgets. For the blend, the equivalence check found no relation between the registers and proposed a weaker claim for the registers that the reset leaves unset, which was not tried. The synthesis proof of the ray generator found a difference at the output ``raygen_lane_tag[16]``, with ``raygen_eye_frame_done`` among the points that differ and the register ``frame_active_q`` and the unreset register ``u_walk.read_frame_end_q`` among the suspects. Whether synthesis or the proof's treatment of registers that the reset leaves unset is at fault has not been found. The synthesis proof of the texel fetch was not run for lack of time.
+     - Equivalent
+     - 900
+     - 23
+   * - ``slv_setup``
+     - Equivalent
+     - Equivalent
+     - 900
+     - 429
+   * - ``slv_stream_out``
+     - Equivalent
+     - Equivalent
+     - 900
+     - 12
+   * - ``slv_cfg_cdc``
+     - Equivalent
+     - Equivalent
+     - 900
+     - 86
