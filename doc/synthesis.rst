@@ -611,7 +611,7 @@ The ray generator shows the case. Bit 11 of the tag's column and of its row (out
      assign out_data  = data_q;
    endmodule
 
-The cell record flags of the ray generator's walk (``read_has_cell_q``, ``read_epoch_q``, ``read_slice_end_q`` and ``read_frame_end_q``), which steer the record queue and the frame done marker, were unreset. They are read only behind the read kind, which is reset, so they did not cause the difference, but as control state they now have a reset.
+The cell record flags of the ray generator's walk (``read_has_cell_q``, ``read_epoch_q``, ``read_slice_end_q`` and ``read_frame_end_q``), which steer the record queue and the frame done marker, had no reset. They are read only behind the read kind, which is reset, so they did not cause the difference, but as control state they now have a reset.
 
 8.3 Results
 -----------
@@ -662,7 +662,7 @@ The synthesis proof was run from the RTL at the default parameters for the units
      - Equivalent
      - 5
 
-Every unit was decided whole, so no proof had to be cut. Under the earlier claim over every power-up of the RTL (section 8.2), the blend found no relation between its registers, and the grid fetch, lane and filter gave no answer within budgets of 420 s to 1,800 s. A cut was tried once on the filter, with ``slv_filter_unpack`` kept as a box (21,087 cells, equivalent in 56 s). The unpacking has no clock, and the unit constraints stop at their clock lines without one, so it cannot be synthesized alone and was not proved apart. A sub-module without a clock is proved inside its parent.
+At the default parameters every unit was decided whole. Under the earlier claim over every power-up of the RTL (section 8.2), the blend found no relation between its registers, and the grid fetch, lane and filter gave no answer within budgets of 420 s to 1,800 s. A cut was first tried on the filter, with ``slv_filter_unpack`` kept as a box (21,087 cells, equivalent in 56 s). The unpacking has no clock, and the unit constraints stop at their clock lines without one, so it cannot be synthesized alone and was not proved apart. A sub-module without a clock is proved inside its parent.
 
 The units were also proved at the parameters of the other builds, as listed in the following table (``make equiv-rtl-<unit> EQUIV_PARAMS=...``, budget 900 s).
 
@@ -704,8 +704,49 @@ The units were also proved at the parameters of the other builds, as listed in t
      - 141,024
      - Equivalent
      - 565
+   * - ``slv_texel_fetch``
+     - LANES_PER_EYE 2, CACHE_KIB 8
+     - 66,385
+     - Equivalent
+     - 187
+   * - ``slv_texel_fetch``
+     - LANES_PER_EYE 4, CACHE_KIB 64
+     - 236,288
+     - No answer
+     - 919
 
-The routed chain of section 8.1 was run again for the units in the following table (``make equiv-<unit>``, two threads), on the layouts of section 7 and, for the ray generator, on a new layout of revision e807efd (``make pnr-slv_raygen``, 594 s). The time is that of both proofs.
+The texel fetch at 64 KiB gave no answer within 900 s, so it was proved in parts at the same parameters, as listed in the following table (budget 600 s each). The unit was proved with the tag pipeline, fill unit and cache slice of each lane kept as boxes, and each of these was proved alone at the 128 lines of a slice that 64 KiB gives every lane. The parts together prove netlists synthesized for the cut, not the flat netlist of the unit at 64 KiB, whose proof stays open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Parameters
+     - Cells
+     - Result
+     - Time (s)
+   * - ``slv_texel_fetch`` without its boxes
+     - LANES_PER_EYE 4, CACHE_KIB 64
+     - 73,113
+     - Equivalent
+     - 109
+   * - ``slv_fetch_tag``
+     - SLICE_LINES 128
+     - 32,996
+     - Equivalent
+     - 41
+   * - ``slv_fetch_fill``
+     - SLICE_LINES 128
+     - 4,886
+     - Equivalent
+     - 7
+   * - ``slv_fetch_slice``
+     - SLICE_LINES 128
+     - 2,265
+     - Equivalent
+     - 5
+
+The routed chain of section 8.1 was run again for the units in the following table (``make equiv-<unit>``, two threads). The lane, filter, blend, slice setup, stream output and crossing were proved on the layouts of section 7. The ray generator was laid out again at revision e807efd, and the grid fetch, frame control, AXI read and register file at revision 7fadb83 (``make pnr-<unit>`` with ``PNR_CORES=2``, layout times of 594 s, 1,971 s, 177 s, 144 s and 367 s). The time is that of both proofs.
 
 .. list-table::
    :header-rows: 1
@@ -750,3 +791,25 @@ The routed chain of section 8.1 was run again for the units in the following tab
      - Equivalent
      - 900
      - 86
+   * - ``slv_grid_fetch``
+     - Equivalent
+     - Equivalent
+     - 900
+     - 170
+   * - ``slv_frame_ctrl``
+     - Equivalent
+     - Equivalent
+     - 900
+     - 9
+   * - ``slv_axi_read``
+     - Equivalent
+     - Equivalent
+     - 900
+     - 10
+   * - ``slv_regs``
+     - Equivalent
+     - Equivalent
+     - 900
+     - 48
+
+Every unit but the texel fetch and the binner is thereby proved from its RTL to its routed netlist at the revisions named. The texel fetch's netlist of synthesis is proved equal to its RTL, but its layout was not run again, so that its routed netlist is that netlist is not shown. To check that the claim of section 8.2 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference.
