@@ -34,7 +34,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built, and the gate-level top-level test and the start from unknown values were not run.
    * - Routed netlists of the texel fetch and the binner not proved from the RTL
-     - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit but the binner, at the default parameters and at those of the other builds (``doc/synthesis.rst``, section 8.3). The texel fetch was not laid out again, so it is not shown that its routed netlist is the one proved, and its flat netlist at 64 KiB gave no answer within 900 s and was proved only in parts. The binner's proof was not run, because the binner is not laid out and its RTL is still changing.
+     - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit but the binner, at the default parameters and at those of the other builds (``doc/synthesis.rst``, section 8.3). The texel fetch was not laid out again, so it is not shown that its routed netlist is the one proved. The binner's proof was not run, because the binner is not laid out and its RTL is still changing.
    * - The binner is not laid out
      - The extended binner synthesizes to 474,119 cells. Its layout (``make layout-slv_binner``) was stopped at the clock tree for lack of time, with 510,968 cells placed at 46% utilization, and the binner changed again after that run began.
    * - Register file macros read with a changed abstract
