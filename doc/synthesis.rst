@@ -715,7 +715,7 @@ The units were also proved at the parameters of the other builds, as listed in t
      - Equivalent
      - 326
 
-The texel fetch at 64 KiB was first run with a budget of 900 s and gave no answer, and the time in the table is that of a second run with a budget of 1,800 s, while fewer jobs shared the machine. After the first run it was also proved in parts at the same parameters, as listed in the following table (budget 600 s each). The unit was proved with the tag pipeline, fill unit and cache slice of each lane kept as boxes, and each of these was proved alone at the 128 lines of a slice that 64 KiB gives every lane. The parts together prove netlists synthesized for the cut, not the flat netlist of the unit.
+The texel fetch at 64 KiB was first run with a budget of 900 s and gave no answer, and the time in the table is that of a second run with a budget of 1,800 s. The cause of the difference in time was not looked into. After the first run it was also proved in parts at the same parameters, as listed in the following table (budget 600 s each). The unit was proved with the tag pipeline, fill unit and cache slice of each lane kept as boxes, and each of these was proved alone at the 128 lines of a slice that 64 KiB gives every lane. The parts together prove netlists synthesized for the cut, not the flat netlist of the unit.
 
 .. list-table::
    :header-rows: 1
