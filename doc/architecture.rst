@@ -35,7 +35,7 @@ The units and their instance counts are listed in the following table.
    * - Transform table
      - slv_xform_table
      - 2
-     - Two banks of per-layer transforms per eye
+     - Two banks of per-layer transforms per eye, forms the binner's layer origin
    * - Grid fetch
      - slv_grid_fetch
      - 1
@@ -99,17 +99,19 @@ The design point is a 2,000 x 1,950 total display at a 351 MHz pixel clock again
    * - Head start of the first row pair
      - 1,515 cycles
 
-The pose-to-pixel budget at MAX_LAYERS 16 is 1,938 cycles of setup as measured (``make test-setup_layers16``), 200 to the first cell list, 700 of pipeline including one cold miss, and the 1,515-cycle head start. The lead must therefore be at least 4,352 cycles (section 8.4 of the specification), and a lead of 4,500 cycles with a pose window of up to 500 cycles keeps the figure within 5,000 cycles.
+The pose-to-pixel budget at MAX_LAYERS 16 is 1,675 cycles of setup as measured (``make test-setup_layers16``), 200 to the first cell list, 700 of pipeline including one cold miss, and the 1,515-cycle head start. The lead must therefore be at least 4,089 cycles (section 8.4 of the specification), and a lead of 4,500 cycles with a pose window of up to 500 cycles keeps the figure within 5,000 cycles. The head start holds for a row pair produced at one pixel per clock. At full width the first row pair of a slice misses on most lines and takes up to 4,794 cycles (``make test-top_full_width``), and the eye written last keeps its slots only because the read master serves its lanes first for 6,144 cycles after its transforms are written (section 7). The eye written first has about 800 cycles more lead and gives up bus share in that window.
 
 4. Slice Setup
 ==============
 
 The setup owns one FP32 fused multiply-add and a program held in a constant table, which a committed generator schedules so that independent operations of different layers hide the adder's latency. Per frame, it converts each layer's quaternion to a matrix, inverts the layer pose and folds the texture scale into the rows. Per slice, it forms world-from-eye for both eyes and composes a layer-from-eye matrix for every world-locked layer and eye. The program always runs the full MAX_LAYERS schedule, so its latency does not depend on the number of enabled layers. Each eye's entries are written as a group, left eye first, so the left binner starts about halfway through.
 
+The binner's record holds the layer's axes and origin in eye space. The origin, o = -B t with B the axes and t the layer-from-eye translation, is needed by the binner alone, so the setup writes t in its place and the transform table forms o on a multiply-add of its own while it stores the entry. Three chains of three steps take 25 cycles after the entry's last word, and the generator checks that entries of one eye end at least that far apart. This takes 9 of 57 operations per layer and eye out of the program and brings the right eye's transforms from 1,938 to 1,675 cycles. The scaled transform of the lanes stays on the setup's multiply-add, so the whole layer-from-eye composition is done there.
+
 5. Cell Binning
 ===============
 
-Each eye has a binner that lists, for every 32 x 32 cell of a slice, the layers that can cover a pixel centre of the cell, by the rule of section 10 of the interface specification. It reads the binner's record of each transform table entry, which holds the layer's axes and origin in eye space in metres, and the grid's corner tangent pairs.
+Each eye has a binner that lists, for every 32 x 32 cell of a slice, the layers that can cover a pixel centre of the cell, by the rule of section 10 of the interface specification. It reads the binner's record of each transform table entry, which holds the layer's axes and origin in eye space in metres (section 4), and the grid's corner tangent pairs.
 
 At the start of a slice every visible layer passes once through a preparation pipeline, one corner phase per clock and four phases per layer. A quad's phase takes two neighbouring corners. It forms the plane through the eye and their edge, projects the first corner and clips the edge at the near plane. A cylinder's phase takes one vertical edge of the box around its arc, both of its corners. It projects both corners and clips the vertical edge, the bottom and top edges to the previous phase's corners and, in the last phase, those back to phase 0, so the twelve edges of the box are clipped over the four phases. The record keeps the bounding box of the projected points and up to five half-planes, in fixed point with 18 fraction bits.
 
@@ -149,15 +151,17 @@ A take is accepted only if the acknowledge stays high for four core cycles after
 7. Texel Fetch
 ==============
 
-Each lane owns a cache slice of whole 128-byte lines, split into four banks by texel column and row parity, so the four texels of any footprint come from four different banks. A quad's lines are looked up one per clock per lane over a pipelined tag stage. Each line keeps a count of pending samples. A lookup adds the number of the quad's pixels that use the line, and a sample subtracts one after its bank read. A miss takes a victim whose count is zero and which has no fill in flight. Fills are released in request order when their last beat is written. Every sample carries the sequence number of the newest fill it waits for, and the latency FIFO head leaves when every lane has released that fill.
+Each lane owns a cache slice of whole 128-byte lines, split into four banks by texel column and row parity, so the four texels of any footprint come from four different banks. A quad's lines are looked up one per clock per lane over a pipelined tag stage. Each line keeps a count of pending samples. A lookup adds the number of the quad's pixels that use the line, and a sample subtracts one after its bank read. A miss takes a victim whose count is zero and which has no fill in flight, and among those the line whose last lookup is oldest. Each line has a 3-bit age that a lookup clears and that steps, saturating at 7, once every SLICE_LINES / 8 fills of the slice. The victim register takes the lowest line of the oldest age present. Fills are released in request order when their last beat is written. Every sample carries the sequence number of the newest fill it waits for, and the latency FIFO head leaves when every lane has released that fill.
 
 The fill and release protocol and the tag pipeline are model-checked (``make model``). The models are small: one lane with two lines, three addresses, a latency FIFO of three samples and lines of two beats, with data abstracted to the line address. They leave out the other lanes, interleaving across IDs, invalidation at the take point and the bank reads. The models check that no line is evicted or refilled while samples are pending, that a sample reads its own line after its fill, that fills are released once and in order, that counts never fall below zero, and that the pipeline cannot deadlock. Three rules of the design came from their counterexamples, and each is listed with its test in the design review table:
 
 - A hit on a line with no fill in flight waits for no fill and carries the current release count. A sample that carried the number of the line's old fill deadlocked once the release count had lapped it. The sequence numbers must also span twice the number of fills that can be issued while a sample waits in the latency FIFO.
-- The victim register, computed from registered state, must skip a line that the allocating stage hits in the same cycle. Otherwise a line is evicted with a sample pending.
+- The victim register, computed from registered state, must skip a line that the allocating stage hits in the same cycle. Otherwise a line is evicted with a sample pending. The register skips the line that stage 2 hits even while the stage is held, so that the advance, which gathers the stalls of every lane, does not feed the age comparison. A one-hot copy of the register feeds the comparison and the allocation, so that no decoder leads them.
 - A compare-stage hit on the line that the allocating stage evicts in the same cycle must become a miss, in addition to the bypass that turns a miss into a hit for a line allocated ahead.
 
 The caches are invalidated at each take point once the previous frame's samples and fills have drained, so an image rewritten in memory between frames is read again.
+
+The lanes' fills and the grid fetch share one AXI4 read master and are served round robin. For 6,144 cycles after an eye's transforms are written, a waiting lane of that eye goes ahead of every lane of the other eye, while the grid fetch keeps its turn. The right eye is written about 800 cycles after the left, and the first row pair of a slice misses on most lines at full width, so without this the right eye's first row ends after its slots. The window covers that row pair with margin, and the other eye is held back only while the favoured eye asks.
 
 8. Level Selection
 ==================
@@ -173,6 +177,10 @@ The stream is locked to the display's slots. After an underflow cycle, the strea
 ===========
 
 Bandwidth is the binding limit at full load. At one texel per pixel a 4 x 8 tile serves three consecutive row pairs, so a line is fetched once only while the slice holds the lines of a whole row of its layer, two tile rows deep. A 64-line slice does this for a layer footprint up to 256 texels wide, which covers the 256 x 256 display of the full-load test. At 1920 x 1920 a full-width layer is fetched about three times over, so the bus sustains about three such layer-eyes, a property of the cache size that the requirements set.
+
+A rolled layer's row pair crosses more tiles, because a tile is half as tall as it is wide. Section 12.2 of the specification gives the lines that a row pair touches and the measured reads per line. At 0.87 texels per pixel across 256 pixels a row pair touches 42 lines unrolled and 72 lines at 45 degrees, so a 64-line slice holds a row pair and the lines kept for the next one only up to a roll of about 16 degrees. Beyond it the slice cannot keep most lines from one row pair to the next, and each line is read 3 to 4 times. A victim taken as the lowest free line, as before the age was added, reread each line 1.8 times even unrolled (the test of ``make test-fetch_default`` run with the previous tag pipeline), because it tends to evict a line soon after the row pair releases it, and those lines are the first that the next row pair needs.
+
+The scene of ``top_uc4_dense_load`` puts four layers rolled 0, 15, 30 and 45 degrees over both eyes at 0.87 texels per pixel. Read once, its texels need 4 x 0.75 x 4 = 12 bytes per pixel, or 6,144 bytes for the two eyes in an active line of 288 cycles, which is two thirds of the 9,216 bytes that the bus carries. The rereads of the two layers rolled past the limit take the demand past the bus. The test therefore stays a known failure with the age-based victim, and the limit is stated in the specification.
 
 The RAMs of one eye at the default parameters are listed in the following table.
 
