@@ -662,6 +662,66 @@ The synthesis proof was run from the RTL at the default parameters for the units
      - Equivalent
      - 5
 
+The RTL then moved on to revision df7b043, which changes the package, the tag pipeline of the texel fetch, the slice setup and the AXI read. The synthesis proof was run again at that revision and the default parameters, as listed in the following table (``make equiv-rtl-<unit>``, budget 900 s). No unit was laid out at df7b043.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Result
+     - Time (s)
+   * - ``slv_raygen``
+     - 28,342
+     - Equivalent
+     - 41
+   * - ``slv_blend``
+     - 18,429
+     - Equivalent
+     - 15
+   * - ``slv_filter``
+     - 28,657
+     - Equivalent
+     - 26
+   * - ``slv_grid_fetch``
+     - 105,962
+     - Equivalent
+     - 86
+   * - ``slv_texel_fetch``
+     - 193,680
+     - Equivalent
+     - 110
+   * - ``slv_setup``
+     - 17,334
+     - Equivalent
+     - 47
+   * - ``slv_frame_ctrl``
+     - 3,420
+     - Equivalent
+     - 2
+   * - ``slv_regs``
+     - 46,611
+     - Equivalent
+     - 22
+   * - ``slv_axi_read``
+     - 1,623
+     - Equivalent
+     - 1
+   * - ``slv_stream_out``
+     - 2,664
+     - Equivalent
+     - 3
+   * - ``slv_cfg_cdc``
+     - 57,208
+     - Equivalent
+     - 19
+   * - ``slv_lane``
+     - 140,783
+     - Equivalent
+     - 261
+
+The texel fetch was also proved at df7b043 at the parameters of the smallest build (LANES_PER_EYE 2, CACHE_KIB 8, 69,351 cells, 39 s) and at 64 KiB (254,513 cells, 260 s), both equivalent.
+
 At the default parameters every unit was decided whole. Under the earlier claim over every power-up of the RTL (section 8.2), the blend found no relation between its registers, and the grid fetch, lane and filter gave no answer within budgets of 420 s to 1,800 s. A cut was first tried on the filter, with ``slv_filter_unpack`` kept as a box (21,087 cells, equivalent in 56 s). The unpacking has no clock, and the unit constraints stop at their clock lines without one, so it cannot be synthesized alone and was not proved apart. A sub-module without a clock is proved inside its parent.
 
 The units were also proved at the parameters of the other builds, as listed in the following table (``make equiv-rtl-<unit> EQUIV_PARAMS=...``, budget 900 s).
