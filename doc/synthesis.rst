@@ -872,4 +872,4 @@ The routed chain of section 8.1 was run again for the units in the following tab
      - 900
      - 48
 
-Every unit but the texel fetch and the binner is thereby proved from its RTL to its routed netlist at the revisions named. The texel fetch's netlist of synthesis is proved equal to its RTL, but its layout was not run again, so that its routed netlist is that netlist is not shown. To check that the claim of section 8.2 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference.
+Every unit but the texel fetch and the binner is thereby proved from its RTL to its routed netlist at the revisions named. The texel fetch's netlist of synthesis is proved equal to its RTL, but its layout was not run again, so it is not shown that its routed netlist is the one proved. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference.
