@@ -49,6 +49,7 @@ module slv_tb_axi_mem
   int                      stray_pending = 0;
   int                      stray_id = 12;
   longint                  pause_until = 0;
+  longint                  ar_pause_until = 0;
 
   // Figures
   longint                  reads = 0;
@@ -151,7 +152,7 @@ module slv_tb_axi_mem
         ar_stall_cycles++;
         sb.mark("AR held by ARREADY low");
       end
-      axi_arready <= ($urandom % 100) >= ar_stall_percent;
+      axi_arready <= ($urandom % 100) >= ar_stall_percent && sb.cycle >= ar_pause_until;
     end
   end
 

@@ -78,6 +78,10 @@ package slv_tb_sb_pkg;
     int                    background_slots         [        2];
     int                    background_either        [        2];
 
+    // Slots filled with the background, per frame and eye and per row
+    int                    frame_filled[longint];
+    int                    row_filled[longint];
+
     // -------------------------------------------------------------------------
     // Figures
     // -------------------------------------------------------------------------
@@ -455,6 +459,28 @@ package slv_tb_sb_pkg;
     // -------------------------------------------------------------------------
     // Stream checks
     // -------------------------------------------------------------------------
+    function void note_filled(input int eye, input int frame, input int row);
+      longint key;
+      key = longint'(frame) * 2 + eye;
+      if (frame_filled.exists(key)) frame_filled[key]++;
+      else frame_filled[key] = 1;
+      key = key * 4096 + row;
+      if (row_filled.exists(key)) row_filled[key]++;
+      else row_filled[key] = 1;
+    endfunction
+
+    function int filled_in_frame(input int eye, input int frame);
+      longint key;
+      key = longint'(frame) * 2 + eye;
+      return frame_filled.exists(key) ? frame_filled[key] : 0;
+    endfunction
+
+    function int filled_in_row(input int eye, input int frame, input int row);
+      longint key;
+      key = (longint'(frame) * 2 + eye) * 4096 + row;
+      return row_filled.exists(key) ? row_filled[key] : 0;
+    endfunction
+
     function int channel_error(input logic [29:0] a, input logic [29:0] b);
       int worst, d;
       worst = 0;
@@ -509,6 +535,7 @@ package slv_tb_sb_pkg;
       if (underflow) begin
         mark("underflow slot");
         underflow_cycles[eye]++;
+        note_filled(eye, frame, row);
         in_run = 1;
         if (data[29:0] !== background)
           error($sformatf(
@@ -523,8 +550,12 @@ package slv_tb_sb_pkg;
       end
       if (in_run) begin
         if (data[29:0] === background) begin
-          if (rp.pixel[index] === background) background_either[eye]++;
-          else background_slots[eye]++;
+          if (rp.pixel[index] === background) begin
+            background_either[eye]++;
+          end else begin
+            background_slots[eye]++;
+            note_filled(eye, frame, row);
+          end
           return;
         end
         in_run = 0;
