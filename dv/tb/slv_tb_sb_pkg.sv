@@ -78,9 +78,11 @@ package slv_tb_sb_pkg;
     int                    background_slots         [        2];
     int                    background_either        [        2];
 
-    // Slots filled with the background, per frame and eye and per row
+    // Slots filled with the background, per frame and eye and per row, and
+    // the first such slot of each frame and eye as row * 4096 + column
     int                    frame_filled[longint];
     int                    row_filled[longint];
+    int                    first_filled[longint];
 
     // -------------------------------------------------------------------------
     // Figures
@@ -459,9 +461,10 @@ package slv_tb_sb_pkg;
     // -------------------------------------------------------------------------
     // Stream checks
     // -------------------------------------------------------------------------
-    function void note_filled(input int eye, input int frame, input int row);
+    function void note_filled(input int eye, input int frame, input int row, input int col);
       longint key;
       key = longint'(frame) * 2 + eye;
+      if (!first_filled.exists(key)) first_filled[key] = row * 4096 + col;
       if (frame_filled.exists(key)) frame_filled[key]++;
       else frame_filled[key] = 1;
       key = key * 4096 + row;
@@ -535,7 +538,7 @@ package slv_tb_sb_pkg;
       if (underflow) begin
         mark("underflow slot");
         underflow_cycles[eye]++;
-        note_filled(eye, frame, row);
+        note_filled(eye, frame, row, col);
         in_run = 1;
         if (data[29:0] !== background)
           error($sformatf(
@@ -554,7 +557,7 @@ package slv_tb_sb_pkg;
             background_either[eye]++;
           end else begin
             background_slots[eye]++;
-            note_filled(eye, frame, row);
+            note_filled(eye, frame, row, col);
           end
           return;
         end
