@@ -35,7 +35,7 @@ The parts of the testbench are listed in the following table. All of them sit in
      - TREADY in active slots only, slot timing, markers, raster order, underflow runs
    * - slv_tb_axi_mem.sv
      - Memory
-     - Random latency per read, AR and R backpressure, per-ID order, interleaving across IDs, error responses, stray beats, burst checks
+     - Random latency per read, AR and R backpressure, a window without R data or without ARREADY, per-ID order, interleaving across IDs, error responses, stray beats, burst checks
    * - slv_tb_lane_probe.sv
      - Lane probe
      - Level and texel position of every lane sample
@@ -314,6 +314,38 @@ The stream output's unit testbench has a restart mode, selected by the plusarg `
    * - stream_out_restart_rows2
      - Rows 0 and 1 late with and without a restart, and a restart with every pixel in time
      - Slot (0, 2) filled and rows 2 onwards shown, only slot (0, 0) filled when the pixels are in time
+     - R10
+
+The recovery tests run ``tb_top_recovery``, whose scene has three random panels per seed, as in use case 1, in front of an opaque backdrop that fills the view at about one level-0 texel per pixel. Every pixel therefore shows a layer, so a slot filled with the background is told apart from a produced pixel, and the scoreboard records these slots per frame, eye and row. In the blanking after each produced frame, each UNDERFLOW counter must equal the slots that its stream filled, and each UNDERFLOW event must be set exactly when its counter moved. Every other slot is compared with the model to the use case 1 tolerance.
+
+A stall must fill slots in at least two row pairs, none above the line where it began, and must leave a later row pair of the same frame whole, unless it outlasts the first slot of the frame's last row pair. The frame after it must fill no slot. The specification gives no rule for the row pair from which the engine is in time again. The test prints that row next to the row by which a ray generator that skips every row pair whose first slot has passed would be back, and checks only the recovery within the frame. Under overload, every overloaded frame must fill slots and still produce a whole row pair after its first filled one, and the test checks that the scene's demand, read in the frame after the load drops, exceeds what the withheld bus carries. The tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Configuration
+     - What it checks
+     - Covers
+   * - top_recovery_stall_data
+     - R data withheld for 4,200 cycles from the start of line 110
+     - At least two row pairs filled, a whole row pair after them in the same frame, counters and events per frame, the next frame clean
+     - R10
+   * - top_recovery_stall_address
+     - ARREADY low for 4,200 cycles from the start of line 110
+     - As above, with every read request held until accepted
+     - R10
+   * - top_recovery_end_before_pair, top_recovery_end_after_pair
+     - The same scene, R data withheld from line 112 until 4 cycles before, or 4 cycles after, the first slot of row 122
+     - As above, and the slots of rows 122 and 123 that were filled
+     - R10
+   * - top_recovery_stall_frame_end
+     - R data withheld for 6,800 cycles from line 236, past the first slot of row 254
+     - The late frame still being produced at its take point, the next frame clean and without a timing error
+     - R10, take point plus one line
+   * - top_recovery_overload
+     - Latency 425 on every read, ARREADY withheld 50% and R idle 90% of cycles for two frames, the usual memory from the third frame's take point
+     - A whole row pair after the first filled one in each overloaded frame, counters and events per frame, the third frame clean
      - R10
 
 The test in the following table is registered in ``dv/tests_long.list``, which ``make test`` does not read. It runs alone with ``make test-top_full_frame``.
