@@ -18,7 +18,9 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
      - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, with slow memory and read backpressure, give 4 underflow cycles against a target of 0. The first row pair of the frame misses its slots from about pixel (65, 0), and the rest of the frame shows the background (130,162 slots), because the engine is no faster than the bus and late pixels are discarded. The scene reads 20.45 bytes per pixel, about 1.7 times the texels in view, so the bus is 87.0% occupied over the frame and 90.2% over rows 0 to 31, with 128 reads outstanding, while the memory model leaves R idle on 10% of cycles. Without read backpressure (plusargs ``+r_gap=0 +ar_stall=0``) the scene reads 22.67 bytes per pixel at 96.5% occupancy and the first row pair is late in the same way. The architecture's budget puts this density at about 80% of the bus. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
    * - Sustained overload loses whole frames (``top_recovery_overload``, a known failure)
-     - With every read at 425 cycles of latency, ARREADY withheld on 50% and R idle on 90% of cycles, the bus carries 3.20 bytes per cycle against the scene's 3.68. Once the first row pair of a frame is late, every later row pair of that frame and of the next one is filled with the background as well (64,531 of 65,536 slots of the left eye in the first frame, 64,977 in the second, seed 3), so no row pair is shown whole. The frame after the load drops is clean, and the counters and events equal the filled slots. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_recovery_overload KNOWN_TIMEOUT=900``.
+     - With every read at 425 cycles of latency, ARREADY withheld on 50% and R idle on 90% of cycles, the bus carries 3.20 bytes per cycle against the scene's 3.68. Once the first row pair of a frame is late, every later row pair of that frame and of the next one is filled with the background as well (64,531 of 65,536 slots of the left eye in the first frame, 64,977 in the second, seed 3), so no row pair is shown whole. The first filled slot of the left eye is (222, 0), where the model gives 0x0DE72D69. The frame after the load drops is clean, and the counters and events equal the filled slots. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_recovery_overload KNOWN_TIMEOUT=900``.
+   * - The row pair from which the engine is in time again after a stall is not checked (``top_recovery_stall_data`` and the other stall tests)
+     - The specification names no rule for passing over late row pairs, so the tests check only that a whole row pair follows the stall within the same frame. They print the row from which each eye is in time again (row 134 for both eyes after the stall from line 110) next to the row by which a ray generator that passes over every row pair whose first slot has gone by would be back (row 140).
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
      - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses the last slots of the first row of slices that meet the panel, between rows 576 and 1,280 (the first near pixel (1757, 576)). That gives 32 underflow cycles and 5,095 background slots against a target of 0. The left eye has none. The likely cause is the head start. The right eye's transforms are written after the left eye's, and the slice setup takes 1,938 cycles, so the right eye starts its first row pair with little more than the 1,515-cycle head start, and the first misses on the panel's lines take the rest. With the lead at 4,800 cycles and a pose window of 200, a run before the binner's two-stage edge products still gave 8 underflow cycles in the right eye, against 30 at the 4,500-cycle lead. Every produced pixel was within 1 LSB of the model.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)

@@ -83,6 +83,48 @@ module tb_top_recovery #(
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Row pairs begun after a stall
+  // ---------------------------------------------------------------------------
+  // The first lane sample of each row pair of the stalled frame shows when
+  // the engine began it, or that it passed over it
+  bit     tracing = 1'b0;
+  longint pair_sample    [EYES][int];
+
+  function automatic void note_sample(input int eye, input int row);
+    if (!pair_sample[eye].exists(row / 2)) pair_sample[eye][row/2] = sb.cycle;
+  endfunction
+
+  for (genvar e = 0; e < EYES; e++) begin : g_trace_eye
+    for (genvar l = 0; l < LANES_PER_EYE; l++) begin : g_trace_lane
+      always @(posedge u_env.clk) begin
+        if (tracing && u_env.g_probe_eye[e].g_probe_lane[l].u_probe.valid === 1'b1)
+          note_sample(e, int'(u_env.g_probe_eye[e].g_probe_lane[l].u_probe.tag.row));
+      end
+    end
+  end
+
+  // Row pairs from the stall's line to two past the recovery, those begun
+  // before the stall ended left out. The lane sample follows the ray
+  // generator's decision by the lane's latency.
+  function automatic void report_pairs(input int eye, input longint stall_start,
+                                       input longint stall_end, input int last_row);
+    longint first_slot;
+    for (int row = stall_line & ~1; row <= last_row && row < u_env.height; row += 2) begin
+      first_slot = stall_start + longint'((row - stall_line) * line_time());
+      if (!pair_sample[eye].exists(row / 2))
+        $display("FIGURE eye %0d rows %0d and %0d: no lane sample, passed over", eye, row, row + 1);
+      else if (pair_sample[eye][row/2] >= stall_end)
+        $display(
+            "FIGURE eye %0d rows %0d and %0d: first lane sample %0d cycles from the first slot",
+            eye,
+            row,
+            row + 1,
+            pair_sample[eye][row/2] - first_slot
+        );
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Underflow counters and events at the end of each frame
   // ---------------------------------------------------------------------------
   logic [31:0] counted[EYES] = '{default: 32'h0};
@@ -237,6 +279,7 @@ module tb_top_recovery #(
                  stall_line
                  ));
       report_first_filled(e, frame);
+      report_pairs(e, stall_start, stall_end, (recovered < 0) ? last : recovered + 4);
       if (recovered >= u_env.height && !outlasts)
         sb.error($sformatf(
                  "frame %0d eye %0d: slots filled up to row %0d, no row pair after the stall came in time",
@@ -346,10 +389,11 @@ module tb_top_recovery #(
     longint stall_end;
     u_env.start();
     u_env.wait_frames(1);
-    frame = u_env.line_frame;
+    frame   = u_env.line_frame;
 
     // A stall that ends a few cycles from the first slot of a given row is
     // placed from the display's slot rate, which is exact to a cycle
+    tracing = 1'b1;
     u_env.wait_line(stall_line);
     stall_start = sb.cycle;
     stall_end   = stall_start + stall_cycles;
@@ -362,6 +406,8 @@ module tb_top_recovery #(
     $display("FIGURE %s withheld from line %0d for %0d cycles",
              stall_address ? "ARREADY" : "R data", stall_line, stall_end - stall_start);
 
+    u_env.wait_line(u_env.height);
+    tracing = 1'b0;
     check_frame_counts(frame);
     stop_after(frame + 1);
     check_stall_frame(frame, stall_start, stall_end);
