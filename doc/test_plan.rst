@@ -318,7 +318,7 @@ The stream output's unit testbench has a restart mode, selected by the plusarg `
 
 The recovery tests run ``tb_top_recovery``, whose scene has three random panels per seed, as in use case 1, in front of an opaque backdrop that fills the view at about one level-0 texel per pixel. Every pixel therefore shows a layer, so a slot filled with the background is told apart from a produced pixel, and the scoreboard records these slots per frame, eye and row. In the blanking after each produced frame, each UNDERFLOW counter must equal the slots that its stream filled, and each UNDERFLOW event must be set exactly when its counter moved. Every other slot is compared with the model to the use case 1 tolerance.
 
-A stall must fill slots in at least two row pairs, none above the line where it began, and must leave a later row pair of the same frame whole, unless it outlasts the first slot of the frame's last row pair. The frame after it must fill no slot. The specification gives no rule for the row pair from which the engine is in time again. The test prints that row next to the row by which a ray generator that skips every row pair whose first slot has passed would be back, and checks only the recovery within the frame. For each row pair begun after the stall, it also prints the first lane sample's time from the row pair's first slot, and it names the row pairs that had no lane sample at all. Under overload, every overloaded frame must fill slots and still produce a whole row pair after its first filled one, and the test checks that the scene's demand, read in the frame after the load drops, exceeds what the withheld bus carries. The tests are listed in the following table.
+A stall must fill slots in at least two row pairs (one for the short stalls), none above the line where it began, and must leave a later row pair of the same frame whole, unless it outlasts the first slot of the frame's last row pair. The frame after it must fill no slot. The specification gives no rule for the row pair from which the engine is in time again. The test prints that row next to the row by which a ray generator that skips every row pair whose first slot has passed would be back, and checks only the recovery within the frame. For each row pair begun after the stall, it also prints the first lane sample's time from the row pair's first slot, and it names the row pairs that had no lane sample at all. Under overload, every overloaded frame must fill slots and still produce a whole row pair after its first filled one, and the test checks that the scene's demand, read in the frame after the load drops, exceeds what the withheld bus carries. The tests are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -336,8 +336,8 @@ A stall must fill slots in at least two row pairs, none above the line where it 
      - As above, with every read request held until accepted
      - R10
    * - top_recovery_end_before_pair, top_recovery_end_after_pair
-     - The same scene, R data withheld from line 112 until 4 cycles before, or 4 cycles after, the first slot of row 122
-     - As above, and the slots of rows 122 and 123 that were filled
+     - The same scene, R data withheld from line 118 until 4 cycles before, or 4 cycles after, the first slot of row 122, a stall of about four lines that makes the row pair then in production late
+     - As above with at least one row pair filled, and the slots of rows 122 and 123 that were filled
      - R10
    * - top_recovery_stall_frame_end
      - R data withheld for 6,800 cycles from line 236, past the first slot of row 254

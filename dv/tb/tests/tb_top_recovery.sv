@@ -35,6 +35,7 @@ module tb_top_recovery #(
   bit stall_address = 1'b0;
   int end_row = -1;
   int end_offset = 0;
+  int pairs_late = 2;
   bit overload = 1'b0;
   int overload_ar_stall = 50;
   int overload_r_gap = 90;
@@ -44,6 +45,7 @@ module tb_top_recovery #(
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
     void'($value$plusargs("end_row=%d", end_row));
     void'($value$plusargs("end_offset=%d", end_offset));
+    void'($value$plusargs("pairs_late=%d", pairs_late));
     void'($value$plusargs("ar_stall=%d", overload_ar_stall));
     void'($value$plusargs("r_gap=%d", overload_r_gap));
     stall_address = $test$plusargs("address");
@@ -229,7 +231,7 @@ module tb_top_recovery #(
   endfunction
 
   // A stall that began at the strobe of line stall_line must leave rows
-  // before it alone, make at least two row pairs late, and leave a row pair
+  // before it alone, make pairs_late row pairs late, and leave a row pair
   // in time after it, unless it outlasts the first slot of the frame's last
   // row pair
   function automatic void check_stall_frame(input int frame, input longint stall_start,
@@ -263,12 +265,13 @@ module tb_top_recovery #(
             end_row,
             end_row + 1
         );
-      if (pairs_filled < 2)
+      if (pairs_filled < pairs_late)
         sb.error($sformatf(
-                 "frame %0d eye %0d: %0d row pairs filled, the stall made fewer than two late",
+                 "frame %0d eye %0d: %0d row pairs filled, the stall made fewer than %0d late",
                  frame,
                  e,
-                 pairs_filled
+                 pairs_filled,
+                 pairs_late
                  ));
       if (first >= 0 && first < stall_line)
         sb.error($sformatf(
