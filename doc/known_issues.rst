@@ -20,7 +20,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Sustained overload loses whole frames (``top_recovery_overload``, a known failure)
      - With every read at 425 cycles of latency, ARREADY withheld on 50% and R idle on 90% of cycles, the bus carries 3.20 bytes per cycle against the scene's 3.68. Once the first row pair of a frame is late, every later row pair of that frame and of the next one is filled with the background as well (64,531 of 65,536 slots of the left eye in the first frame, 64,977 in the second, seed 3), so no row pair is shown whole. The first filled slot of the left eye is (222, 0), where the model gives 0x0DE72D69. The frame after the load drops is clean, and the counters and events equal the filled slots. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_recovery_overload KNOWN_TIMEOUT=900``.
    * - The row pair from which the engine is in time again after a stall is not checked (``top_recovery_stall_data`` and the other stall tests)
-     - The specification names no rule for passing over late row pairs, so the tests check only that a whole row pair follows the stall within the same frame. They print the row from which each eye is in time again (row 134 for both eyes after the stall from line 110) next to the row by which a ray generator that passes over every row pair whose first slot has gone by would be back (row 140). The lane samples show that the engine does not follow that rule today. In ``make test-top_recovery_stall_data`` the left eye began rows 118 and 119 1,770 cycles after their first slot, after their last slot too, and rows 124 and 125 190 cycles after it, while it passed over rows 120 to 123.
+     - The specification names no rule for passing over late row pairs, so the tests check only that a whole row pair follows the stall within the same frame. They print the row from which each eye is in time again (row 136 for both eyes after the stall from line 110) next to the row by which a ray generator that passes over every row pair whose first slot has gone by would be back (row 140). The lane samples show that the engine does not follow that rule today. In ``make test-top_recovery_stall_data`` the left eye began rows 118 and 119 1,782 cycles after their first slot, after their last slot too, and rows 124 and 125 202 cycles after it, while it passed over rows 120 to 123.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
      - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses the last slots of the first row of slices that meet the panel, between rows 576 and 1,280 (the first near pixel (1757, 576)). That gives 32 underflow cycles and 5,095 background slots against a target of 0. The left eye has none. The likely cause is the head start. The right eye's transforms are written after the left eye's, and the slice setup takes 1,938 cycles, so the right eye starts its first row pair with little more than the 1,515-cycle head start, and the first misses on the panel's lines take the rest. With the lead at 4,800 cycles and a pose window of 200, a run before the binner's two-stage edge products still gave 8 underflow cycles in the right eye, against 30 at the 4,500-cycle lead. Every produced pixel was within 1 LSB of the model.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
