@@ -344,7 +344,7 @@ A stall must fill slots in at least two row pairs (one for the short stalls), no
      - The late frame still being produced at its take point, the next frame clean and without a timing error
      - R10, take point plus one line
    * - top_recovery_overload
-     - Latency 425 on every read, ARREADY withheld 50% and R idle 90% of cycles for two frames, the usual memory from the third frame's take point
+     - Latency 425 on every read, ARREADY withheld 50% and R idle 92% of cycles for two frames, the usual memory from the third frame's take point
      - A whole row pair after the first filled one in each overloaded frame, counters and events per frame, the third frame clean
      - R10
 

@@ -38,7 +38,7 @@ module tb_top_recovery #(
   int pairs_late = 2;
   bit overload = 1'b0;
   int overload_ar_stall = 50;
-  int overload_r_gap = 90;
+  int overload_r_gap = 92;
 
   initial begin
     void'($value$plusargs("stall_line=%d", stall_line));
