@@ -18,7 +18,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
      - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0, 15, 30 and 45 degrees, with slow memory and read backpressure, give 5 underflow cycles against a target of 0. The first row pair of the frame misses its slots from about pixel (79, 0), and the rest of the frame shows the background (130,037 slots), because the engine is no faster than the bus and late pixels are discarded. The bus is 86.7% occupied over the frame and 90.2% over rows 0 to 31, with 128 reads outstanding. The test's 20.37 bytes per pixel divides the reads by every slot of the frame, although only 1,030 slots received a produced pixel, so it understates the demand. The layers rolled 30 and 45 degrees exceed the reuse limit of a 64-line slice (section 12.2 of the specification) and their lines are read 3 to 4 times. Read once, the scene's texels alone would take two thirds of the bus. The age-based victim raised the lane samples that the test checks in the frame from 18,688 to 30,904 at the same bus load, and moved the other figures little (with the lowest free line as victim the same run gave 4 underflow cycles, 20.51 bytes per pixel and 87.3% occupancy). As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
    * - Sustained overload loses whole frames (``top_recovery_overload``, a known failure)
-     - With every read at 425 cycles of latency, ARREADY withheld on 50% and R idle on 92% of cycles, the bus carries 2.56 bytes per cycle against the scene's 3.29. Once the first row pair of a frame is late, every later row pair of that frame and of the next one is filled with the background as well (65,184 of 65,536 slots of the left eye in the first frame and all 65,536 in the second, seed 3), so no row pair is shown whole. The first filled slot of the left eye is (164, 0), where the model gives 0x0E479D38. The frame after the load drops is clean, and the counters and events equal the filled slots. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_recovery_overload KNOWN_TIMEOUT=900``.
+     - With every read at 425 cycles of latency, ARREADY withheld on 50% and R idle on 92% of cycles, the bus carries 2.56 bytes per cycle against the scene's 3.25. Once the first row pair of a frame is late, every later row pair of that frame and of the next one is filled with the background as well (65,209 of 65,536 slots of the left eye in the first frame and 65,454 in the second, seed 3), so no row pair is shown whole. The first filled slot of the left eye is (139, 0), where the model gives 0x0DE7A5AF. The frame after the load drops is clean, and the counters and events equal the filled slots. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_recovery_overload KNOWN_TIMEOUT=900``.
    * - The row pair from which the engine is in time again after a stall is not checked (``top_recovery_stall_data`` and the other stall tests)
      - The specification names no rule for passing over late row pairs, so the tests check only that a whole row pair follows the stall within the same frame. They print the row from which each eye is in time again (row 136 for both eyes after the stall from line 110) next to the row by which a ray generator that passes over every row pair whose first slot has gone by would be back (row 140). The lane samples show that the engine does not follow that rule today. In ``make test-top_recovery_stall_data`` the left eye began rows 118 and 119 1,782 cycles after their first slot, after their last slot too, and rows 124 and 125 202 cycles after it, while it passed over rows 120 to 123.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
