@@ -5,7 +5,7 @@ Silvester-LCE Design Review
 1. Findings
 ===========
 
-The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, the protocol models added M1 to M3, the top-level geometry tests added V1, and the load tests added V2 and V3. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
+The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, the protocol models added M1 to M3, the top-level geometry tests added V1, and the load tests added V2 to V4. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -152,7 +152,7 @@ The plan was reviewed before design work by readers who had only the requirement
      - The height range also takes the heights where the corner rays cross the vertical plane that touches the cylinder at corner 0's far hit, which bound every ray of the cell. A cell whose corners do not all face that plane is listed.
      - top_cylinder_rim, binner_lanes4 (wall seen from above its rim)
    * - V2
-     - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0, 15, 30 and 45 degrees, at 256 x 256 with latency 100 to 425 cycles. A rolled layer's row pair crosses more tiles than a 64-line slice holds together with the lines kept for the next row pair, so its lines are read several times and the demand exceeds the bus. The first row pair falls behind its slots, and the frame shows the background.
+     - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0, 15, 30 and 45 degrees, at 256 x 256 with latency 100 to 425 cycles. A rolled layer's row pair crosses more tiles than a 64-line slice holds together with the lines kept for the next row pair, so its lines are read several times. The texel fetch then delivers a row pair of 512 pixels in 1,400 to 2,500 cycles against 697 cycles of display, because the lines that the queued pixels pin fill the slice and misses wait on memory latency. The first row pair falls behind its slots. Since V4 the engine keeps the row pairs it can still make in time and fills the other slots with the background.
      - High
      - The victim is the free line whose last lookup is oldest, in place of the lowest free line, which reread each line 1.8 times even unrolled. Each line is now read once up to a roll of about 16 degrees at this density, and 3 to 4 times beyond it. Beyond that roll the slice is too small for a row pair and the lines kept for the next one, and the cache size is the requirements', so the limit is stated in section 12.2 of the specification and section 10 of the architecture.
      - fetch_* (rolled layers, checked where a row pair fits the slice), top_uc4_dense_load (known failure)
@@ -161,3 +161,8 @@ The plan was reviewed before design work by readers who had only the requirement
      - Medium
      - Fixed on the reduced scene. The binner's layer origin is formed by the transform table on its own multiply-add, which takes 9 of 57 operations per layer and eye out of the setup program, so the right eye is written at 1,675 cycles instead of 1,938. That alone left 5 underflow cycles in the reduced test, because the first row pair misses on most lines and is produced at 0.80 to 0.88 pixels per clock. The read master therefore serves an eye's lanes first for 6,144 cycles after its transforms are written, which lets the eye written last catch up, and the reduced test has no underflow. Serving first the eye with fewer reads outstanding was tried instead and gained nothing (519 background slots against 507). The full-size frame has not been run again.
      - ``make test-top_full_width``, and ``make test-top_full_frame`` (known failure, outside ``make test``)
+   * - V4
+     - In the case of V2, after the first row pair fell behind, the rest of the frame showed the background (130,162 of 131,072 slots) while the texel fetch kept the bus 87% busy. The ray generator started every row pair whose first slot had not yet passed, but up to 256 pixels in the skid buffer and 512 in the latency FIFO lay ahead of it and drained at the fetch's rate. Each started pair arrived rows late and was fetched in full only to be discarded.
+     - High
+     - While the eye is behind, a row pair is skipped whole when the measured flight of the last sampled pair says that its top row would end late. The ray generator judges the pair when it reads the cell lists and again at its first cell, and never issues a cell whose slots have all passed (interface specification, section 13). The frame now keeps 33,285 pixels, against 910, at 18.17 bytes per pixel and 77.3% bus occupancy.
+     - top_uc4_dense_load (pixels kept and background slots reported), top_lanes2_overload, top_underflow, slv_raygen_check (a_drop_not_begun, a_drop_whole_pair), slv_stream_flight_check
