@@ -106,8 +106,10 @@ module tb_top_recovery #(
   end
 
   // Row pairs from the stall's line to two past the recovery, those begun
-  // before the stall ended left out. The lane sample follows the ray
-  // generator's decision by the lane's latency.
+  // before the stall ended left out. A row pair whose first slot has passed
+  // when its first cell would issue is skipped, so its first lane sample
+  // may follow that slot by the lane's latency only, which the pipeline
+  // allowance bounds.
   function automatic void report_pairs(input int eye, input longint stall_start,
                                        input longint stall_end, input int last_row);
     longint first_slot;
@@ -115,14 +117,19 @@ module tb_top_recovery #(
       first_slot = stall_start + longint'((row - stall_line) * line_time());
       if (!pair_sample[eye].exists(row / 2))
         $display("FIGURE eye %0d rows %0d and %0d: no lane sample, passed over", eye, row, row + 1);
-      else if (pair_sample[eye][row/2] >= stall_end)
+      else if (pair_sample[eye][row/2] >= stall_end) begin
+        if (pair_sample[eye][row/2] - first_slot > PIPELINE_ALLOWANCE)
+          sb.error($sformatf(
+                   "eye %0d rows %0d and %0d: first lane sample %0d cycles after the first slot, the row pair was not skipped",
+                   eye,
+                   row,
+                   row + 1,
+                   pair_sample[eye][row/2] - first_slot
+                   ));
         $display(
             "FIGURE eye %0d rows %0d and %0d: first lane sample %0d cycles from the first slot",
-            eye,
-            row,
-            row + 1,
-            pair_sample[eye][row/2] - first_slot
-        );
+            eye, row, row + 1, pair_sample[eye][row/2] - first_slot);
+      end
     end
   endfunction
 
