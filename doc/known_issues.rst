@@ -18,7 +18,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
      - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0, 15, 30 and 45 degrees, with slow memory and read backpressure, give DENSE_FIGURES against a target of 0. The layers rolled 30 and 45 degrees exceed the reuse limit of a 64-line slice (section 12.2 of the specification), so their lines are read 3 to 4 times, and the lines that the queued pixels pin fill the slice, so misses wait on memory latency. The texel fetch then delivers a row pair of 512 pixels in well over the 697 cycles of its display. Read once, the scene's texels alone would take two thirds of the bus. The engine skips the row pairs that would end late and keeps the others, every kept pixel within 1 LSB. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
    * - The row pair from which the engine is in time again after a stall is not checked (``top_recovery_stall_data`` and the other stall tests)
-     - The skip rule of the specification follows the measured flight of a row pair and fixes no such row, so the tests check only that a whole row pair follows the stall within the same frame. In ``make test-top_recovery_stall_data`` the right eye is in time again from row 126, but the left eye only from row 172, with 11,193 slots filled against 3,033. A ray generator that skipped only the row pairs whose first slot had passed would be back by row 140. The left eye began rows 128 and 129 1,817 cycles before their first slot and still skipped rows 130 to 137 and 144 to 151 among others, so it gave up work that would have arrived in time. The cause is not known from outside the block.
+     - The skip rule of the specification follows the measured flight of a row pair and fixes no such row, so the tests check only that a whole row pair follows the stall within the same frame. In ``make test-top_recovery_stall_data`` the right eye is in time again from row 126, but the left eye only from row 172, with 11,193 slots filled against 3,033. A ray generator that skipped only the row pairs whose first slot had passed would be back by row 140. The left eye began rows 128 and 129 1,817 cycles before their first slot and still skipped rows 130 to 137 and 144 to 151 among others, so it gave up work that would have arrived in time. After a stall of 1,391 cycles that ends 4 cycles before the first slot of row 122 (``make test-top_recovery_end_before_pair``), the left eye begins two row pairs about 2,400 cycles ahead of their first slot and skips the third, from row 126 to row 195, and fills 7,365 slots, against 2,269 slots and recovery at row 136 when the stall ends 8 cycles later. The cause is not known from outside the block.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
      - At 1920 x 1920 with a lead of 4,500 cycles, the right eye missed the last slots of the first row of slices that meet the panel, between rows 576 and 1,280 (the first near pixel (1757, 576)), with 32 underflow cycles and 5,095 background slots against a target of 0, and the left eye had none. Every produced pixel was within 1 LSB of the model. That run predates the origin formed by the transform table and the read master's eye priority, which cleared the same fault in ``make test-top_full_width`` (rows 576 to 703 of the same scene). The full-size run needs about 7 GB and was not repeated, because the machine had at most 6 GB free at the time, so the test stays a known failure.
    * - The eye written last keeps little margin at full width (``make test-top_full_width``)
