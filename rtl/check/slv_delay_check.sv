@@ -21,7 +21,7 @@ module slv_delay_check #(
   if (LATENCY == 0) begin : g_wire
     a_wire :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (out_valid == in_valid) && (!out_valid || (out_data == in_data)))
+      (out_valid == in_valid) && (!out_valid || (out_data === in_data)))
     else $error("%m: zero-latency delay does not pass its input through");
   end else begin : g_latency
 

@@ -3,8 +3,11 @@
 // =============================================================================
 
 module slv_delay #(
-    parameter int unsigned WIDTH   = 32,
-    parameter int unsigned LATENCY = 1
+    parameter int unsigned WIDTH     = 32,
+    parameter int unsigned LATENCY   = 1,
+    // Set to 0 where the data travels beside a free-running datapath, so that
+    // every stage loads on every clock as the datapath's own registers do
+    parameter bit          GATE_DATA = 1'b1
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -43,10 +46,14 @@ module slv_delay #(
       end
     end
 
-    // Data chain, loaded only behind a valid
+    // Data chain, loaded behind a valid or on every clock
+    logic [LATENCY-1:0] data_load;
+
+    assign data_load = GATE_DATA ? stage_valid : '1;
+
     for (genvar stage = 0; stage < LATENCY; stage++) begin : g_data
       always_ff @(posedge clk) begin
-        if (stage_valid[stage]) begin
+        if (data_load[stage]) begin
           data_q[stage] <= stage_data[stage];
         end
       end

@@ -6,6 +6,7 @@ module tb_slv_delay;
 
   parameter int unsigned WIDTH = 12;
   parameter int unsigned LATENCY = 3;
+  parameter bit GATE_DATA = 1'b1;
 
   localparam int unsigned CYCLES = 20000;
 
@@ -19,8 +20,9 @@ module tb_slv_delay;
   always #5 clk = !clk;
 
   slv_delay #(
-      .WIDTH  (WIDTH),
-      .LATENCY(LATENCY)
+      .WIDTH    (WIDTH),
+      .LATENCY  (LATENCY),
+      .GATE_DATA(GATE_DATA)
   ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -33,7 +35,8 @@ module tb_slv_delay;
   // ---------------------------------------------------------------------------
   // Reference pipeline and checks
   // ---------------------------------------------------------------------------
-  // Index 0 is what the outputs show in the current cycle.
+  // Index 0 is what the outputs show in the current cycle. Ungated data is
+  // checked on every cycle, with or without a valid.
   bit                      model_valid   [LATENCY+1];
   logic        [WIDTH-1:0] model_data    [LATENCY+1];
   int unsigned             errors = 0;
@@ -46,7 +49,7 @@ module tb_slv_delay;
       if (out_valid !== model_valid[0]) begin
         errors++;
         $display("ERROR %0t: out_valid %b, expected %b", $time, out_valid, model_valid[0]);
-      end else if (out_valid && (out_data !== model_data[0])) begin
+      end else if ((out_valid || !GATE_DATA) && (out_data !== model_data[0])) begin
         errors++;
         $display("ERROR %0t: out_data %h, expected %h", $time, out_data, model_data[0]);
       end
@@ -83,7 +86,8 @@ module tb_slv_delay;
       $display("ERROR: only %0d transfers", transfers);
     end
     if (errors == 0) begin
-      $display("PASS tb_slv_delay LATENCY=%0d transfers=%0d", LATENCY, transfers);
+      $display("PASS tb_slv_delay LATENCY=%0d GATE_DATA=%0d transfers=%0d", LATENCY, GATE_DATA,
+               transfers);
     end else begin
       $display("FAIL tb_slv_delay: %0d errors", errors);
       $fatal(1);
