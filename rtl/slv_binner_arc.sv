@@ -68,49 +68,69 @@ module slv_binner_arc
   fp32_t [2:0] origin_middle_late;
   fp32_t [2:0] origin_bottom_late;
 
-  slv_binner_align #(
-      .WIDTH  (128),
-      .LATENCY(FP_FMA_LATENCY)
+  slv_delay #(
+      .WIDTH    (128),
+      .LATENCY  (FP_FMA_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_direction_delay (
-      .clk     (clk),
-      .in_data ({in_bound[0][0], in_bound[0][1], in_bound[0][2], in_tangent.x}),
-      .out_data({bound_top_late[0], bound_top_late[1], bound_top_late[2], tangent_x_late})
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({in_bound[0][0], in_bound[0][1], in_bound[0][2], in_tangent.x}),
+      .out_valid(),
+      .out_data ({bound_top_late[0], bound_top_late[1], bound_top_late[2], tangent_x_late})
   );
 
-  slv_binner_align #(
-      .WIDTH  (96),
-      .LATENCY(FP_MUL_LATENCY)
+  slv_delay #(
+      .WIDTH    (96),
+      .LATENCY  (FP_MUL_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_dot_middle_delay (
-      .clk     (clk),
-      .in_data ({in_bound[1][0], in_bound[1][1], in_bound[1][2]}),
-      .out_data({bound_middle_late[0], bound_middle_late[1], bound_middle_late[2]})
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({in_bound[1][0], in_bound[1][1], in_bound[1][2]}),
+      .out_valid(),
+      .out_data ({bound_middle_late[0], bound_middle_late[1], bound_middle_late[2]})
   );
 
-  slv_binner_align #(
-      .WIDTH  (96),
-      .LATENCY(FP_MUL_LATENCY + FP_FMA_LATENCY)
+  slv_delay #(
+      .WIDTH    (96),
+      .LATENCY  (FP_MUL_LATENCY + FP_FMA_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_dot_bottom_delay (
-      .clk     (clk),
-      .in_data ({in_bound[2][0], in_bound[2][1], in_bound[2][2]}),
-      .out_data({bound_bottom_late[0], bound_bottom_late[1], bound_bottom_late[2]})
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({in_bound[2][0], in_bound[2][1], in_bound[2][2]}),
+      .out_valid(),
+      .out_data ({bound_bottom_late[0], bound_bottom_late[1], bound_bottom_late[2]})
   );
 
-  slv_binner_align #(
-      .WIDTH  (96),
-      .LATENCY(FP_MUL_LATENCY)
+  slv_delay #(
+      .WIDTH    (96),
+      .LATENCY  (FP_MUL_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_origin_middle_delay (
-      .clk     (clk),
-      .in_data ({in_bound[1][3], in_bound[1][3], in_bound[1][3]}),
-      .out_data({origin_middle_late[0], origin_middle_late[1], origin_middle_late[2]})
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({in_bound[1][3], in_bound[1][3], in_bound[1][3]}),
+      .out_valid(),
+      .out_data ({origin_middle_late[0], origin_middle_late[1], origin_middle_late[2]})
   );
 
-  slv_binner_align #(
-      .WIDTH  (96),
-      .LATENCY(FP_MUL_LATENCY + FP_FMA_LATENCY)
+  slv_delay #(
+      .WIDTH    (96),
+      .LATENCY  (FP_MUL_LATENCY + FP_FMA_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_origin_bottom_delay (
-      .clk     (clk),
-      .in_data ({in_bound[2][3], in_bound[2][3], in_bound[2][3]}),
-      .out_data({origin_bottom_late[0], origin_bottom_late[1], origin_bottom_late[2]})
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({in_bound[2][3], in_bound[2][3], in_bound[2][3]}),
+      .out_valid(),
+      .out_data ({origin_bottom_late[0], origin_bottom_late[1], origin_bottom_late[2]})
   );
 
   for (genvar axis = 0; axis < 3; axis++) begin : g_axis
@@ -161,13 +181,17 @@ module slv_binner_arc
     assign eye[axis] = negate(dot_sum[axis]);
   end
 
-  slv_binner_align #(
-      .WIDTH  (96),
-      .LATENCY(T_EYE - 2 * FP_FMA_LATENCY)
+  slv_delay #(
+      .WIDTH    (96),
+      .LATENCY  (T_EYE - 2 * FP_FMA_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_direction_align (
-      .clk     (clk),
-      .in_data (direction_early),
-      .out_data(direction)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (direction_early),
+      .out_valid(),
+      .out_data (direction)
   );
 
   // ---------------------------------------------------------------------------
@@ -192,13 +216,17 @@ module slv_binner_arc
       .y  (radius_squared)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(T_EYE - FP_MUL_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (T_EYE - FP_MUL_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_radius_delay (
-      .clk     (clk),
-      .in_data (radius_squared),
-      .out_data(radius_squared_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (radius_squared),
+      .out_valid(),
+      .out_data (radius_squared_late)
   );
 
   slv_fp_mul u_square_z (
@@ -217,13 +245,17 @@ module slv_binner_arc
       .y  (product_z)
   );
 
-  slv_binner_align #(
-      .WIDTH  (64),
-      .LATENCY(FP_MUL_LATENCY)
+  slv_delay #(
+      .WIDTH    (64),
+      .LATENCY  (FP_MUL_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_xz_delay (
-      .clk     (clk),
-      .in_data ({direction[0], eye[0]}),
-      .out_data(direction_xz_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({direction[0], eye[0]}),
+      .out_valid(),
+      .out_data (direction_xz_late)
   );
 
   slv_fp_fma u_quad_a (
@@ -253,13 +285,17 @@ module slv_binner_arc
       .y  (offset_partial)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(FP_FMA_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (FP_FMA_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_eye_x_delay (
-      .clk     (clk),
-      .in_data (eye[0]),
-      .out_data(eye_x_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (eye[0]),
+      .out_valid(),
+      .out_data (eye_x_late)
   );
 
   slv_fp_fma u_quad_c (
@@ -295,31 +331,43 @@ module slv_binner_arc
       .y  (b_squared)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(T_DISC_START - T_SQUARES)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (T_DISC_START - T_SQUARES),
+      .GATE_DATA(1'b0)
   ) u_a_align (
-      .clk     (clk),
-      .in_data (quad_a),
-      .out_data(quad_a_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (quad_a),
+      .out_valid(),
+      .out_data (quad_a_late)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(T_DISC_START - T_OFFSET)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (T_DISC_START - T_OFFSET),
+      .GATE_DATA(1'b0)
   ) u_c_align (
-      .clk     (clk),
-      .in_data (quad_c),
-      .out_data(quad_c_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (quad_c),
+      .out_valid(),
+      .out_data (quad_c_late)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(T_DISC_START - T_B_SQUARED)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (T_DISC_START - T_B_SQUARED),
+      .GATE_DATA(1'b0)
   ) u_b_squared_align (
-      .clk     (clk),
-      .in_data (b_squared),
-      .out_data(b_squared_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (b_squared),
+      .out_valid(),
+      .out_data (b_squared_late)
   );
 
   slv_fp_fma u_discriminant (
@@ -341,22 +389,30 @@ module slv_binner_arc
   // a, b and c wait for the root
   fp32_t [2:0] quadratic_late;
 
-  slv_binner_align #(
-      .WIDTH  (96),
-      .LATENCY(T_ROOT - T_DISC_START)
+  slv_delay #(
+      .WIDTH    (96),
+      .LATENCY  (T_ROOT - T_DISC_START),
+      .GATE_DATA(1'b0)
   ) u_quadratic_delay (
-      .clk     (clk),
-      .in_data ({quad_a_late, quad_b_root, quad_c_late}),
-      .out_data(quadratic_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({quad_a_late, quad_b_root, quad_c_late}),
+      .out_valid(),
+      .out_data (quadratic_late)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(T_DISC_START - T_SQUARES)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (T_DISC_START - T_SQUARES),
+      .GATE_DATA(1'b0)
   ) u_b_align (
-      .clk     (clk),
-      .in_data (quad_b),
-      .out_data(quad_b_root)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (quad_b),
+      .out_valid(),
+      .out_data (quad_b_root)
   );
 
   slv_fp_add u_q (
@@ -371,13 +427,17 @@ module slv_binner_arc
   fp32_t [2:0] quadratic_q;
   logic        b_positive;
 
-  slv_binner_align #(
-      .WIDTH  (96),
-      .LATENCY(FP_ADD_LATENCY)
+  slv_delay #(
+      .WIDTH    (96),
+      .LATENCY  (FP_ADD_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_quadratic_q_delay (
-      .clk     (clk),
-      .in_data (quadratic_late),
-      .out_data(quadratic_q)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (quadratic_late),
+      .out_valid(),
+      .out_data (quadratic_q)
   );
 
   assign b_positive = !quadratic_q[1][31] && (quadratic_q[1][30:23] != '0);
@@ -391,13 +451,17 @@ module slv_binner_arc
       .y  (inverse)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(FP_RECIP_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (FP_RECIP_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_numerator_delay (
-      .clk     (clk),
-      .in_data (quotient_operands[0]),
-      .out_data(numerator_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (quotient_operands[0]),
+      .out_valid(),
+      .out_data (numerator_late)
   );
 
   slv_fp_mul u_far_root (
@@ -417,13 +481,17 @@ module slv_binner_arc
   fp32_t       angle;
   fp32_t       height;
 
-  slv_binner_align #(
-      .WIDTH  (192),
-      .LATENCY(T_T2 - T_EYE)
+  slv_delay #(
+      .WIDTH    (192),
+      .LATENCY  (T_T2 - T_EYE),
+      .GATE_DATA(1'b0)
   ) u_hit_operands (
-      .clk     (clk),
-      .in_data ({direction, eye}),
-      .out_data({direction_hit, eye_hit})
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({direction, eye}),
+      .out_valid(),
+      .out_data ({direction_hit, eye_hit})
   );
 
   for (genvar axis = 0; axis < 3; axis++) begin : g_hit
@@ -445,13 +513,17 @@ module slv_binner_arc
       .angle(angle)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(FP_ATAN2_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (FP_ATAN2_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_height_delay (
-      .clk     (clk),
-      .in_data (hit[1]),
-      .out_data(height)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (hit[1]),
+      .out_valid(),
+      .out_data (height)
   );
 
   // ---------------------------------------------------------------------------
@@ -473,22 +545,30 @@ module slv_binner_arc
       .y  (rise)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(T_TERMS - T_EYE - FP_MUL_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (T_TERMS - T_EYE - FP_MUL_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_rise_delay (
-      .clk     (clk),
-      .in_data (rise),
-      .out_data(rise_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (rise),
+      .out_valid(),
+      .out_data (rise_late)
   );
 
-  slv_binner_align #(
-      .WIDTH  (96),
-      .LATENCY(FP_MUL_LATENCY)
+  slv_delay #(
+      .WIDTH    (96),
+      .LATENCY  (FP_MUL_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_moment_delay (
-      .clk     (clk),
-      .in_data ({eye_hit[1], direction_hit[0], direction_hit[2]}),
-      .out_data(moment_operands)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({eye_hit[1], direction_hit[0], direction_hit[2]}),
+      .out_valid(),
+      .out_data (moment_operands)
   );
 
   for (genvar index = 0; index < 2; index++) begin : g_moment
@@ -510,22 +590,30 @@ module slv_binner_arc
     );
   end
 
-  slv_binner_align #(
-      .WIDTH  (64),
-      .LATENCY(T_TERMS - T_T2)
+  slv_delay #(
+      .WIDTH    (64),
+      .LATENCY  (T_TERMS - T_T2),
+      .GATE_DATA(1'b0)
   ) u_direction_terms_delay (
-      .clk     (clk),
-      .in_data ({direction_hit[0], direction_hit[2]}),
-      .out_data(direction_terms)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({direction_hit[0], direction_hit[2]}),
+      .out_valid(),
+      .out_data (direction_terms)
   );
 
-  slv_binner_align #(
-      .WIDTH  (64),
-      .LATENCY(T_TERMS - T_HIT)
+  slv_delay #(
+      .WIDTH    (64),
+      .LATENCY  (T_TERMS - T_HIT),
+      .GATE_DATA(1'b0)
   ) u_hit_terms_delay (
-      .clk     (clk),
-      .in_data ({hit[0], hit[2]}),
-      .out_data(hit_terms)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({hit[0], hit[2]}),
+      .out_valid(),
+      .out_data (hit_terms)
   );
 
   always_comb begin
@@ -547,26 +635,34 @@ module slv_binner_arc
   logic [30:0] inside_margin;
   logic        eye_inside;
 
-  slv_binner_align #(
-      .WIDTH  (31),
-      .LATENCY(T_OFFSET - T_EYE)
+  slv_delay #(
+      .WIDTH    (31),
+      .LATENCY  (T_OFFSET - T_EYE),
+      .GATE_DATA(1'b0)
   ) u_radius_offset_delay (
-      .clk     (clk),
-      .in_data (radius_squared_late[30:0]),
-      .out_data(radius_squared_offset)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (radius_squared_late[30:0]),
+      .out_valid(),
+      .out_data (radius_squared_offset)
   );
 
   assign inside_margin = (radius_squared_offset[30:23] <= 8'(INSIDE_EXP_SHIFT)) ? '0 :
       {radius_squared_offset[30:23] - 8'(INSIDE_EXP_SHIFT), radius_squared_offset[22:0]};
   assign eye_inside = quad_c[31] && (quad_c[30:23] != '0) && (quad_c[30:0] > inside_margin);
 
-  slv_binner_align #(
-      .WIDTH  (1),
-      .LATENCY(T_ANGLE - T_OFFSET)
+  slv_delay #(
+      .WIDTH    (1),
+      .LATENCY  (T_ANGLE - T_OFFSET),
+      .GATE_DATA(1'b0)
   ) u_inside_delay (
-      .clk     (clk),
-      .in_data (eye_inside),
-      .out_data(eye_inside_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (eye_inside),
+      .out_valid(),
+      .out_data (eye_inside_late)
   );
 
   // ---------------------------------------------------------------------------
@@ -586,22 +682,30 @@ module slv_binner_arc
 
   assign terms_valid = valid_q[T_TERMS-1];
 
-  slv_binner_align #(
-      .WIDTH  (TAG_W),
-      .LATENCY(T_TERMS)
+  slv_delay #(
+      .WIDTH    (TAG_W),
+      .LATENCY  (T_TERMS),
+      .GATE_DATA(1'b0)
   ) u_terms_tag_delay (
-      .clk     (clk),
-      .in_data (in_tag),
-      .out_data(terms_tag)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (in_tag),
+      .out_valid(),
+      .out_data (terms_tag)
   );
 
-  slv_binner_align #(
-      .WIDTH  (TAG_W),
-      .LATENCY(LATENCY - T_TERMS)
+  slv_delay #(
+      .WIDTH    (TAG_W),
+      .LATENCY  (LATENCY - T_TERMS),
+      .GATE_DATA(1'b0)
   ) u_tag_delay (
-      .clk     (clk),
-      .in_data (terms_tag),
-      .out_data(out_tag)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (terms_tag),
+      .out_valid(),
+      .out_data (out_tag)
   );
 
   always_ff @(posedge clk) begin

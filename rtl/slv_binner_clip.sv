@@ -7,6 +7,7 @@ module slv_binner_clip
   import slv_binner_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
 
     // Edge ends, element [2] is x, [1] is y and [0] is z
     input fp32_t [2:0] first,
@@ -59,13 +60,17 @@ module slv_binner_clip
       .y  (inverse_step)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(FP_RECIP_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (FP_RECIP_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_near_depth_delay (
-      .clk     (clk),
-      .in_data (depth_to_near),
-      .out_data(near_depth_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (depth_to_near),
+      .out_valid(),
+      .out_data (near_depth_late)
   );
 
   slv_fp_mul u_fraction (
@@ -76,22 +81,30 @@ module slv_binner_clip
       .y  (fraction)
   );
 
-  slv_binner_align #(
-      .WIDTH  (64),
-      .LATENCY(FP_RECIP_LATENCY + FP_MUL_LATENCY)
+  slv_delay #(
+      .WIDTH    (64),
+      .LATENCY  (FP_RECIP_LATENCY + FP_MUL_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_edge_step_delay (
-      .clk     (clk),
-      .in_data (edge_step),
-      .out_data(edge_step_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (edge_step),
+      .out_valid(),
+      .out_data (edge_step_late)
   );
 
-  slv_binner_align #(
-      .WIDTH  (64),
-      .LATENCY(FP_ADD_LATENCY + FP_RECIP_LATENCY + FP_MUL_LATENCY)
+  slv_delay #(
+      .WIDTH    (64),
+      .LATENCY  (FP_ADD_LATENCY + FP_RECIP_LATENCY + FP_MUL_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_base_delay (
-      .clk     (clk),
-      .in_data ({first[2], first[1]}),
-      .out_data(base_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({first[2], first[1]}),
+      .out_valid(),
+      .out_data (base_late)
   );
 
   for (genvar axis = 0; axis < 2; axis++) begin : g_crossing

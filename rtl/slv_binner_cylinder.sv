@@ -222,6 +222,7 @@ module slv_binner_cylinder
   // Both rows against the tangent planes of the cells to each side
   slv_binner_plane u_plane (
       .clk        (clk),
+      .rst_n      (rst_n),
       .layer_limit(layer_limit),
       .in_valid   (terms_valid),
       .in_layer   (terms_tag.layer),

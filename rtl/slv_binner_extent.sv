@@ -116,13 +116,17 @@ module slv_binner_extent
       .y  (radius_angle)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(FP_RECIP_LATENCY - FP_MUL_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (FP_RECIP_LATENCY - FP_MUL_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_radius_angle_delay (
-      .clk     (clk),
-      .in_data (radius_angle),
-      .out_data(radius_angle_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (radius_angle),
+      .out_valid(),
+      .out_data (radius_angle_late)
   );
 
   slv_fp_mul u_half_height (
@@ -155,13 +159,17 @@ module slv_binner_extent
     chord_clamped_q <= clamp_one(chord_cosine);
   end
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(FP_FMA_LATENCY + 1)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (FP_FMA_LATENCY + 1),
+      .GATE_DATA(1'b0)
   ) u_radius_delay (
-      .clk     (clk),
-      .in_data (radius_s1),
-      .out_data(radius_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (radius_s1),
+      .out_valid(),
+      .out_data (radius_late)
   );
 
   slv_fp_mul u_far_depth (
@@ -202,58 +210,82 @@ module slv_binner_extent
   fp32_t half_height_late;
   fp32_t far_depth_late;
 
-  slv_binner_align #(
-      .WIDTH  ($bits(side_t)),
-      .LATENCY(RESULT_LATENCY)
+  slv_delay #(
+      .WIDTH    ($bits(side_t)),
+      .LATENCY  (RESULT_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_side_delay (
-      .clk     (clk),
-      .in_data (side_s1),
-      .out_data(side_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (side_s1),
+      .out_valid(),
+      .out_data (side_late)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(RESULT_LATENCY - FP_MUL_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (RESULT_LATENCY - FP_MUL_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_half_width_delay (
-      .clk     (clk),
-      .in_data (half_width),
-      .out_data(half_width_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (half_width),
+      .out_valid(),
+      .out_data (half_width_late)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(RESULT_LATENCY - HEIGHT_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (RESULT_LATENCY - HEIGHT_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_half_height_delay (
-      .clk     (clk),
-      .in_data (half_height),
-      .out_data(half_height_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (half_height),
+      .out_valid(),
+      .out_data (half_height_late)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(RESULT_LATENCY - DEPTH_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (RESULT_LATENCY - DEPTH_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_far_depth_delay (
-      .clk     (clk),
-      .in_data (far_depth),
-      .out_data(far_depth_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (far_depth),
+      .out_valid(),
+      .out_data (far_depth_late)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(RESULT_LATENCY - FP_ADD_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (RESULT_LATENCY - FP_ADD_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_angle_limit_delay (
-      .clk     (clk),
-      .in_data (angle_limit),
-      .out_data(angle_limit_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (angle_limit),
+      .out_valid(),
+      .out_data (angle_limit_late)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(RESULT_LATENCY - HEIGHT_LIMIT_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (RESULT_LATENCY - HEIGHT_LIMIT_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_height_limit_delay (
-      .clk     (clk),
-      .in_data (height_limit),
-      .out_data(height_limit_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (height_limit),
+      .out_valid(),
+      .out_data (height_limit_late)
   );
 
   // Entries are rewritten every MAX_LAYERS cycles, so they need no reset

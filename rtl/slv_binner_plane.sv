@@ -7,6 +7,7 @@ module slv_binner_plane
   import slv_binner_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
 
     // Height limits of every layer
     input limit_t [LAYER_LIMIT-1:0] layer_limit,
@@ -70,13 +71,17 @@ module slv_binner_plane
   assign row[LEFT_UPPER]       = terms_s0[0];
   assign row[LEFT_LOWER]       = terms_s0[1];
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(FP_MUL_LATENCY + FP_FMA_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (FP_MUL_LATENCY + FP_FMA_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_height_delay (
-      .clk     (clk),
-      .in_data (height_s0),
-      .out_data(height_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (height_s0),
+      .out_valid(),
+      .out_data (height_late)
   );
 
   for (genvar index = 0; index < EVALUATIONS; index++) begin : g_evaluation
@@ -98,13 +103,17 @@ module slv_binner_plane
         .y  (normal_partial)
     );
 
-    slv_binner_align #(
-        .WIDTH  (64),
-        .LATENCY(FP_MUL_LATENCY)
+    slv_delay #(
+        .WIDTH    (64),
+        .LATENCY  (FP_MUL_LATENCY),
+        .GATE_DATA(1'b0)
     ) u_normal_operands (
-        .clk     (clk),
-        .in_data ({reference[index].x, row[index].direction_x}),
-        .out_data(late_operands)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (1'b1),
+        .in_data  ({reference[index].x, row[index].direction_x}),
+        .out_valid(),
+        .out_data (late_operands)
     );
 
     slv_fp_fma u_normal (
@@ -124,22 +133,30 @@ module slv_binner_plane
         .y  (limit)
     );
 
-    slv_binner_align #(
-        .WIDTH  (32),
-        .LATENCY(PLANE_PRODUCT_LATENCY - 2 * FP_MUL_LATENCY - FP_FMA_LATENCY)
+    slv_delay #(
+        .WIDTH    (32),
+        .LATENCY  (PLANE_PRODUCT_LATENCY - 2 * FP_MUL_LATENCY - FP_FMA_LATENCY),
+        .GATE_DATA(1'b0)
     ) u_limit_delay (
-        .clk     (clk),
-        .in_data (limit),
-        .out_data(limit_late)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (1'b1),
+        .in_data  (limit),
+        .out_valid(),
+        .out_data (limit_late)
     );
 
-    slv_binner_align #(
-        .WIDTH  (32),
-        .LATENCY(PLANE_PRODUCT_LATENCY - FP_MUL_LATENCY - FP_FMA_LATENCY)
+    slv_delay #(
+        .WIDTH    (32),
+        .LATENCY  (PLANE_PRODUCT_LATENCY - FP_MUL_LATENCY - FP_FMA_LATENCY),
+        .GATE_DATA(1'b0)
     ) u_normal_delay (
-        .clk     (clk),
-        .in_data (normal),
-        .out_data(normal_late)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (1'b1),
+        .in_data  (normal),
+        .out_valid(),
+        .out_data (normal_late)
     );
 
     fp32_t [1:0] crossing_operands;
@@ -153,13 +170,17 @@ module slv_binner_plane
         .y  (rise_partial)
     );
 
-    slv_binner_align #(
-        .WIDTH  (64),
-        .LATENCY(FP_FMA_LATENCY)
+    slv_delay #(
+        .WIDTH    (64),
+        .LATENCY  (FP_FMA_LATENCY),
+        .GATE_DATA(1'b0)
     ) u_crossing_operands (
-        .clk     (clk),
-        .in_data ({reference[index].x, row[index].moment_x}),
-        .out_data(crossing_operands)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (1'b1),
+        .in_data  ({reference[index].x, row[index].moment_x}),
+        .out_valid(),
+        .out_data (crossing_operands)
     );
 
     slv_fp_fma u_crossing (
@@ -171,13 +192,17 @@ module slv_binner_plane
         .y  (crossing)
     );
 
-    slv_binner_align #(
-        .WIDTH  (32),
-        .LATENCY(PLANE_PRODUCT_LATENCY - 2 * FP_FMA_LATENCY)
+    slv_delay #(
+        .WIDTH    (32),
+        .LATENCY  (PLANE_PRODUCT_LATENCY - 2 * FP_FMA_LATENCY),
+        .GATE_DATA(1'b0)
     ) u_crossing_delay (
-        .clk     (clk),
-        .in_data (crossing),
-        .out_data(crossing_late)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (1'b1),
+        .in_data  (crossing),
+        .out_valid(),
+        .out_data (crossing_late)
     );
 
     // A ray along the plane or away from it gives no bound
@@ -199,13 +224,17 @@ module slv_binner_plane
     };
   end
 
-  slv_binner_align #(
-      .WIDTH  ($bits(point_plane_t)),
-      .LATENCY(OUT_DELAY)
+  slv_delay #(
+      .WIDTH    ($bits(point_plane_t)),
+      .LATENCY  (OUT_DELAY),
+      .GATE_DATA(1'b0)
   ) u_flags_delay (
-      .clk     (clk),
-      .in_data (flags_q),
-      .out_data(out_flags)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (flags_q),
+      .out_valid(),
+      .out_data (out_flags)
   );
 
 endmodule

@@ -127,22 +127,30 @@ module slv_binner_prep
   assign axis_y = in_axis_y;
   assign axis_z = in_axis_z;
 
-  slv_binner_align #(
-      .WIDTH  (96 + 64),
-      .LATENCY(FP_FMA_LATENCY)
+  slv_delay #(
+      .WIDTH    (96 + 64),
+      .LATENCY  (FP_FMA_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_axis_y_delay (
-      .clk     (clk),
-      .in_data ({axis_y, step_y}),
-      .out_data({axis_y_late, step_y_late})
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({axis_y, step_y}),
+      .out_valid(),
+      .out_data ({axis_y_late, step_y_late})
   );
 
-  slv_binner_align #(
-      .WIDTH  (96 + 64),
-      .LATENCY(2 * FP_FMA_LATENCY)
+  slv_delay #(
+      .WIDTH    (96 + 64),
+      .LATENCY  (2 * FP_FMA_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_axis_x_delay (
-      .clk     (clk),
-      .in_data ({axis_x, step_x}),
-      .out_data({axis_x_late, step_x_late})
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({axis_x, step_x}),
+      .out_valid(),
+      .out_data ({axis_x_late, step_x_late})
   );
 
   for (genvar axis = 0; axis < 3; axis++) begin : g_base
@@ -184,13 +192,17 @@ module slv_binner_prep
   fp32_t [1:0][2:0] previous_point_q;
   fp32_t [1:0][2:0] first_point_q;
 
-  slv_binner_align #(
-      .WIDTH  (PHASE_W),
-      .LATENCY(CORNER_LATENCY)
+  slv_delay #(
+      .WIDTH    (PHASE_W),
+      .LATENCY  (CORNER_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_phase_delay (
-      .clk     (clk),
-      .in_data (in_phase),
-      .out_data(corner_phase)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (in_phase),
+      .out_valid(),
+      .out_data (corner_phase)
   );
 
   always_ff @(posedge clk) begin
@@ -207,13 +219,17 @@ module slv_binner_prep
   fp32_t [2:0]      edge_normal;
   fp32_t [1:0][2:0] corner_late;
 
-  slv_binner_align #(
-      .WIDTH  (2 * 96),
-      .LATENCY(FP_MUL_LATENCY)
+  slv_delay #(
+      .WIDTH    (2 * 96),
+      .LATENCY  (FP_MUL_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_corner_mul_delay (
-      .clk     (clk),
-      .in_data (corner_point),
-      .out_data(corner_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (corner_point),
+      .out_valid(),
+      .out_data (corner_late)
   );
 
   slv_fp_mul u_cross_x (
@@ -291,6 +307,7 @@ module slv_binner_prep
   for (genvar corner = 0; corner < 2; corner++) begin : g_project
     slv_binner_project u_project (
         .clk    (clk),
+        .rst_n  (rst_n),
         .point  (corner_point[corner]),
         .tangent(projected[corner])
     );
@@ -299,6 +316,7 @@ module slv_binner_prep
   for (genvar edge_index = 0; edge_index < CROSSINGS; edge_index++) begin : g_clip
     slv_binner_clip u_clip (
         .clk     (clk),
+        .rst_n   (rst_n),
         .first   (edge_first[edge_index]),
         .second  (edge_second[edge_index]),
         .crossing(crossing_point[edge_index])
@@ -324,13 +342,17 @@ module slv_binner_prep
       .y  (dot_first)
   );
 
-  slv_binner_align #(
-      .WIDTH  (64),
-      .LATENCY(FP_MUL_LATENCY)
+  slv_delay #(
+      .WIDTH    (64),
+      .LATENCY  (FP_MUL_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_dot_y_delay (
-      .clk     (clk),
-      .in_data ({in_axis_z.y, in_origin.y}),
-      .out_data(dot_y_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({in_axis_z.y, in_origin.y}),
+      .out_valid(),
+      .out_data (dot_y_late)
   );
 
   slv_fp_fma u_dot_y (
@@ -342,13 +364,17 @@ module slv_binner_prep
       .y  (dot_second)
   );
 
-  slv_binner_align #(
-      .WIDTH  (64),
-      .LATENCY(FP_MUL_LATENCY + FP_FMA_LATENCY)
+  slv_delay #(
+      .WIDTH    (64),
+      .LATENCY  (FP_MUL_LATENCY + FP_FMA_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_dot_z_delay (
-      .clk     (clk),
-      .in_data ({in_axis_z.z, in_origin.z}),
-      .out_data(dot_z_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({in_axis_z.z, in_origin.z}),
+      .out_valid(),
+      .out_data (dot_z_late)
   );
 
   slv_fp_fma u_dot_z (
@@ -360,13 +386,17 @@ module slv_binner_prep
       .y  (plane_offset)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(PREP_DOT_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (PREP_DOT_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_near_z_delay (
-      .clk     (clk),
-      .in_data (in_axis_z.z),
-      .out_data(near_z_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (in_axis_z.z),
+      .out_valid(),
+      .out_data (near_z_late)
   );
 
   slv_fp_add u_near (
@@ -435,58 +465,82 @@ module slv_binner_prep
       .out_data (input_aligned)
   );
 
-  slv_binner_align #(
-      .WIDTH  ($bits(corner_side_t)),
-      .LATENCY(ALIGN_LATENCY - CORNER_LATENCY)
+  slv_delay #(
+      .WIDTH    ($bits(corner_side_t)),
+      .LATENCY  (ALIGN_LATENCY - CORNER_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_corner_align (
-      .clk     (clk),
-      .in_data (corner_side),
-      .out_data(corner_aligned)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (corner_side),
+      .out_valid(),
+      .out_data (corner_aligned)
   );
 
-  slv_binner_align #(
-      .WIDTH  (96),
-      .LATENCY(ALIGN_LATENCY - CORNER_LATENCY - PREP_EDGE_LATENCY)
+  slv_delay #(
+      .WIDTH    (96),
+      .LATENCY  (ALIGN_LATENCY - CORNER_LATENCY - PREP_EDGE_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_edge_align (
-      .clk     (clk),
-      .in_data (edge_normal),
-      .out_data(normal_aligned)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (edge_normal),
+      .out_valid(),
+      .out_data (normal_aligned)
   );
 
-  slv_binner_align #(
-      .WIDTH  (128),
-      .LATENCY(ALIGN_LATENCY - CORNER_LATENCY - PREP_PROJECT_LATENCY)
+  slv_delay #(
+      .WIDTH    (128),
+      .LATENCY  (ALIGN_LATENCY - CORNER_LATENCY - PREP_PROJECT_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_project_align (
-      .clk     (clk),
-      .in_data (projected),
-      .out_data(projected_aligned)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (projected),
+      .out_valid(),
+      .out_data (projected_aligned)
   );
 
-  slv_binner_align #(
-      .WIDTH  (CROSSINGS * 64),
-      .LATENCY(ALIGN_LATENCY - CORNER_LATENCY - PREP_CLIP_LATENCY)
+  slv_delay #(
+      .WIDTH    (CROSSINGS * 64),
+      .LATENCY  (ALIGN_LATENCY - CORNER_LATENCY - PREP_CLIP_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_crossing_align (
-      .clk     (clk),
-      .in_data (crossing_point),
-      .out_data(crossing_aligned)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (crossing_point),
+      .out_valid(),
+      .out_data (crossing_aligned)
   );
 
-  slv_binner_align #(
-      .WIDTH  (9),
-      .LATENCY(ALIGN_LATENCY - PREP_DOT_LATENCY)
+  slv_delay #(
+      .WIDTH    (9),
+      .LATENCY  (ALIGN_LATENCY - PREP_DOT_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_plane_align (
-      .clk     (clk),
-      .in_data (plane_offset[31:23]),
-      .out_data(plane_aligned)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (plane_offset[31:23]),
+      .out_valid(),
+      .out_data (plane_aligned)
   );
 
-  slv_binner_align #(
-      .WIDTH  (32),
-      .LATENCY(ALIGN_LATENCY - PREP_NEAR_LATENCY)
+  slv_delay #(
+      .WIDTH    (32),
+      .LATENCY  (ALIGN_LATENCY - PREP_NEAR_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_near_align (
-      .clk     (clk),
-      .in_data (near_offset),
-      .out_data(near_aligned)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (near_offset),
+      .out_valid(),
+      .out_data (near_aligned)
   );
 
   // ---------------------------------------------------------------------------

@@ -7,6 +7,7 @@ module slv_binner_project
   import slv_binner_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
 
     // Element [2] is x, [1] is y and [0] is z
     input fp32_t [2:0] point,
@@ -25,13 +26,17 @@ module slv_binner_project
       .y  (inverse_depth)
   );
 
-  slv_binner_align #(
-      .WIDTH  (64),
-      .LATENCY(FP_RECIP_LATENCY)
+  slv_delay #(
+      .WIDTH    (64),
+      .LATENCY  (FP_RECIP_LATENCY),
+      .GATE_DATA(1'b0)
   ) u_point_delay (
-      .clk     (clk),
-      .in_data ({point[2], point[1]}),
-      .out_data(point_xy_late)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  ({point[2], point[1]}),
+      .out_valid(),
+      .out_data (point_xy_late)
   );
 
   for (genvar axis = 0; axis < 2; axis++) begin : g_axis

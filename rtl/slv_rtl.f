@@ -33,7 +33,6 @@ slv_grid_fetch.sv
 slv_axi_read.sv
 slv_xform_table.sv
 slv_binner_pkg.sv
-slv_binner_align.sv
 slv_binner_extent.sv
 slv_binner_project.sv
 slv_binner_clip.sv

@@ -11,6 +11,10 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*lib/slv_delay.sv" -match "*'clk'*"
 lint_off -rule UNUSEDSIGNAL -file "*lib/slv_delay.sv" -match "*'rst_n'*"
 
+// The binner's free-running delays line data up beside its arithmetic, which
+// carries no valid, so their own valid output is left open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/slv_binner_*.sv" -match "*'out_valid'*"
+
 // Bound assertions read each reset in disable iff, which counts as a synchronous use
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n'*"
 lint_off -rule SYNCASYNCNET -file "*" -match "*presetn'*"
