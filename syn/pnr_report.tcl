@@ -18,6 +18,14 @@ foreach corner $corners {
   set hold  [worst_slack -min -corner $name]
   puts $channel [format "%s %.1f %.1f" $name $setup $hold]
 }
+
+# Total negative slack, on lines of their own after the worst slacks
+foreach corner $corners {
+  set name [$corner name]
+  set setup [total_negative_slack -max -corner $name]
+  set hold  [total_negative_slack -min -corner $name]
+  puts $channel [format "tns %s %.1f %.1f" $name $setup $hold]
+}
 close $channel
 
 # Signal nets with two or more pins and no wire
