@@ -9,6 +9,9 @@ export DESIGN_NICKNAME     = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_SDC)
 
+# Port delays count from the clock at one of the unit's registers (see the SDC)
+export PORT_REFERENCE_PIN  = 1
+
 # -----------------------------------------------------------------------------
 # Register file macros
 # -----------------------------------------------------------------------------

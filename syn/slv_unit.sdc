@@ -52,9 +52,17 @@ foreach port [concat [all_inputs] [all_outputs]] {
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
+# A neighbour's registers hang on the same clock tree as the unit's own, so
+# in layout the port delays count from the clock pin of one of the unit's
+# registers, not from the ideal edge. Otherwise every input would need hold
+# buffers worth the whole tree latency. Synthesis times ideal clocks, where
+# the two are the same, and is not given the reference pin.
+set port_reference [expr {[info exists ::env(PORT_REFERENCE_PIN)] && $::env(PORT_REFERENCE_PIN)}]
+
 foreach {clock period ports} [list clk $core_period $core_ports pclk $apb_period $apb_ports] {
-  set inputs  {}
-  set outputs {}
+  set inputs    {}
+  set outputs   {}
+  set reference {}
   foreach port $ports {
     if {[get_property $port direction] eq "input"} {
       lappend inputs $port
@@ -62,13 +70,19 @@ foreach {clock period ports} [list clk $core_period $core_ports pclk $apb_period
       lappend outputs $port
     }
   }
+  if {$port_reference && [llength $ports]} {
+    set clock_pins [all_registers -clock [get_clocks $clock] -clock_pins]
+    if {[llength $clock_pins]} {
+      set reference [list -reference_pin [lindex $clock_pins 0]]
+    }
+  }
   if {[llength $inputs]} {
-    set_input_delay -max [expr {$port_share * $period}] -clock $clock $inputs
-    set_input_delay -min [expr {$hold_share * $period}] -clock $clock $inputs
+    set_input_delay -max [expr {$port_share * $period}] -clock $clock {*}$reference $inputs
+    set_input_delay -min [expr {$hold_share * $period}] -clock $clock {*}$reference $inputs
   }
   if {[llength $outputs]} {
     set_load 1.0 $outputs
-    set_output_delay -max [expr {$port_share * $period}] -clock $clock $outputs
-    set_output_delay -min [expr {$hold_share * $period}] -clock $clock $outputs
+    set_output_delay -max [expr {$port_share * $period}] -clock $clock {*}$reference $outputs
+    set_output_delay -min [expr {$hold_share * $period}] -clock $clock {*}$reference $outputs
   }
 }
