@@ -104,6 +104,8 @@ The macro models in ``syn/models/`` are written from the Liberty pins: a write a
 
 A unit built alone has the clocks of the block. Its ports sit between two units, so each input arrives at a quarter of the period and each output is due a quarter of the period before the edge, and both hold for 5% of the period. Outputs drive 1 fF. In a unit with both clocks, the ports to and from the register file and the APB reset belong to ``pclk``. Setup uncertainty is 50 ps and hold uncertainty is 20 ps.
 
+In layout, the port delays are counted from the clock pin of one register of the unit on the port's clock (``-reference_pin``), not from the ideal edge. The registers of a neighbouring unit are clocked through the same balanced tree, so an input changes one tree latency after the edge and an output is captured one tree latency after it. Timed from the ideal edge, every input would need hold buffers worth the whole tree, and every output would lose the tree latency from its setup budget. The reference pin is given only when ``syn/config.mk`` sets ``PORT_REFERENCE_PIN``, because synthesis times ideal clocks, where both references are the same.
+
 5. Results
 ==========
 
@@ -357,6 +359,8 @@ The flow settings are given in the following table.
      - 20 ps
    * - Pin layers
      - M4 and M5, unless the next table says otherwise
+   * - Port delay reference
+     - Clock pin of one register of the unit (section 4)
 
 Every signal pin of a register file macro lies on M4 at one side edge, next to the ends of the macro's M4 supply straps (210 pins on the 33.6 um edge of ``fakeregfile_128x64``). The platform's LEF of these macros leaves M4 unobstructed for 0.1 um inside both side edges, and the router put wires there, which left 5,662 violations in the stream output at a 2 um halo and over 6,000 in the texel fetch at a 10 um halo. The layout therefore reads copies of the three LEFs whose M4 obstruction covers the whole macro, as the platform's RAM macros (``fakeram7_*``) do. ``syn/syn.mk`` writes them into ``build/pnr/macros`` and fails if a LEF has no such obstruction. The pins and supply straps are unchanged.
 
@@ -527,8 +531,38 @@ The routed units are listed in the following table, as measured by ``make layout
      - 18
      - 0
      - 268
+   * - ``slv_binner``
+     - 659,275
+     - 12
+     - 97,347
+     - 221
+     - 42
+     - 1,002
+     - 8
+     - 0
+     - 3,620
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane at the fast corner (8 ps). The binner is not in the table. Its extended version synthesizes to 474,119 cells, and its layout was stopped at the clock tree for lack of time, with 510,968 cells placed at 46% utilization. The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane and the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4`` and is the only unit whose ports were timed from the clock at one of its registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+
+The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the run at this revision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Utilization after routing
+     - 51.6% (45% at floorplan)
+   * - Clock tree
+     - 6,506 buffers, 9 levels, latency 478 to 487 ps, skew 10 ps
+   * - Hold buffers
+     - 112,137 after the clock tree and 4,806 after global routing
+   * - Total negative slack, setup and hold, WC and BC
+     - 0 ps
+   * - Detailed routing
+     - 0 violations after 11 iterations (48,398 at the first)
+
+After the clock tree, hold repair found 66,385 endpoints short of its 20 ps margin, the worst at -38 ps, among them the register file inputs and the delay lines beside the clip's multiply-adds. The paths of the other endpoints were not broken down. An earlier run of the same netlist, with the ports timed from the ideal edge, had -392 ps of hold slack before repair, which is about the tree latency less the 117.5 ps input hold budget, and its hold repair stopped at the flow's buffer limit with -108 ps left. That run was stopped in global routing, and the layout steps of ``make layout-slv_binner`` were run again on the netlist that its synthesis had written, from the same RTL.
 
 
 8. Equivalence
@@ -626,5 +660,10 @@ The results are given in the following table, as measured by ``make equiv-<unit>
      - Equivalent
      - 420
      - 415
+   * - ``slv_binner``
+     - Stopped
+     - Equivalent
+     - 1,500
+     - 34
 
-The layout proof passed for every routed unit, so each routed netlist is equal to the netlist that synthesis gave the flow. The synthesis proof passed for the frame control, register file, crossing, AXI read, stream output, slice setup and filter. The filter's proof, which gave no answer in 20 minutes without guidance, passed in 133 s with the inner stages. The grid fetch, lane and blend gave no answer within their budgets. For the blend, the equivalence check found no relation between the registers and proposed a weaker claim for the registers that the reset leaves unset, which was not tried. The synthesis proof of the ray generator found a difference at the output ``raygen_lane_tag[16]``, with ``raygen_eye_frame_done`` among the points that differ and the register ``frame_active_q`` and the unreset register ``u_walk.read_frame_end_q`` among the suspects. Whether synthesis or the proof's treatment of registers that the reset leaves unset is at fault has not been found. The synthesis proof of the texel fetch was not run for lack of time.
+The layout proof passed for every routed unit, so each routed netlist is equal to the netlist that synthesis gave the flow. The synthesis proof passed for the frame control, register file, crossing, AXI read, stream output, slice setup and filter. The filter's proof, which gave no answer in 20 minutes without guidance, passed in 133 s with the inner stages. The grid fetch, lane and blend gave no answer within their budgets. For the blend, the equivalence check found no relation between the registers and proposed a weaker claim for the registers that the reset leaves unset, which was not tried. The synthesis proof of the ray generator found a difference at the output ``raygen_lane_tag[16]``, with ``raygen_eye_frame_done`` among the points that differ and the register ``frame_active_q`` and the unreset register ``u_walk.read_frame_end_q`` among the suspects. Whether synthesis or the proof's treatment of registers that the reset leaves unset is at fault has not been found. The synthesis proof of the texel fetch was not run for lack of time. The binner's layout proof took 34 s with ``EQUIV_STEPS=layout``. Its synthesis proof was stopped after about 150 s, when it held 6.6 GB and the shared machine had little memory left, so the time in the table is that of the layout proof alone.

@@ -65,7 +65,7 @@ The results in the following table were measured by the make target named in eac
 | Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | 1,938 cycles | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +55 ps estimated slack, -403 ps with wires, 2.58 million cells | `make synth-top` |
-| Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 12 of 13 units routed with no violation, least slack 62 ps setup and 8 ps hold (lane, slow and fast); binner not routed; every routed unit equal to its synthesized netlist and 7 equal to their RTL at their last proof, which for the lane, ray generator, filter and blend was on the netlist before their last change, the ray generator not equal from reset, 4 proofs from the RTL open or not run | `make pnr` |
+| Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 13 of 13 units routed with no violation, least slack 62 ps setup (lane, slow) and 8 ps hold (lane and binner, fast), the binner whole at 659,275 cells; every routed unit equal to its synthesized netlist and 7 equal to their RTL at their last proof, which for the lane, ray generator, filter and blend was on the netlist before their last change, the ray generator not equal from reset, 5 proofs from the RTL open, stopped or not run | `make pnr` |
 | Line and branch coverage of the RTL, unit tests and `top_quad_world` | 90% each | 98.1% of lines, 97.4% of branches | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught, 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
