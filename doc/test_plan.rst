@@ -650,9 +650,11 @@ The runs of the target are listed in the following table.
      - Result
    * - gates_reset_from_x
      - ``tb_reset_from_x``, as ``top_reset_from_x``
-     - Passed on the netlist of the current design (2,116,858 cells, 428 s of synthesis at four threads, 7 s of simulation): all twelve control outputs known from the first sampled cycle of reset on. An earlier netlist, synthesized before the stream output reset TUSER and TLAST, left those four unknown.
+     - Passed on the netlist of the current design in 23 s: all twelve control outputs known from the first sampled cycle of reset on. An earlier netlist, synthesized before the stream output reset TUSER and TLAST, left those four unknown.
    * - gates_world_panels
      - ``tb_top_uc1_world_panels`` at seed 6 with the parameters of ``top_uc1_smallest``
-     - Passed: 131,072 pixels compared, all within 1 LSB, every counter as expected, in 3,162 s (1,322 s of user processor time) on the shared machine
+     - Passed on an earlier netlist: 131,072 pixels compared, all within 1 LSB, every counter as expected, in 3,162 s (1,322 s of user processor time) on the shared machine. Not completed on the current netlist (see below).
 
-The top-level test ran on the earlier netlist, which held 1,529,069 cells, 416,130 of them registers, in 270,445 um\ :sup:`2`, from 403 s of synthesis processor time. The binner has grown since, and the top-level test has not been run on the current netlist. These figures come from the synthesis step and the two runs of the target started one by one, with the same parameters and command lines; the target has not yet been run end to end in one call.
+The current netlist was synthesized by ``make gates`` after the binner took its delay lines from the library module (revision 54fbb8c, whose RTL is unchanged since). It holds 2,076,387 cells, 568,497 of them registers, in 361,655 um\ :sup:`2`, from 1,066 s of synthesis on four threads (556 s of processor time, 7.4 GB at the peak). The two runs then started together. The top-level test was still running when it had to be stopped, because it takes close to an hour on the shared machine, so it has not passed on this netlist.
+
+The top-level test last passed on a netlist of 1,529,069 cells, 416,130 of them registers, in 270,445 um\ :sup:`2`, synthesized before the binner grew to its present size.
