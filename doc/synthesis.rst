@@ -560,7 +560,7 @@ The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 
    * - Total negative slack, setup and hold, WC and BC
      - 0 ps
    * - Detailed routing
-     - 0 violations after 11 iterations (48,398 at the first)
+     - 0 violations after 12 iterations (48,398 after the first)
 
 After the clock tree, hold repair found 66,385 endpoints short of its 20 ps margin, the worst at -38 ps, among them the register file inputs and the delay lines beside the clip's multiply-adds. The paths of the other endpoints were not broken down. An earlier run of the same netlist, with the ports timed from the ideal edge, had -392 ps of hold slack before repair, which is about the tree latency less the 117.5 ps input hold budget, and its hold repair stopped at the flow's buffer limit with -108 ps left. That run was stopped in global routing, and the layout steps of ``make layout-slv_binner`` were run again on the netlist that its synthesis had written, from the same RTL.
 
