@@ -39,8 +39,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - ``make equiv-slv_raygen`` reports the output ``raygen_lane_tag[16]`` not equivalent between the RTL and the netlist of synthesis, from a reset held for two clocks, with ``frame_active_q`` and the unreset register ``u_walk.read_frame_end_q`` among the suspects. The cause, a fault of synthesis or the proof's treatment of registers that the reset leaves unset, has not been found.
    * - The binner's routed netlist is not proved equal to its RTL (``make equiv-slv_binner``)
      - The layout proof passed, so the routed binner equals its netlist of synthesis. The synthesis proof of its 512,858 cells was stopped after about 150 s, at 6.6 GB and still growing, because the shared machine had no memory to spare. It was not run again.
-   * - The gate-level top-level test has not passed on the current netlist (``make gates``)
-     - The netlist of the smallest build leaves reset with every control output known, but its run of ``tb_top_uc1_world_panels`` takes close to an hour on the shared machine and was stopped before it ended. It last passed on a netlist synthesized before the binner grew to its present size (``doc/test_plan.rst``, section 10).
    * - Units other than the binner were laid out with port delays from the ideal edge (``make pnr``)
      - The unit constraints now count port delays in layout from the clock at one of the unit's registers (``doc/synthesis.rst``, section 4). Only the binner was laid out since. The figures of the other units come from the earlier model, which is stricter on input hold and looser on output setup by their tree latency.
    * - Register file macros read with a changed abstract
