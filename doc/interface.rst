@@ -627,11 +627,11 @@ A line stays in its slice while any sample that reads it is between its lookup a
 12.2 Reuse Between Row Pairs
 ----------------------------
 
-A line is read once only while the slice holds it from one row pair of the layer to the next. A row pair of a layer seen at ρ level-0 texels per pixel across a display W pixels wide, rolled by φ against the display rows, touches about
+A line is read once only while the slice holds it from one row pair of the layer to the next. A row pair of a layer seen at ρ level-0 texels per pixel across a display W pixels wide, rolled by φ against the display rows, touches about the following number of lines on average::
 
     N = ρ W (|cos φ| / 8 + |sin φ| / 4) + ρ² W / 16 + 2
 
-lines on average. While N is at most 7/8 of SLICE_LINES, each line is read once, within 5%. Above that, the slice cannot hold a row pair and the lines that the next row pair needs, and each line is read again by most of the row pairs that cross it. The figures of the following table were measured at ρ = 0.866 and W = 256 with 64-line slices, memory latency of 100 to 425 cycles and read backpressure (``make test-fetch_default``).
+While N is at most 7/8 of SLICE_LINES, each line is read once, within 5%. Above that, the slice cannot hold a row pair and the lines that the next row pair needs, and each line is read again by most of the row pairs that cross it. The figures of the following table were measured at ρ = 0.866 and W = 256 with 64-line slices, memory latency of 100 to 425 cycles and read backpressure (``make test-fetch_default``).
 
 .. list-table::
    :header-rows: 1
