@@ -159,7 +159,7 @@ The plan was reviewed before design work by readers who had only the requirement
    * - V3
      - The full-size frame at 1920 x 1920 with a wall over both eyes and a translucent panel over half of each eye's width. The right eye's transforms are written after the left eye's, about 950 cycles later, so the right eye starts each slice with little more than the head start, and the first misses on the panel's lines make the last slots of the slice's first row late (32 underflow cycles).
      - Medium
-     - Fixed on the reduced scene. The binner's layer origin is formed by the transform table on its own multiply-add, which takes 9 of 57 operations per layer and eye out of the setup program, so the right eye is written at 1,675 cycles instead of 1,938. That alone left 5 underflow cycles in the reduced test, because the first row pair misses on most lines and is produced at 0.80 to 0.88 pixels per clock. The read master therefore serves an eye's lanes first for 6,144 cycles after its transforms are written, which lets the eye written last catch up, and the reduced test has no underflow. Serving first the eye with fewer reads outstanding was tried instead and gained nothing (519 background slots against 507). The full-size frame has not been run again.
+     - Fixed on the reduced scene. The binner's layer origin is formed by the transform table on its own multiply-add, which takes 9 of 57 operations per layer and eye out of the setup program, so the right eye is written at 1,675 cycles instead of 1,938. That alone left 5 underflow cycles in the reduced test, because the first row pair misses on most lines and is produced at 0.80 to 0.88 pixels per clock. The read master therefore serves an eye's lanes first for 6,144 cycles after its transforms are written, which lets the eye written last catch up, and the reduced test has no underflow. Serving first the eye with fewer reads outstanding was tried instead and gained nothing (519 background slots against 507). In the full-size frame the right eye still has 8 underflow cycles on some slices (499 background slots, against 5,095 before), so the fault is reduced there but not removed.
      - ``make test-top_full_width``, and ``make test-top_full_frame`` (known failure, outside ``make test``)
    * - V4
      - In the case of V2, after the first row pair fell behind, the rest of the frame showed the background (130,162 of 131,072 slots) while the texel fetch kept the bus 87% busy. The ray generator started every row pair whose first slot had not yet passed, but up to 256 pixels in the skid buffer and 512 in the latency FIFO lay ahead of it and drained at the fetch's rate. Each started pair arrived rows late and was fetched in full only to be discarded.

@@ -20,7 +20,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - The row pair from which the engine is in time again after a stall is not checked (``top_recovery_stall_data`` and the other stall tests)
      - The skip rule of the specification follows the measured flight of a row pair and fixes no such row, so the tests check only that a whole row pair follows the stall within the same frame. In ``make test-top_recovery_stall_data`` the right eye is in time again from row 126, but the left eye only from row 172, with 11,193 slots filled against 3,033. A ray generator that skipped only the row pairs whose first slot had passed would be back by row 140. The left eye began rows 128 and 129 1,817 cycles before their first slot and still skipped rows 130 to 137 and 144 to 151 among others, so it gave up work that would have arrived in time. After a stall of 1,391 cycles that ends 4 cycles before the first slot of row 122 (``make test-top_recovery_end_before_pair``), the left eye begins two row pairs about 2,400 cycles ahead of their first slot and skips the third, from row 126 to row 195, and fills 7,365 slots, against 2,269 slots and recovery at row 136 when the stall ends 8 cycles later. The cause is not known from outside the block.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
-     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye missed the last slots of the first row of slices that meet the panel, between rows 576 and 1,280 (the first near pixel (1757, 576)), with 32 underflow cycles and 5,095 background slots against a target of 0, and the left eye had none. Every produced pixel was within 1 LSB of the model. That run predates the origin formed by the transform table and the read master's eye priority, which cleared the same fault in ``make test-top_full_width`` (rows 576 to 703 of the same scene). The full-size run needs about 7 GB and was not repeated, because the machine had at most 6 GB free at the time, so the test stays a known failure.
+     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses a few slots at the end of the first row of some slices that meet the panel, between rows 704 and 1,120 (the first near pixel (1868, 704)). That gives 8 underflow cycles and 499 background slots (507 counted by the block, with the slots of the runs) against a target of 0. The left eye has none, and every one of the 7,372,293 produced pixels is within 1 LSB of the model. The origin formed by the transform table and the read master's eye priority cut the figures from 32 underflow cycles and 5,095 background slots, and cleared them in ``make test-top_full_width`` (rows 576 to 703 of the same scene), but the eye written last still has too little head start on some slices. The run took 31 minutes and 1.5 GB.
    * - The eye written last keeps little margin at full width (``make test-top_full_width``)
      - The test passes, but the right eye's first row pair ends 164 to 235 cycles before the slot of its first row's last pixel, and the left eye's, which gives up bus share to the right, 86 to 765 cycles before it. The first row pair of a slice misses on most lines and is produced at 0.80 to 0.88 pixels per clock, so the lead's head start of 1,515 cycles (interface specification, section 8.4) holds only with the read master's priority for the eye written last.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)

@@ -61,7 +61,7 @@ The results in the following table were measured by the make target named in eac
 | Level choice on random cylinders up to just under 2 pi, seam anywhere, viewer inside and outside the radius | the reference's level except within 1/8 of a level boundary | no mismatch on three seeds, 100.0% of pixels within 1 LSB | `make test-top_uc3_random_cylinders` (and `_s2`, `_s3`) |
 | Underflow cycles at full load (16 layers, 256 x 256, latency 100 to 425 cycles, read backpressure) | 0 | 0, at 3.63 bytes per pixel and 15.5% bus occupancy | `make test-top_uc4_full_load` |
 | Underflow cycles at the worst texel density (4 layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0 to 45 degrees, same memory) | 0 | 87 (missed), 39,858 of 131,072 pixels kept, at 16.85 bytes per slot, 71.7% bus occupancy, 128 reads outstanding | `make test-top_uc4_dense_load KNOWN_TIMEOUT=900` |
-| Full-size frame, 1920 x 1920 per eye on the 2,000 x 1,950 timing, a wall over both eyes and a translucent panel over half of each eye's width, latency 100 to 425 cycles | at least 99.9% of pixels within 1 LSB, 0 underflow cycles | 100.0% of 7,367,673 produced pixels within 1 LSB, 32 underflow cycles in the right eye (missed), 10.47 bytes per pixel and 51.1% bus occupancy, run time 32 minutes, before the setup and read master changes that cleared the reduced test, not run since | `make test-top_full_frame` (outside `make test`) |
+| Full-size frame, 1920 x 1920 per eye on the 2,000 x 1,950 timing, a wall over both eyes and a translucent panel over half of each eye's width, latency 100 to 425 cycles | at least 99.9% of pixels within 1 LSB, 0 underflow cycles | 100.0% of 7,372,293 produced pixels within 1 LSB, 8 underflow cycles and 499 background slots in the right eye (missed), 10.60 bytes per pixel and 51.7% bus occupancy, run time 31 minutes | `make test-top_full_frame` (outside `make test`) |
 | Full-width slices, the full-size frame's scene on rows 576 to 703, same lead and memory | 0 underflow cycles | 0 in both eyes, 100.0% of pixels within 1 LSB, the first row pair done 164 to 235 cycles before its first row's last slot in the right eye and 86 to 765 in the left | `make test-top_full_width` |
 | Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | left eye written at 871 cycles, both at 1,675 | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
