@@ -32,7 +32,7 @@ SYN_LIST    := syn/slv_syn.f
 SYN_DEFINES := SLV_SYNTH_MACROS
 SYN_UNITS   := slv_setup slv_frame_ctrl slv_lane slv_texel_fetch slv_axi_read \
                slv_binner slv_raygen slv_filter slv_blend slv_stream_out \
-               slv_regs slv_cfg_cdc slv_grid_fetch
+               slv_regs slv_cfg_cdc slv_grid_fetch slv_xform_table
 SYN_BUILD   := $(BUILD)/synth
 
 .PHONY: synth synth-top $(SYN_UNITS:%=synth-%)
@@ -57,7 +57,7 @@ $(SYN_UNITS:%=synth-%): synth-%:
 # that are not being changed come first.
 PNR_UNITS := slv_frame_ctrl slv_regs slv_cfg_cdc slv_grid_fetch slv_texel_fetch \
              slv_axi_read slv_stream_out slv_setup slv_raygen slv_binner slv_lane \
-             slv_filter slv_blend
+             slv_filter slv_blend slv_xform_table
 PNR_BUILD := $(BUILD)/pnr
 
 # The platform's register file LEFs leave M4 open for 0.1 um inside both side
