@@ -49,8 +49,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
    * - CI run time on two cores not measured
      - ``.ci/run`` on a clean clone with an empty HOME passed in 1,388 s on eight cores (lint 67 s, test 371 s, elab 5 s, coverage 771 s, formal 124 s, mutants 50 s), with the machine otherwise lightly loaded. Coverage builds take 3,110 s of processor time, of which 435 s is the one top-level build, so a two-core machine is expected to need about an hour. That figure was not measured.
-   * - Coverage of the CI set not measured in full at this revision (``make coverage``)
-     - A run of ``make coverage`` on a machine loaded with about 40 runnable jobs had built 47 of its 48 coverage builds after two hours, with the top-level build still compiling, and was stopped. The figures of ``doc/test_plan.rst``, section 8, are those of all 60 unit tests and three limits tests, and meet the 90% targets. The points still missed, each with its reason, are listed there. The coverage of ``top_quad_world`` and ``top_limits_small`` was not measured.
    * - A one-cycle pose window that starts in the line before its boundary never opens (``top_limits_window``, a known failure)
      - With POSE_WINDOW 1 and LEAD_CYCLES 0, ``pose_ready`` stayed low before all eight boundaries of the produced frame, where the specification raises it in cycle b - 1. The window is placed at an offset after an earlier line start, found from the measured line length. The test's display gives lines of 348 and 349 core cycles (its slots come at 351/425 of the core clock), so when the line before the boundary is one cycle shorter than the measured length, the offset of 348 is never reached. A window of two cycles from the same line start (``top_limits_levels``) and a window of one cycle inside the boundary's own line (POSE_WINDOW 1, LEAD_CYCLES 600) were opened as specified. The specification now states that a window which begins in an earlier line than its boundary must be longer than the number of line starts between them, so this case lies outside the specified use. The test stays a known failure, because the placement was not made exact.
    * - A quad 2^25 m wide or wider is missing from cells of the right eye (``top_limits_wide``, a known failure)

@@ -466,7 +466,7 @@ Three further measures of the tests run in continuous integration. Their mechani
      - ``make mutants``
      - Every row caught or proved equivalent, except the rows of ``dv/mutants_known.tsv``
 
-The figures in the following table were measured at this revision by merging, with ``dv/coverage.py``, the coverage files of all 60 unit tests of ``COVER_TESTS`` and of ``top_limits_levels``, ``top_limits_wide`` and ``top_limits_window``, run on the builds of ``make coverage``. ``top_quad_world`` was left out, because its coverage build had not finished under the load of the machine when the figures were taken. The limits tests ran on a build made before the small display was added to their testbench, with the same RTL, so ``top_limits_small`` was left out as well. The cover points were not merged again. Over the whole CI set of the previous revision, ``make coverage`` measured 98.1% of lines (967 of 986 points) and 97.4% of branches (1,147 of 1,178 points), with every cover point reached except the six listed with a reason.
+The figures in the following table were measured by ``make coverage`` in continuous integration at revision 480647d, over every unit test of ``COVER_TESTS`` and the top-level tests ``top_quad_world``, ``top_limits_levels``, ``top_limits_wide`` and ``top_limits_small`` of ``COVER_TOP_TESTS``, with the cover points merged over the suite. 21 line and branch points remain missed, listed in ``build/coverage/report.txt`` and, by behaviour, in the table further below.
 
 .. list-table::
    :header-rows: 1
@@ -476,10 +476,10 @@ The figures in the following table were measured at this revision by merging, wi
      - Measured
    * - Line coverage of ``rtl/``
      - 90%
-     - 99.7% (1,016 of 1,019 points), with 3,906 points excluded
+     - 99.7% (1,063 of 1,066 points)
    * - Branch coverage of ``rtl/``
      - 90%
-     - 98.4% (1,208 of 1,228 points)
+     - 98.6% (1,258 of 1,276 points)
 
 The case arms that return from the eye pose word function of ``slv_regs.sv`` and the constant operand function of ``slv_setup_operand.sv`` are excluded. Verilator counts such an arm's line after the return statement, so the point stays at zero whichever arm runs, as a small test case run under the same Verilator showed. The arms are exercised by ``regs_cdc``, which reads back every eye pose word, and by ``setup_layers16``, whose transforms use every constant.
 

@@ -67,7 +67,7 @@ The results in the following table were measured by the make target named in eac
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +55 ps estimated slack, -403 ps with wires, 2.58 million cells | `make synth-top` |
 | Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation, least slack 62 ps setup (lane, slow) and 8 ps hold (lane and binner, fast), the binner whole at 659,275 cells; every unit but the binner proved equal from its RTL to its netlist of synthesis, and 12 units from their RTL to their routed netlist, at the revisions of doc/synthesis.rst section 8.3; the texel fetch not laid out again after its last change, and the binner's proof from the RTL stopped for lack of memory | `make pnr`, `make equiv-rtl-<unit>` |
-| Line and branch coverage of the RTL, unit tests and `top_quad_world` | 90% each | 98.1% of lines, 97.4% of branches | `make coverage` |
+| Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.7% of lines, 98.6% of branches | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught, 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
 | Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | pass on the current netlist (2.08 million cells): every control output known after reset, test passed with 100.0% of pixels within 1 LSB | `make gates` |
@@ -108,7 +108,7 @@ The test command is `make -k lint test elab coverage formal mutants`, which `.ci
 | `make test` | Unit and top-level tests, ends with a line `N passed, M failed` |
 | `make elab` | Whole-design read by synthesis, checks for latches, loops, undriven and multiply driven nets |
 | `make model` | Protocol models of the texel fill order and tag pipeline (outside CI) |
-| `make coverage` | Line and branch coverage in Verilator over the unit tests and `top_quad_world`, 90% target, cover points merged over the suite; `make coverage-full` takes every test |
+| `make coverage` | Line and branch coverage in Verilator over the unit tests and the top-level tests of `COVER_TOP_TESTS`, 90% target, cover points merged over the suite; `make coverage-full` takes every test |
 | `make formal` | Formal proofs, described in `doc/formal.rst` |
 | `make mutants` | Deliberate one-line faults of `dv/mutants.tsv`, each against its own test |
 | `make synth`, `make pnr` | Synthesis of the block and each unit, layout and equivalence of each unit (outside CI), described in `doc/synthesis.rst` |
