@@ -37,10 +37,10 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The testbench's aim is under a minute per test. After a shorter lead-in and cheaper checkers and scoreboard, user processor time of ``top_quad_world`` fell from 130 s to 104 s but that of ``top_uc1_cache64`` did not change (165 s and 164 s), so no gain beyond the spread of the load is shown. A one-frame test still simulates about 105,000 core cycles with eight FP32 lanes. Wall-clock times were measured only with 20 to 48 runnable jobs on the 8 cores, where they vary by a factor of up to three; on an idle machine the fastest one-frame tests took 35 s before the changes. The share of the design, the checkers and the model was not measured again. Tests that run two to four frames (``top_grid_change``, ``top_reset_apb``, ``top_reset_core``, ``top_uc2_pose_latency``, ``top_axi_errors``, ``top_grid_errors``) take the longest and were not shortened.
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built.
-   * - Routed netlists of the texel fetch and the binner not proved from the RTL
-     - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit but the binner, at the default parameters and at those of the other builds (``doc/synthesis.rst``, section 8.3). The texel fetch was not laid out again, so it is not shown that its routed netlist is the one proved. The routed binner equals its netlist of synthesis, but the synthesis proof of its 512,858 cells was stopped after about 150 s, at 6.6 GB and still growing, because the shared machine had no memory to spare.
-   * - Eight units were laid out with port delays from the ideal edge (``make pnr``)
-     - The unit constraints now count port delays in layout from the clock at one of the unit's registers (``doc/synthesis.rst``, section 4). The binner, transform table, AXI read, stream output, slice setup and ray generator were laid out since. The figures of the frame control, register file, crossing, grid fetch, texel fetch, lane, filter and blend come from the earlier model, which is stricter on input hold and looser on output setup by their tree latency. Of these, only the texel fetch has changed since its layout (its victim choice), so its routed netlist is of the previous RTL.
+   * - Routed netlist of the binner not proved from the RTL
+     - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit but the binner, at the default parameters and at those of the other builds (``doc/synthesis.rst``, section 8.3). The routed binner equals its netlist of synthesis, but the synthesis proof of its 512,858 cells was stopped after about 150 s, at 6.6 GB and still growing, because the shared machine had no memory to spare.
+   * - Seven units were laid out with port delays from the ideal edge (``make pnr``)
+     - The unit constraints now count port delays in layout from the clock at one of the unit's registers (``doc/synthesis.rst``, section 4). The binner, transform table, AXI read, stream output, slice setup, ray generator and texel fetch were laid out since. The figures of the frame control, register file, crossing, grid fetch, lane, filter and blend come from the earlier model, which is stricter on input hold and looser on output setup by their tree latency. None of these has changed since its layout.
    * - Register file macros read with a changed abstract
      - The platform's LEFs of the register file macros leave M4 open for 0.1 um inside the side edges beside the signal pins, and routing there left thousands of violations (5,662 in the stream output). The layout reads copies whose M4 obstruction covers the whole macro, as the platform's RAM macros do. The real macros' abstracts decide whether this holds.
    * - Simulator restarts under heavy load

@@ -452,15 +452,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 543
    * - ``slv_texel_fetch``
-     - 277,770
+     - 216,614
      - 70
-     - 55,630
-     - 135
-     - 25
-     - 956
-     - 15
+     - 50,604
+     - 660
+     - 18
+     - 1,229
+     - 19
      - 0
-     - 1,179
+     - 483
    * - ``slv_axi_read``
      - 2,638
      - 0
@@ -552,7 +552,9 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 3,620
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane and the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. Of these, only the texel fetch changed since its layout (its victim choice), so its figures are those of the previous victim rule. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane and the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, and the texel fetch, laid out again at revision 147ab0e with its new victim choice, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+
+The earlier layout of the texel fetch, with the previous victim rule and its ports timed from the ideal edge, had 277,770 cells, 55,630 um2 and 135 ps of setup slack at the slow corner, in 1,179 s. Timed from a register's clock pin, its inputs no longer need hold buffers worth the tree latency, and hold repair inserted 1,510 buffers in all (945 after the clock tree and 565 after global routing). The core is at 32% utilization after routing.
 
 The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module.
 
@@ -952,4 +954,18 @@ At revision e35d05c the AXI read, stream output, ray generator and slice setup, 
      - Equivalent
      - 11
 
-Every unit but the texel fetch and the binner is thereby proved from its RTL to its routed netlist at the revisions named. The texel fetch's netlist of synthesis is proved equal to its RTL, but its layout was not run again, so it is not shown that its routed netlist is the one proved. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``). Its synthesis proof was stopped after about 150 s, when it held 6.6 GB and the shared machine had little memory left, so the time in the table is that of the layout proof alone.
+At revision 147ab0e the texel fetch was laid out again and proved from its RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. The time is that of both proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis proof
+     - Layout proof
+     - Time (s)
+   * - ``slv_texel_fetch``
+     - Equivalent
+     - Equivalent
+     - 86
+
+Every unit but the binner is thereby proved from its RTL to its routed netlist at the revisions named. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``). Its synthesis proof was stopped after about 150 s, when it held 6.6 GB and the shared machine had little memory left, so the time in the table is that of the layout proof alone.
