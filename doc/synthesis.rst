@@ -502,15 +502,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 265
    * - ``slv_lane``
-     - 216,761
+     - 207,385
      - 0
-     - 31,217
-     - 62
-     - 25
-     - 962
-     - 8
+     - 30,316
+     - 213
+     - 34
+     - 988
+     - 14
      - 0
-     - 658
+     - 416
    * - ``slv_filter``
      - 31,285
      - 0
@@ -552,9 +552,11 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 3,620
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane and the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, and the texel fetch, laid out again at revision 147ab0e with its new victim choice, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the filter (200 ps), and the least hold margin that of the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, and the texel fetch and lane, laid out again at revision 147ab0e, the texel fetch with its new victim choice, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
 
-The earlier layout of the texel fetch, with the previous victim rule and its ports timed from the ideal edge, had 277,770 cells, 55,630 um2 and 135 ps of setup slack at the slow corner, in 1,179 s. Timed from a register's clock pin, its inputs no longer need hold buffers worth the tree latency, and hold repair inserted 1,510 buffers in all (945 after the clock tree and 565 after global routing). The core is at 32% utilization after routing.
+The earlier layout of the texel fetch, with the previous victim rule and its ports timed from the ideal edge, had 277,770 cells, 55,630 um2 and 135 ps of setup slack at the slow corner, in 1,179 s. Timed from a register's clock pin, its inputs no longer need hold buffers worth the tree latency, and hold repair inserted 1,510 buffers in all (945 after the clock tree and 565 after global routing). The core is at 32% utilization after routing, from 30% at floorplan.
+
+The lane's earlier layout, with ports timed from the ideal edge, had 216,761 cells and 62 ps of setup slack at the slow corner. Its hold repair inserted 53,181 buffers (32,628 after the clock tree and 20,553 after global routing), and the paths of these endpoints were not broken down. The core is at 31% utilization after routing, from 25% at floorplan.
 
 The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module.
 
