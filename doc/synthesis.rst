@@ -442,15 +442,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 419
    * - ``slv_grid_fetch``
-     - 140,273
+     - 116,213
      - 0
-     - 19,086
-     - 728
-     - 64
-     - 1,242
-     - 21
+     - 17,155
+     - 739
+     - 67
+     - 1,264
+     - 20
      - 0
-     - 543
+     - 531
    * - ``slv_texel_fetch``
      - 216,614
      - 70
@@ -552,11 +552,13 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 3,620
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the filter (200 ps), and the least hold margin that of the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, and the texel fetch and lane, laid out again at revision 147ab0e, the texel fetch with its new victim choice, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the filter (200 ps), and the least hold margin that of the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, and the texel fetch, lane and grid fetch, laid out again at revision 147ab0e, the texel fetch with its new victim choice, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
 
 The earlier layout of the texel fetch, with the previous victim rule and its ports timed from the ideal edge, had 277,770 cells, 55,630 um2 and 135 ps of setup slack at the slow corner, in 1,179 s. Timed from a register's clock pin, its inputs no longer need hold buffers worth the tree latency, and hold repair inserted 1,510 buffers in all (945 after the clock tree and 565 after global routing). The core is at 32% utilization after routing, from 30% at floorplan.
 
 The lane's earlier layout, with ports timed from the ideal edge, had 216,761 cells and 62 ps of setup slack at the slow corner. Its hold repair inserted 53,181 buffers (32,628 after the clock tree and 20,553 after global routing), and the paths of these endpoints were not broken down. The core is at 31% utilization after routing, from 25% at floorplan.
+
+The grid fetch's earlier layout, with ports timed from the ideal edge, had 140,273 cells and 19,086 um2. Its hold repair now inserted one buffer, and the core is at 48% utilization after routing, from 45% at floorplan.
 
 The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module.
 
@@ -956,7 +958,7 @@ At revision e35d05c the AXI read, stream output, ray generator and slice setup, 
      - Equivalent
      - 11
 
-At revision 147ab0e the texel fetch was laid out again and proved from its RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. The time is that of both proofs.
+At revision 147ab0e the texel fetch and grid fetch were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. These proofs are of the layouts in section 7 and take the place of the earlier ones above. The time is that of both proofs.
 
 .. list-table::
    :header-rows: 1
@@ -969,5 +971,9 @@ At revision 147ab0e the texel fetch was laid out again and proved from its RTL t
      - Equivalent
      - Equivalent
      - 86
+   * - ``slv_grid_fetch``
+     - Equivalent
+     - Equivalent
+     - 68
 
 Every unit but the binner is thereby proved from its RTL to its routed netlist at the revisions named. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``). Its synthesis proof was stopped after about 150 s, when it held 6.6 GB and the shared machine had little memory left, so the time in the table is that of the layout proof alone.
