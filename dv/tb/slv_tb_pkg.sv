@@ -1097,16 +1097,22 @@ package slv_tb_pkg;
       return 2;
     endfunction
 
-    // Opaque coverage of a whole cell_index: 0 never, 1 always, 2 either
+    // Opaque coverage of a whole cell_index: 0 never, 1 always, 2 either.
+    // The binner culls on the box of the corner tangent pairs grown by the
+    // margin, which reaches past a skewed cell, so the box corners are tested.
     function int covering(input slv_tb_cfg cfg, input int eye, input int n, input int i,
                           input int j, input tb_mat_t m);
-      real x, y, du, dv;
+      real x, y, du, dv, cx[4], cy[4];
       tb_hit_t hit;
       int result;
       if (cfg.layer[n].cylinder || cfg.layer[n].use_alpha) return 0;
+      for (int k = 0; k < 4; k++) grid_point(cfg, eye, i + k % 2, j + k / 2, cx[k], cy[k]);
       result = 1;
       for (int k = 0; k < 4; k++) begin
-        grid_point(cfg, eye, i + k % 2, j + k / 2, x, y);
+        x = (k % 2) ? fmax(fmax(cx[0], cx[1]), fmax(cx[2], cx[3])) + MARGIN
+            : fmin(fmin(cx[0], cx[1]), fmin(cx[2], cx[3])) - MARGIN;
+        y = (k / 2) ? fmax(fmax(cy[0], cy[1]), fmax(cy[2], cy[3])) + MARGIN
+            : fmin(fmin(cy[0], cy[1]), fmin(cy[2], cy[3])) - MARGIN;
         hit = ray_hit(cfg.layer[n], m, x, y);
         du  = 0.02 * cfg.layer[n].w0;
         dv  = 0.02 * cfg.layer[n].h0;
