@@ -113,8 +113,8 @@ Where the specification lets a result vary, the model gives every allowed result
      - The range test's separation is zero, because rounding may find that corner edge-on
    * - Grid rows whose read failed
      - Rays are unknown, so tests that fail grid reads pause the pixel and sample checks for that frame
-   * - Opaque cover within 2% of the rectangle's edge at a cell corner
-     - Culling may go either way, so the lowest expected drop count is zero
+   * - Opaque cover within 2% of the rectangle's edge at a corner of the cell's box grown by the margin
+     - Culling may go either way, so the lowest expected drop count is zero. The box corners are tested rather than the cell's own corners, because the box of a skewed cell reaches past them.
    * - Slot after an underflow
      - The background or the produced pixel is accepted until the first produced pixel arrives
 
