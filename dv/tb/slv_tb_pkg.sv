@@ -1109,10 +1109,10 @@ package slv_tb_pkg;
       for (int k = 0; k < 4; k++) grid_point(cfg, eye, i + k % 2, j + k / 2, cx[k], cy[k]);
       result = 1;
       for (int k = 0; k < 4; k++) begin
-        x = (k % 2) ? fmax(fmax(cx[0], cx[1]), fmax(cx[2], cx[3])) + MARGIN
-            : fmin(fmin(cx[0], cx[1]), fmin(cx[2], cx[3])) - MARGIN;
-        y = (k / 2) ? fmax(fmax(cy[0], cy[1]), fmax(cy[2], cy[3])) + MARGIN
-            : fmin(fmin(cy[0], cy[1]), fmin(cy[2], cy[3])) - MARGIN;
+        x = (k % 2) ? fmax(fmax(cx[0], cx[1]), fmax(cx[2], cx[3])) + MARGIN :
+            fmin(fmin(cx[0], cx[1]), fmin(cx[2], cx[3])) - MARGIN;
+        y = (k / 2) ? fmax(fmax(cy[0], cy[1]), fmax(cy[2], cy[3])) + MARGIN :
+            fmin(fmin(cy[0], cy[1]), fmin(cy[2], cy[3])) - MARGIN;
         hit = ray_hit(cfg.layer[n], m, x, y);
         du  = 0.02 * cfg.layer[n].w0;
         dv  = 0.02 * cfg.layer[n].h0;
