@@ -59,6 +59,7 @@ package slv_tb_pkg;
   // What one lane should produce for one pixel and layer
   typedef struct {
     bit  listed;
+    bit  maybe;
     bit  in_rect;
     bit  near_edge;
     int  level;
@@ -560,11 +561,16 @@ package slv_tb_pkg;
     slv_tb_memory                   memory;
     int                             max_layers;
 
-    // Binning result of one cell_index, and of every binned cell_index
-    bit                             cell_keep           [LAYER_LIMIT];
+    // Binning result of one cell_index, and of every binned cell_index.
+    // A layer that the binner may keep or drop, because a layer above it
+    // lies in the listing band that the specification leaves open, is
+    // marked as maybe kept.
+    bit                             cell_keep            [LAYER_LIMIT];
+    bit                             cell_maybe           [LAYER_LIMIT];
     int                             cell_drop_min;
     int                             cell_drop_max;
     logic         [LAYER_LIMIT-1:0] keep_cache[longint];
+    logic         [LAYER_LIMIT-1:0] maybe_cache[longint];
 
     function new(input slv_tb_memory shared_memory, input int layers);
       memory = shared_memory;
@@ -1139,6 +1145,7 @@ package slv_tb_pkg;
       for (int n = 0; n < LAYER_LIMIT; n++) begin
         state[n] = 0;
         cell_keep[n] = 0;
+        cell_maybe[n] = 0;
       end
       for (int n = LAYER_LIMIT - 1; n >= 0; n--) begin
         if (!visible(cfg, eye, n)) continue;
@@ -1157,12 +1164,14 @@ package slv_tb_pkg;
       kept   = 0;
       for (int n = LAYER_LIMIT - 1; n >= 0; n--) begin
         if (state[n] == 0) continue;
-        if (state[n] == 1) sure++;
-        else either++;
         if (kept < 4) begin
           cell_keep[n] = 1;
           kept++;
+        end else if (sure < 4) begin
+          cell_maybe[n] = 1;
         end
+        if (state[n] == 1) sure++;
+        else either++;
       end
       cell_drop_min = (sure > 4) ? sure - 4 : 0;
       cell_drop_max = (sure + either > 4) ? sure + either - 4 : 0;
@@ -1190,6 +1199,7 @@ package slv_tb_pkg;
       slv_tb_rowpair result;
       tb_mat_t m[LAYER_LIMIT];
       bit keep[LAYER_LIMIT];
+      bit maybe[LAYER_LIMIT];
       tb_hit_t hit[4];
       real lambda[4], rx, ry, colour[3], rgba[4], alt_rgba[4];
       bit has_length[4];
@@ -1204,8 +1214,11 @@ package slv_tb_pkg;
         if (!keep_cache.exists(cell_key(frame, eye, top_row / 32, cell_index))) begin
           bin_cell(cfg, head, eye, cell_index, top_row / 32);
           foreach (cell_keep[n]) keep[n] = cell_keep[n];
+          foreach (cell_maybe[n]) maybe[n] = cell_maybe[n];
         end else begin
           foreach (keep[n]) keep[n] = keep_cache[cell_key(frame, eye, top_row/32, cell_index)][n];
+          foreach (maybe[n])
+          maybe[n] = maybe_cache[cell_key(frame, eye, top_row/32, cell_index)][n];
         end
         for (int quad = 0; quad < 16; quad++) begin
           for (int n = 0; n < LAYER_LIMIT; n++) begin
@@ -1215,7 +1228,7 @@ package slv_tb_pkg;
               result.lane[index*LAYER_LIMIT+n].listed = 0;
               result.lane[index*LAYER_LIMIT+n].in_rect = 0;
             end
-            if (!keep[n]) continue;
+            if (!keep[n] && !maybe[n]) continue;
             for (int p = 0; p < 4; p++) begin
               pixel_ray(cfg, eye, 32 * cell_index + 2 * quad + p % 2, top_row + p / 2, rx, ry);
               hit[p] = ray_hit(cfg.layer[n], m[n], rx, ry);
@@ -1225,6 +1238,7 @@ package slv_tb_pkg;
               c = 32 * cell_index + 2 * quad + p % 2;
               index = (p / 2) * cfg.width + c;
               wanted.listed = 1;
+              wanted.maybe = maybe[n];
               wanted.in_rect = hit[p].in_rect;
               wanted.near_edge = hit[p].near_edge;
               wanted.lambda = lambda[p];
@@ -1278,17 +1292,28 @@ package slv_tb_pkg;
       end
 
       // Blend back to front over the background. Each layer that may take
-      // either of two values does so on its own, so every combination of
-      // them is an accepted result.
+      // either of two values does so on its own, and each layer that may be
+      // kept may also be left out, so every combination of them is an
+      // accepted result.
       for (int p = 0; p < 2 * cfg.width; p++) begin
         int either[$];
+        bit either_keep[$];
         c = p % cfg.width;
         r = top_row + p / cfg.width;
         either.delete();
+        either_keep.delete();
         for (int n = 0; n < LAYER_LIMIT; n++) begin
           if (result.lane[p*LAYER_LIMIT+n].listed && result.lane[p*LAYER_LIMIT+n].alt_valid
-              && either.size() < ALTERNATIVE_LAYERS)
+              && either.size() < ALTERNATIVE_LAYERS) begin
             either.push_back(n);
+            either_keep.push_back(1'b0);
+          end
+        end
+        for (int n = 0; n < LAYER_LIMIT; n++) begin
+          if (result.lane[p*LAYER_LIMIT+n].maybe && either.size() < ALTERNATIVE_LAYERS) begin
+            either.push_back(n);
+            either_keep.push_back(1'b1);
+          end
         end
         result.ambiguous[p] = (either.size() != 0);
         result.alternatives[p] = 1 << either.size();
@@ -1296,10 +1321,16 @@ package slv_tb_pkg;
           for (int k = 0; k < 3; k++) colour[k] = cfg.background[10*k+:10] / 1023.0;
           for (int n = 0; n < LAYER_LIMIT; n++) begin
             bit other;
+            bit shown;
             wanted = result.lane[p*LAYER_LIMIT+n];
             if (!wanted.listed) continue;
             other = 0;
-            foreach (either[k]) if (either[k] == n && choice[k]) other = 1;
+            shown = !wanted.maybe;
+            foreach (either[k]) begin
+              if (either[k] == n && choice[k] && !either_keep[k]) other = 1;
+              if (either[k] == n && choice[k] && either_keep[k]) shown = 1;
+            end
+            if (!shown) continue;
             if (other) begin
               colour[0] = wanted.alt_red + (1.0 - wanted.alt_alpha) * colour[0];
               colour[1] = wanted.alt_green + (1.0 - wanted.alt_alpha) * colour[1];
@@ -1314,6 +1345,7 @@ package slv_tb_pkg;
           if (choice == 0) result.pixel[p] = result.alt_pixel[p*(1<<ALTERNATIVE_LAYERS)];
         end
       end
+
       return result;
     endfunction
 
@@ -1332,6 +1364,8 @@ package slv_tb_pkg;
         bin_cell(cfg, head, eye, cell_index, slice);
         foreach (cell_keep[n]) keep[n] = cell_keep[n];
         keep_cache[cell_key(frame, eye, slice, cell_index)] = keep;
+        foreach (cell_maybe[n]) keep[n] = cell_maybe[n];
+        maybe_cache[cell_key(frame, eye, slice, cell_index)] = keep;
         low += cell_drop_min;
         high += cell_drop_max;
       end
@@ -1345,7 +1379,10 @@ package slv_tb_pkg;
         do begin if (key < cell_key(frame, 0, 0, 0)) doomed.push_back(key);
             end while (keep_cache.next(key));
       end
-      foreach (doomed[k]) keep_cache.delete(doomed[k]);
+      foreach (doomed[k]) begin
+        keep_cache.delete(doomed[k]);
+        maybe_cache.delete(doomed[k]);
+      end
     endfunction
   endclass
 
