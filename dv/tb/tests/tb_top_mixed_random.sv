@@ -215,7 +215,8 @@ module tb_top_mixed_random #(
   endfunction
 
   // Opaque quad near the viewer, large enough to hide whole cells
-  function automatic tb_layer_t front(input int seed);
+  function automatic tb_layer_t front(input int seed, input real yaw, input real pitch,
+                                      input real spread);
     tb_layer_t layer;
     real quad_width, quad_height;
     draw_density();
@@ -224,11 +225,11 @@ module tb_top_mixed_random #(
     layer = u_env.quad(
         pose_facing(
             1.3,
-            u_env.uniform(
-                -20.0, 20.0
+            yaw + spread * u_env.uniform(
+                -1.0, 1.0
             ),
-            u_env.uniform(
-                -15.0, 15.0
+            pitch + 0.75 * spread * u_env.uniform(
+                -1.0, 1.0
             ),
             u_env.uniform(
                 -20.0, 20.0
@@ -263,11 +264,12 @@ module tb_top_mixed_random #(
   // cell, so a quadrant of three panels stacks four layers, and the fourth
   // panel of the first quadrant or the drum adds a fifth. A quarter of the
   // panels are opaque. Four layers keep one of each kind, with a
-  // translucent panel.
+  // translucent panel, all four over the first quadrant.
   function automatic tb_layer_t scene_layer(input int n, input int drum_quadrant);
     if (n == 0) return wall(200, 1'($urandom));
     if (n == 1) return drum(201, drum_quadrant);
-    if (n == MAX_LAYERS - 1) return front(200 + n);
+    if (n == MAX_LAYERS - 1)
+      return (MAX_LAYERS == 4) ? front(200 + n, -20.0, -18.0, 4.0) : front(200 + n, 0.0, 0.0, 20.0);
     return panel((n - 2) % 4, (n - 2) / 4, 200 + n, ($urandom % 4) != 0 || MAX_LAYERS == 4);
   endfunction
 
@@ -339,6 +341,31 @@ module tb_top_mixed_random #(
     end
   endfunction
 
+  // One pixel's expected value under the pose of every slice of its frame,
+  // and those of the pixels above and below it, to tell a pixel made from
+  // another slice's pose or row
+  function automatic void probe_pixel(input int eye, input int frame, input int row, input int col);
+    slv_tb_rowpair rp;
+    longint        key;
+    if (!sb.frame_cfg.exists(frame)) return;
+    for (int slice = 0; slice < u_env.height / 32; slice++) begin
+      key = longint'(frame) * 64 + slice;
+      if (!sb.slice_pose.exists(key)) continue;
+      rp = sb.model.row_pair(sb.frame_cfg[frame], sb.slice_pose[key], eye, -1, row & ~1);
+      $display("PROBE eye %0d frame %0d pixel (%0d, %0d) under the pose of slice %0d: 0x%08h", eye,
+               frame, col, row, slice, rp.pixel[(row%2)*rp.width+col]);
+    end
+    key = longint'(frame) * 64 + row / 32;
+    for (int r = row - 4; r <= row + 4; r++) begin
+      if (r < 0 || r >= u_env.height || !sb.slice_pose.exists(longint'(frame) * 64 + r / 32))
+        continue;
+      rp = sb.model.row_pair(sb.frame_cfg[frame], sb.slice_pose[longint'(frame)*64+r/32], eye, -1,
+                             r & ~1);
+      $display("PROBE eye %0d frame %0d pixel (%0d, %0d) of its own slice: 0x%08h", eye, frame,
+               col, r, rp.pixel[(r%2)*rp.width+col]);
+    end
+  endfunction
+
   // Rows of each produced frame and eye whose slots got the background
   function automatic void report_fills();
     longint key;
@@ -348,7 +375,7 @@ module tb_top_mixed_random #(
     do begin
       rows   = "";
       listed = 0;
-      for (int r = 0; r < u_env.height && listed < 24; r++) begin
+      for (int r = 0; r < u_env.height && listed < 64; r++) begin
         if (sb.filled_in_row(int'(key % 2), int'(key / 2), r) == 0) continue;
         rows = {rows, $sformatf(" %0d:%0d", r, sb.filled_in_row(int'(key % 2), int'(key / 2), r))};
         listed++;
@@ -369,6 +396,7 @@ module tb_top_mixed_random #(
     int        most;
     int        latency_min;
     int        latency_max;
+    longint    fills;
     int        explain       [4];
     string     explain_text;
     u_env.reset_all();
@@ -377,7 +405,7 @@ module tb_top_mixed_random #(
     u_env.set_optics();
     u_env.set_background(30'($urandom));
 
-    drum_quadrant = int'($urandom % 4);
+    drum_quadrant = (MAX_LAYERS == 4) ? 0 : int'($urandom % 4);
     for (int n = 0; n < MAX_LAYERS; n++) begin
       layer = scene_layer(n, drum_quadrant);
       u_env.write_layer(n, layer);
@@ -387,6 +415,7 @@ module tb_top_mixed_random #(
           layer.size_a, layer.size_b, layer.w0, layer.h0, layer.format, layer.use_alpha,
           layer.straight_alpha, layer.lod_bias, layer.pose.p[0], layer.pose.p[1], layer.pose.p[2]);
     end
+    $display("SCENE background 0x%08h", sb.pending[REG_BACKGROUND/4]);
     u_env.commit();
     cell_figures(with_four, with_five, most);
     $display("FIGURE left eye at rest: %0d cells list four layers, %0d five or more, at most %0d",
@@ -420,6 +449,12 @@ module tb_top_mixed_random #(
         ) == 4)
       explain_cell(explain[0], explain[1], explain[2], explain[3]);
     report_fills();
+    if ($value$plusargs(
+            "probe=%s", explain_text
+        ) && $sscanf(
+            explain_text, "%d,%d,%d,%d", explain[0], explain[1], explain[2], explain[3]
+        ) == 4)
+      probe_pixel(explain[0], explain[1], explain[2], explain[3]);
     $display("FIGURE drops expected left %0d to %0d, right %0d to %0d", sb.expect_drops_low[0],
              sb.expect_drops_high[0], sb.expect_drops_low[1], sb.expect_drops_high[1]);
     $display("FIGURE read backpressure: AR ready withheld %0d%% of cycles, R idle %0d%% of cycles",
@@ -428,10 +463,24 @@ module tb_top_mixed_random #(
       sb.error($sformatf("%0d lane samples could not be placed in a frame", sb.samples_unplaced));
     if (sb.samples_checked == 0) sb.error("no lane sample was checked");
     u_env.check_counters();
-    if (sb.underflow_cycles[0] + sb.underflow_cycles[1] != 0)
-      sb.error($sformatf(
-               "%0d underflow cycles, target 0", sb.underflow_cycles[0] + sb.underflow_cycles[1]));
-    sb.check_accuracy(longint'(frames) * 2 * 256 * 256);
+
+    // With fewer than four lanes a cell of more layers than lanes runs at
+    // half rate, so the stream underflows by design and only its slots
+    // that were not filled are compared
+    fills = 0;
+    for (int e = 0; e < EYES; e++)
+    fills += sb.underflow_cycles[e] + sb.background_slots[e] + sb.background_either[e];
+    if (LANES_PER_EYE < 4) begin
+      $display("FIGURE %0d slots filled with the background at %0d lanes, not checked", fills,
+               LANES_PER_EYE);
+    end else begin
+      if (sb.underflow_cycles[0] + sb.underflow_cycles[1] != 0)
+        sb.error($sformatf(
+                 "%0d underflow cycles, target 0", sb.underflow_cycles[0] + sb.underflow_cycles[1]
+                 ));
+      fills = 0;
+    end
+    sb.check_accuracy(longint'(frames) * 2 * u_env.width * u_env.height - fills);
     u_env.finish();
   end
 
