@@ -25,6 +25,35 @@ module tb_top_mixed_random #(
   ) u_env ();
 
   // ---------------------------------------------------------------------------
+  // Lane samples of one watched row, per eye and column
+  // ---------------------------------------------------------------------------
+  int watch_row = -1;
+  int watch_samples  [EYES][MAX_WIDTH];
+
+  initial void'($value$plusargs("watch_row=%d", watch_row));
+
+  for (genvar e = 0; e < EYES; e++) begin : g_watch_eye
+    for (genvar l = 0; l < LANES_PER_EYE; l++) begin : g_watch_lane
+      always @(posedge u_env.clk) begin
+        if (u_env.rst_n && u_env.g_probe_eye[e].g_probe_lane[l].u_probe.valid === 1'b1
+            && int'(u_env.g_probe_eye[e].g_probe_lane[l].u_probe.tag.row) == watch_row)
+          watch_samples[e][u_env.g_probe_eye[e].g_probe_lane[l].u_probe.tag.col]++;
+      end
+    end
+  end
+
+  function automatic void report_watch();
+    string columns;
+    if (watch_row < 0) return;
+    for (int e = 0; e < EYES; e++) begin
+      columns = "";
+      for (int c = 0; c < u_env.width; c++)
+      columns = {columns, $sformatf(" %0d", watch_samples[e][c])};
+      $display("WATCH eye %0d row %0d lane samples per column:%s", e, watch_row, columns);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Layer kinds
   // ---------------------------------------------------------------------------
   // Pixels per radian near the centre of the view, from the default optics
@@ -449,6 +478,7 @@ module tb_top_mixed_random #(
         ) == 4)
       explain_cell(explain[0], explain[1], explain[2], explain[3]);
     report_fills();
+    report_watch();
     if ($value$plusargs(
             "probe=%s", explain_text
         ) && $sscanf(
