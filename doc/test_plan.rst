@@ -301,7 +301,7 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Registers, R15
    * - top_mixed_random, top_mixed_random_lanes2, top_mixed_random_lanes3
      - A wall around the viewer, a drum in front, panels stacked three deep in each quadrant of the view and four deep in one, and an opaque quad nearest, 16 layers in all, so that most cells of a quadrant list four layers and some five or six. Formats in turn, texture alpha used or ignored, premultiplied or straight colour, a quarter of the layers head-locked and an eighth seen by one eye, LOD bias from -2 to +2 with at most 0.9 level-0 texels per pixel under a negative bias and 1.8 otherwise. Poses up to 4 degrees and 3 cm per slice, latency 100 to 425 cycles, ARREADY withheld in 20% and R idle in 10% of cycles, one frame. Seed 1 at the default build, seed 6 at LANES_PER_EYE 2 and seed 7 at LANES_PER_EYE 3
-     - Every check of section 3 with lane samples of every format and alpha mode, a fifth layer listed in some cell at rest, and at four lanes no underflow cycle and every slot compared. At two and three lanes, cells with more layers than lanes run at half rate and the streams underflow, so only the slots not filled are compared.
+     - Every check of section 3 with lane samples of every format and alpha mode, some cell listing a fifth layer by the model's drop range, and at four lanes no underflow cycle and every slot compared. At two and three lanes, cells with more layers than lanes run at half rate and the streams underflow, so only the slots not filled are compared.
      - Use cases 1, 3 and 4 together
    * - top_reset_from_x
      - Both resets held from time zero with every flop unknown, then 2,000 cycles with the environment's models idle and the display model giving line strobes from line 250, also run on the netlist (``make gates``)

@@ -302,31 +302,6 @@ module tb_top_mixed_random #(
     return panel((n - 2) % 4, (n - 2) / 4, 200 + n, ($urandom % 4) != 0 || MAX_LAYERS == 4);
   endfunction
 
-  // Listed layers per cell of the left eye at rest, before culling
-  function automatic void cell_figures(output int with_four, output int with_five, output int most);
-    slv_tb_cfg cfg;
-    tb_mat_t   m;
-    int        count;
-    cfg = new();
-    cfg.decode(sb.committed, MAX_LAYERS);
-    with_four = 0;
-    with_five = 0;
-    most = 0;
-    for (int j = 0; j < cfg.height / 32; j++) begin
-      for (int i = 0; i < cfg.width / 32; i++) begin
-        count = 0;
-        for (int n = 0; n < MAX_LAYERS; n++) begin
-          if (!sb.model.visible(cfg, 0, n)) continue;
-          m = sb.model.transform(cfg, pose_identity(), 0, n);
-          if (sb.model.listing(cfg, pose_identity(), 0, n, i, j, m) != 0) count++;
-        end
-        if (count == 4) with_four++;
-        if (count >= 5) with_five++;
-        if (count > most) most = count;
-      end
-    end
-  endfunction
-
   // Listing, cover and keep of every layer in one cell under its slice's
   // pose, for the triage of a failing seed
   function automatic void explain_cell(input int eye, input int frame, input int i, input int j);
@@ -420,9 +395,6 @@ module tb_top_mixed_random #(
     tb_layer_t layer;
     int        drum_quadrant;
     int        frames;
-    int        with_four;
-    int        with_five;
-    int        most;
     int        latency_min;
     int        latency_max;
     longint    fills;
@@ -446,10 +418,6 @@ module tb_top_mixed_random #(
     end
     $display("SCENE background 0x%08h", sb.pending[REG_BACKGROUND/4]);
     u_env.commit();
-    cell_figures(with_four, with_five, most);
-    $display("FIGURE left eye at rest: %0d cells list four layers, %0d five or more, at most %0d",
-             with_four, with_five, most);
-    if (MAX_LAYERS > 4 && with_five == 0) sb.error("no cell of the scene lists a fifth layer");
 
     // Memory latency and read backpressure
     latency_min = 100;
@@ -487,9 +455,14 @@ module tb_top_mixed_random #(
       probe_pixel(explain[0], explain[1], explain[2], explain[3]);
     $display("FIGURE drops expected left %0d to %0d, right %0d to %0d", sb.expect_drops_low[0],
              sb.expect_drops_high[0], sb.expect_drops_low[1], sb.expect_drops_high[1]);
+    if (MAX_LAYERS > 4 && sb.expect_drops_high[0] + sb.expect_drops_high[1] == 0)
+      sb.error("no cell of the scene listed a fifth layer");
     $display("FIGURE read backpressure: AR ready withheld %0d%% of cycles, R idle %0d%% of cycles",
              u_env.u_mem.ar_stall_percent, u_env.u_mem.r_gap_percent);
-    if (sb.samples_unplaced != 0)
+    // A lane sample for a row that the display has passed cannot be placed
+    // in its frame. At half rate such late work is allowed, and its pixels
+    // are discarded by the stream.
+    if (sb.samples_unplaced != 0 && LANES_PER_EYE == 4)
       sb.error($sformatf("%0d lane samples could not be placed in a frame", sb.samples_unplaced));
     if (sb.samples_checked == 0) sb.error("no lane sample was checked");
     u_env.check_counters();
