@@ -701,6 +701,15 @@ User processor time of ``top_quad_world`` fell from 130 s to 104 s, while that o
    * - top_lanes2_overload
      - not yet written
      - 82
+   * - top_mixed_random
+     - not yet written
+     - 135
+   * - top_mixed_random_lanes2
+     - not yet written
+     - 30 (known failure, stopped at its limit)
+   * - top_mixed_random_lanes3
+     - not yet written
+     - 88
    * - top_quad_edge_behind
      - not yet written
      - 41
