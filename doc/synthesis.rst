@@ -856,7 +856,7 @@ The texel fetch at 64 KiB was first run with a budget of 900 s and gave no answe
      - Equivalent
      - 5
 
-The routed chain of section 8.1 was run again for the units in the following table (``make equiv-<unit>``, two threads). The lane, filter, blend, slice setup, stream output and crossing were proved on the layouts of section 7. The ray generator was laid out again at revision e807efd, and the grid fetch, frame control, AXI read and register file at revision 7fadb83 (``make pnr-<unit>`` with ``PNR_CORES=2``, layout times of 594 s, 1,971 s, 177 s, 144 s and 367 s). The time is that of both proofs.
+The routed chain of section 8.1 was run again for the units in the following table (``make equiv-<unit>``, two threads). The filter, blend, slice setup, stream output and crossing were proved on the layouts of section 7, and the lane on its layout before revision 147ab0e. The ray generator was laid out again at revision e807efd, and the grid fetch, frame control, AXI read and register file at revision 7fadb83 (``make pnr-<unit>`` with ``PNR_CORES=2``, layout times of 594 s, 1,971 s, 177 s, 144 s and 367 s). The time is that of both proofs.
 
 .. list-table::
    :header-rows: 1
@@ -958,7 +958,7 @@ At revision e35d05c the AXI read, stream output, ray generator and slice setup, 
      - Equivalent
      - 11
 
-At revision 147ab0e the texel fetch and grid fetch were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. These proofs are of the layouts in section 7 and take the place of the earlier ones above. The time is that of both proofs.
+At revision 147ab0e the texel fetch, grid fetch and lane were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. These proofs are of the layouts in section 7 and take the place of the earlier ones above. The time is that of both proofs.
 
 .. list-table::
    :header-rows: 1
@@ -975,5 +975,11 @@ At revision 147ab0e the texel fetch and grid fetch were laid out again and prove
      - Equivalent
      - Equivalent
      - 68
+   * - ``slv_lane``
+     - Equivalent
+     - Equivalent
+     - 171
+
+The lane's synthesis proof gave no answer in its first run under ``make pnr-slv_lane``, at the default budget of 1,800 s, while the shared machine had about 2 GB of memory free and a load of about 25 on its eight cores. The proof gave up its guided search for exceeding its share of time, memory or disk and ran unguided until the budget ran out, with 1,650 s of processor time. The routed netlist was proved equal to the netlist of synthesis in that run. A second run, with a budget of 3,600 s, was stopped after three minutes at 4.9 GB, because the machine was short of memory. The chain was then run again on the same layout (``make equiv-slv_lane PNR_CORES=2 EQUIV_BUDGET=3000``), where the guided search served and the synthesis proof took 159 s with a peak of 5.9 GB.
 
 Every unit but the binner is thereby proved from its RTL to its routed netlist at the revisions named. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``). Its synthesis proof was stopped after about 150 s, when it held 6.6 GB and the shared machine had little memory left, so the time in the table is that of the layout proof alone.
