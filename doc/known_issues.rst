@@ -39,7 +39,7 @@ Every failing test, missed target, open check and missing feature is listed in t
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built.
    * - Routed netlist of the binner not proved from the RTL
      - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit but the binner, at the default parameters and at those of the other builds (``doc/synthesis.rst``, section 8.3). The routed binner equals its netlist of synthesis, but the synthesis proof of its 512,858 cells was stopped after about 150 s, at 6.6 GB and still growing, because the shared machine had no memory to spare.
-   * - Lane proof needs about 6 GB and a lightly loaded machine (``make pnr-slv_lane``)
+   * - Lane proof without an answer at the default budget on a loaded machine (``make pnr-slv_lane``)
      - The lane's synthesis proof gave no answer within the default budget of 1,800 s under ``make pnr-slv_lane`` on a machine with about 2 GB free and a load of about 25, although it took 159 s with a peak of 5.9 GB when run again on the same layout (``make equiv-slv_lane EQUIV_BUDGET=3000``). Under load the target can therefore fail with no difference found, and ``equiv.txt`` of the unit tells which proof gave no answer (``doc/synthesis.rst``, section 8.3).
    * - Five units were laid out with port delays from the ideal edge (``make pnr``)
      - The unit constraints now count port delays in layout from the clock at one of the unit's registers (``doc/synthesis.rst``, section 4). The binner, transform table, AXI read, stream output, slice setup, ray generator, texel fetch, lane and grid fetch were laid out since. The figures of the frame control, register file, crossing, filter and blend come from the earlier model, which is stricter on input hold and looser on output setup by their tree latency. None of these has changed since its layout.
