@@ -442,25 +442,25 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 419
    * - ``slv_grid_fetch``
-     - 140,273
+     - 116,213
      - 0
-     - 19,086
-     - 728
-     - 64
-     - 1,242
-     - 21
+     - 17,155
+     - 739
+     - 67
+     - 1,264
+     - 20
      - 0
-     - 543
+     - 531
    * - ``slv_texel_fetch``
-     - 277,770
+     - 216,614
      - 70
-     - 55,630
-     - 135
-     - 25
-     - 956
-     - 15
+     - 50,604
+     - 660
+     - 18
+     - 1,229
+     - 19
      - 0
-     - 1,179
+     - 483
    * - ``slv_axi_read``
      - 2,638
      - 0
@@ -502,15 +502,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 265
    * - ``slv_lane``
-     - 216,761
+     - 207,385
      - 0
-     - 31,217
-     - 62
-     - 25
-     - 962
-     - 8
+     - 30,316
+     - 213
+     - 34
+     - 988
+     - 14
      - 0
-     - 658
+     - 416
    * - ``slv_filter``
      - 31,285
      - 0
@@ -552,7 +552,13 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 3,620
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane and the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. Of these, only the texel fetch changed since its layout (its victim choice), so its figures are those of the previous victim rule. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the filter (200 ps), and the least hold margin that of the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, and the texel fetch, lane and grid fetch, laid out again at revision 147ab0e, the texel fetch with its new victim choice, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+
+The earlier layout of the texel fetch, with the previous victim rule and its ports timed from the ideal edge, had 277,770 cells, 55,630 um2 and 135 ps of setup slack at the slow corner, in 1,179 s. Timed from a register's clock pin, its inputs no longer need hold buffers worth the tree latency, and hold repair inserted 1,510 buffers in all (945 after the clock tree and 565 after global routing). The core is at 32% utilization after routing, from 30% at floorplan.
+
+The lane's earlier layout, with ports timed from the ideal edge, had 216,761 cells and 62 ps of setup slack at the slow corner. Its hold repair inserted 53,181 buffers (32,628 after the clock tree and 20,553 after global routing), and the paths of these endpoints were not broken down. The core is at 31% utilization after routing, from 25% at floorplan.
+
+The grid fetch's earlier layout, with ports timed from the ideal edge, had 140,273 cells and 19,086 um2. Its hold repair now inserted one buffer, and the core is at 48% utilization after routing, from 45% at floorplan.
 
 The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module.
 
@@ -850,7 +856,7 @@ The texel fetch at 64 KiB was first run with a budget of 900 s and gave no answe
      - Equivalent
      - 5
 
-The routed chain of section 8.1 was run again for the units in the following table (``make equiv-<unit>``, two threads). The lane, filter, blend, slice setup, stream output and crossing were proved on the layouts of section 7. The ray generator was laid out again at revision e807efd, and the grid fetch, frame control, AXI read and register file at revision 7fadb83 (``make pnr-<unit>`` with ``PNR_CORES=2``, layout times of 594 s, 1,971 s, 177 s, 144 s and 367 s). The time is that of both proofs.
+The routed chain of section 8.1 was run again for the units in the following table (``make equiv-<unit>``, two threads). The filter, blend, slice setup, stream output and crossing were proved on the layouts of section 7, and the lane on its layout before revision 147ab0e. The ray generator was laid out again at revision e807efd, and the grid fetch, frame control, AXI read and register file at revision 7fadb83 (``make pnr-<unit>`` with ``PNR_CORES=2``, layout times of 594 s, 1,971 s, 177 s, 144 s and 367 s). The time is that of both proofs.
 
 .. list-table::
    :header-rows: 1
@@ -952,4 +958,28 @@ At revision e35d05c the AXI read, stream output, ray generator and slice setup, 
      - Equivalent
      - 11
 
-Every unit but the texel fetch and the binner is thereby proved from its RTL to its routed netlist at the revisions named. The texel fetch's netlist of synthesis is proved equal to its RTL, but its layout was not run again, so it is not shown that its routed netlist is the one proved. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``). Its synthesis proof was stopped after about 150 s, when it held 6.6 GB and the shared machine had little memory left, so the time in the table is that of the layout proof alone.
+At revision 147ab0e the texel fetch, grid fetch and lane were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. These proofs are of the layouts in section 7 and take the place of the earlier ones above. The time is that of both proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis proof
+     - Layout proof
+     - Time (s)
+   * - ``slv_texel_fetch``
+     - Equivalent
+     - Equivalent
+     - 86
+   * - ``slv_grid_fetch``
+     - Equivalent
+     - Equivalent
+     - 68
+   * - ``slv_lane``
+     - Equivalent
+     - Equivalent
+     - 171
+
+The lane's synthesis proof gave no answer in its first run under ``make pnr-slv_lane``, at the default budget of 1,800 s, while the shared machine had about 2 GB of memory free and a load of about 25 on its eight cores. The proof dropped its search guided by the stages of synthesis part way and ran unguided until the budget ran out, with 1,650 s of processor time. Whether time or memory ended the guided search was not recorded. The routed netlist was proved equal to the netlist of synthesis in that run. A second run, with a budget of 3,600 s, was stopped after three minutes at 4.9 GB, because the machine was short of memory. The chain was then run again on the same layout (``make equiv-slv_lane PNR_CORES=2 EQUIV_BUDGET=3000``), where the guided search completed and the synthesis proof took 159 s with a peak of 5.9 GB.
+
+Every unit but the binner is thereby proved from its RTL to its routed netlist at the revisions named. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``). Its synthesis proof was stopped after about 150 s, when it held 6.6 GB and the shared machine had little memory left, so the time in the table is that of the layout proof alone.
