@@ -16,9 +16,10 @@
 # the netlist has to act as some power-up of the RTL. Mode reset asks for
 # every power-up of the RTL's unreset registers, and fails where synthesis
 # ties off an unreset register whose every load is a constant (the ray
-# generator's tag bits 16 and 28). That netlist is then proved equal to the
-# routed one register by register, since layout only sizes, buffers and adds
-# clock trees.
+# generator's tag bits 16 and 28). A unit without a reset, such as a
+# floating-point pipeline, is proved from any power-up. That netlist is then
+# proved equal to the routed one register by register, since layout only
+# sizes, buffers and adds clock trees.
 # No answer within the budget fails.
 set -u
 start=$(date +%s)
@@ -99,8 +100,11 @@ common() {
 {
   common
   echo "mode: replace"
-  echo "reset: {$(IFS=,; echo "${resets[*]}")}"
-  echo "reset_cycles: 2"
+  # A pipeline without a reset is claimed from any power-up
+  if [ "${#resets[@]}" -gt 0 ]; then
+    echo "reset: {$(IFS=,; echo "${resets[*]}")}"
+    echo "reset_cycles: 2"
+  fi
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "hints: ['in/stages']"
@@ -133,9 +137,11 @@ for step in synthesis layout; do
 done
 echo "equiv $(($(date +%s) - start))" >>"$folder/times.txt"
 
+start_state="from reset"
+[ "${#resets[@]}" -eq 0 ] && start_state="from any power-up"
 if [ "$claim" = synthesis ] && [ "$passed" -eq 1 ]; then
   echo "equivalent" >"$folder/equiv.txt"
-  echo "equiv $unit: netlist of synthesis equivalent to the RTL from reset ($(($(date +%s) - start)) s)"
+  echo "equiv $unit: netlist of synthesis equivalent to the RTL $start_state ($(($(date +%s) - start)) s)"
   exit 0
 fi
 if [ "$claim" = routed ] && [ "$passed" -eq 2 ]; then
