@@ -32,14 +32,22 @@ PNR_EQUIV = SYN_LIST=$(SYN_LIST) SYN_DEFINES="$(SYN_DEFINES)" SYN_LIBS="$(SYN_LI
             tools/pnr_equiv.sh $1 $2
 
 EQUIV_BUDGET ?= 1800
+EQUIV_MEMORY ?=
 EQUIV_STEPS  ?= synthesis layout
 
 # $(call RTL_EQUIV,folder,unit)
 # The netlist of synthesis alone, at EQUIV_PARAMS and cut at EQUIV_CUT
 RTL_EQUIV = SYN_LIST=$(SYN_LIST) SYN_DEFINES="$(SYN_DEFINES)" SYN_LIBS="$(SYN_LIBS)" \
             EQUIV_BUDGET=$(EQUIV_BUDGET) EQUIV_CORES=$(EQUIV_CORES) EQUIV_BOXES="$(PNR_MACROS)" \
-            EQUIV_PARAMS="$(EQUIV_PARAMS)" EQUIV_CUT="$(EQUIV_CUT)" \
+            EQUIV_PARAMS="$(EQUIV_PARAMS)" EQUIV_CUT="$(EQUIV_CUT)" EQUIV_MEMORY=$(EQUIV_MEMORY) \
             tools/pnr_equiv.sh $1 $2 synthesis
+
+# $(call PARTS_EQUIV,unit)
+# The unit in parts, each run by make equiv-run-<module> and cut at the
+# modules of its EQUIV_CUT_<module>
+PARTS_EQUIV = MAKE="$(MAKE)" EQUIV_BUILD=$(EQUIV_BUILD) EQUIV_PARAMS="$(EQUIV_PARAMS)" \
+              $(foreach cut,$(filter EQUIV_CUT_%,$(.VARIABLES)),$(cut)="$($(cut))") \
+              tools/equiv_parts.sh $1
 
 # $(call PNR_SUMMARY,folder,units)
 PNR_SUMMARY = tools/pnr_summary.sh $1 $2

@@ -4,7 +4,8 @@
 # =============================================================================
 # Usage: tools/pnr_equiv.sh FOLDER UNIT [synthesis], with SYN_LIST,
 # SYN_DEFINES, SYN_LIBS, EQUIV_BUDGET (seconds for each step), EQUIV_CORES and
-# EQUIV_BOXES (the RAM macros, compared at their pins) in the environment.
+# EQUIV_BOXES (the RAM macros, compared at their pins) in the environment,
+# and EQUIV_MEMORY (gigabytes for each step) where it is set.
 # EQUIV_STEPS can name one step, and the other is then reported as not run,
 # which fails. With the third word only the synthesis step is run and needed,
 # for a netlist synthesized for the proof alone: EQUIV_PARAMS then gives the
@@ -95,6 +96,7 @@ common() {
   echo "log_file: eqcheck.log"
   echo "threads: ${EQUIV_CORES:-4}"
   echo "budget_wall_s: ${EQUIV_BUDGET:-1800}"
+  [ -n "${EQUIV_MEMORY:-}" ] && echo "budget_rss_gb: $EQUIV_MEMORY"
 }
 
 {
