@@ -111,6 +111,27 @@ EQUIV_CUT    ?=
 EQUIV_CORES  ?= 2
 equiv_folder  = $(EQUIV_BUILD)/$1$(subst $() ,,$(subst =,,$(foreach p,$(EQUIV_PARAMS),_$p) $(foreach m,$(EQUIV_CUT),_cut_$m)))
 
-equiv-rtl-%:
+equiv-rtl-%: equiv-run-% ;
+
+equiv-run-%:
+	@rm -f $(call equiv_folder,$*)/equiv.txt
 	@$(call SYN_RUN,$(call equiv_folder,$*)/synth,$*,syn/slv_unit.sdc,$(EQUIV_PARAMS),stages,$(EQUIV_CUT))
 	@$(call RTL_EQUIV,$(call equiv_folder,$*),$*)
+
+# The binner's 512,858 cells are proved in parts. Its top is proved with the
+# modules below kept as boxes, and each box alone at the parameters of its
+# instance, cut again at its floating-point units, which are proved once
+# each. The folders of the parts are those of equiv-run-<module>, and the
+# table of parts goes to build/equiv/<unit>_parts.txt.
+EQUIV_SPLIT_UNITS := slv_binner
+EQUIV_FP_UNITS    := slv_fp_add slv_fp_mul slv_fp_fma slv_fp_recip slv_fp_sqrt slv_fp_atan2
+
+EQUIV_CUT_slv_binner          := slv_binner_prep slv_binner_cylinder slv_binner_test \
+                                 slv_binner_extent slv_binner_pack
+EQUIV_CUT_slv_binner_prep     := $(EQUIV_FP_UNITS)
+EQUIV_CUT_slv_binner_cylinder := $(EQUIV_FP_UNITS)
+
+# One proof at a time, each within 6 GB
+$(EQUIV_SPLIT_UNITS:%=equiv-rtl-%): export EQUIV_MEMORY := 6
+$(EQUIV_SPLIT_UNITS:%=equiv-rtl-%): equiv-rtl-%:
+	@$(call PARTS_EQUIV,$*)
