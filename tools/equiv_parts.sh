@@ -43,7 +43,7 @@ decimal() {
   esac
 }
 
-# Boxes of one proof as "module|NAME=VALUE ..." lines. A box named by its
+# Boxes of one proof as "box|module|NAME=VALUE ..." lines. A box named by its
 # parameters has a comment line "// box: module #(.NAME(VALUE), ..)" and
 # any other box has its module's own name and default parameters.
 boxes_of() {
@@ -65,13 +65,20 @@ boxes_of() {
       named[$box]="$module|$params"
     elif [[ $line =~ ^module\ ([A-Za-z0-9_]+)\( ]]; then
       box=${BASH_REMATCH[1]}
-      echo "${named[$box]:-$box|}"
+      echo "$box|${named[$box]:-$box|}"
     fi
   done <"$file"
 }
 
+# Modules that the proof of a module keeps as boxes
+cut_of() {
+  local name=EQUIV_CUT_$1
+  echo "${!name:-}"
+}
+
 queue=("$unit|${EQUIV_PARAMS:-}")
 declare -A seen=()
+declare -A box_item=()
 rows=()
 failed=0
 
@@ -82,8 +89,7 @@ while [ "${#queue[@]}" -gt 0 ]; do
   seen[$item]=1
   module=${item%%|*}
   params=${item#*|}
-  cut_name=EQUIV_CUT_$module
-  cut=${!cut_name:-}
+  cut=$(cut_of "$module")
   folder=$(folder_of "$module" "$params" "$cut")
 
   rm -f "$folder/equiv.txt"
@@ -107,9 +113,25 @@ while [ "${#queue[@]}" -gt 0 ]; do
     continue
   fi
   while IFS= read -r box; do
-    [ -n "$box" ] && queue+=("$box")
+    [ -n "$box" ] || continue
+    queue+=("${box#*|}")
+    box_item[${box%%|*}]=${box#*|}
   done <<<"$boxes"
 done
+
+# The netlists of the parts as one design, each box filled by the netlist of
+# its part under the box's name
+stitched=${summary%.txt}.v
+{
+  echo "// Netlists of the parts of $unit, each under the name of its box"
+  cat "$(folder_of "$unit" "${EQUIV_PARAMS:-}" "$(cut_of "$unit")")/synth/netlist.v"
+  for box in "${!box_item[@]}"; do
+    item=${box_item[$box]}
+    module=${item%%|*}
+    sed -E "s/^module $module\(/module $box(/" \
+      "$(folder_of "$module" "${item#*|}" "$(cut_of "$module")")/synth/netlist.v"
+  done
+} >"$stitched"
 
 {
   echo "# module parameters cells proof_s peak_mb result cut"
