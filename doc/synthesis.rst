@@ -619,6 +619,9 @@ After the clock tree, hold repair found 66,385 endpoints short of its 20 ps marg
    * - ``EQUIV_CORES``
      - 2
      - Threads of the proof (``make equiv-<unit>`` takes ``PNR_CORES``)
+   * - ``EQUIV_MEMORY``
+     - empty (6 for a unit proved in parts)
+     - Memory of each proof in GB, beyond which it ends without an answer
 
 The crossing (``slv_cfg_cdc``), which has both clocks, is proved with the check for pulses on clocks and crossings turned off, so its crossings are covered by the formal proofs and tests of the crossing, not by this proof. Where the reference holds an x (the ray generator's RTL does), the synthesis proof lets it take any value, because synthesis is free to choose it. A planted fault (an AND gate of the routed frame control changed to an OR gate) was found by the layout proof.
 
@@ -660,7 +663,7 @@ The cell record flags of the ray generator's walk (``read_has_cell_q``, ``read_e
 8.3 Results
 -----------
 
-The synthesis proof was run from the RTL at the default parameters for the units in the following table (``make equiv-rtl-<unit>``, budget 900 s and 1,200 s for the lane, two threads, on a machine shared with other jobs). The slice setup, stream output and crossing were proved in the routed chain further below, and the binner was not proved. The RTL is that of revision 7fadb83, and for the ray generator that of revision e807efd, which adds the reset of section 8.2. The time is that of the proof, without synthesis. The netlists of the blend, filter and lane were compared with the ones given to their layouts and are the same file.
+The synthesis proof was run from the RTL at the default parameters for the units in the following table (``make equiv-rtl-<unit>``, budget 900 s and 1,200 s for the lane, two threads, on a machine shared with other jobs). The slice setup, stream output and crossing were proved in the routed chain further below, and the binner is proved in parts (section 8.4). The RTL is that of revision 7fadb83, and for the ray generator that of revision e807efd, which adds the reset of section 8.2. The time is that of the proof, without synthesis. The netlists of the blend, filter and lane were compared with the ones given to their layouts and are the same file.
 
 .. list-table::
    :header-rows: 1
@@ -952,4 +955,140 @@ At revision e35d05c the AXI read, stream output, ray generator and slice setup, 
      - Equivalent
      - 11
 
-Every unit but the texel fetch and the binner is thereby proved from its RTL to its routed netlist at the revisions named. The texel fetch's netlist of synthesis is proved equal to its RTL, but its layout was not run again, so it is not shown that its routed netlist is the one proved. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``). Its synthesis proof was stopped after about 150 s, when it held 6.6 GB and the shared machine had little memory left, so the time in the table is that of the layout proof alone.
+Every unit but the texel fetch and the binner is thereby proved from its RTL to its routed netlist at the revisions named. The texel fetch's netlist of synthesis is proved equal to its RTL, but its layout was not run again, so it is not shown that its routed netlist is the one proved. The binner's RTL is proved equal to the netlists of its parts (section 8.4), but not to the flat netlist that was laid out. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``). Its synthesis proof of the flat netlist was stopped after about 150 s, when it held 6.6 GB and the shared machine had little memory left, so the time in the table is that of the layout proof alone.
+
+8.4 The Binner in Parts
+-----------------------
+
+The binner synthesizes to 512,858 cells, and its synthesis proof as one design held 6.6 GB after about 150 s and was still growing. It is therefore proved in parts by ``make equiv-rtl-slv_binner``. The top of the binner is proved with its five large modules kept as boxes in the RTL and in the netlist, and each box is then proved alone at the parameters of its instance. The pre-processing and the cylinder test are cut again at their floating-point units (71 and 89 instances), which have no parameters and are proved once each. The cuts are listed in ``syn/syn.mk`` (``EQUIV_CUT_<module>``), the parts with their figures in ``build/equiv/slv_binner_parts.txt``, and the netlists of the parts joined into one design in ``build/equiv/slv_binner_parts.v``. The target reads the boxes of every proof from its reference and runs a proof for each, so no box is left unproved, and a part that is not equivalent or gives no answer fails the target. The parts run one at a time, each with the memory budget of 6 GB and the wall-time budget of 1,800 s.
+
+The floating-point units have no reset, so their proof claims that every power-up of the netlist acts as some power-up of the RTL, with no reset cycles. One gate of the multiply-add's netlist was changed from AND to OR, and that proof reported the difference.
+
+The parts are listed in the following table, from the RTL of revision 147ab0e, in which the binner's sources are those of revision 54fbb8c. They were run on two threads on a machine shared with other jobs. The time and memory are those of the proof, without synthesis, whose runs took 2 to 12 s and at most 621 MB each. The whole target took 219 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Parameters
+     - Kept as boxes
+     - Cells
+     - Result
+     - Time (s)
+     - Memory (MB)
+   * - ``slv_binner``
+     - defaults
+     - the five modules below it
+     - 7,513
+     - Equivalent
+     - 13
+     - 719
+   * - ``slv_binner_extent``
+     - MAX_LAYERS 16
+     - none
+     - 25,351
+     - Equivalent
+     - 25
+     - 772
+   * - ``slv_binner_prep``
+     - SLOT_W 4
+     - floating-point units
+     - 43,371
+     - Equivalent
+     - 21
+     - 1,123
+   * - ``slv_binner_cylinder``
+     - none
+     - floating-point units
+     - 59,192
+     - Equivalent
+     - 50
+     - 1,727
+   * - ``slv_binner_test``
+     - none
+     - none
+     - 21,612
+     - Equivalent
+     - 20
+     - 616
+   * - ``slv_binner_pack``
+     - LANES_PER_EYE 4
+     - none
+     - 1,505
+     - Equivalent
+     - 3
+     - 566
+   * - ``slv_fp_fma``
+     - none
+     - none
+     - 4,202
+     - Equivalent
+     - 6
+     - 253
+   * - ``slv_fp_mul``
+     - none
+     - none
+     - 1,912
+     - Equivalent
+     - 4
+     - 234
+   * - ``slv_fp_add``
+     - none
+     - none
+     - 1,122
+     - Equivalent
+     - 2
+     - 191
+   * - ``slv_fp_recip``
+     - none
+     - none
+     - 3,669
+     - Equivalent
+     - 4
+     - 285
+   * - ``slv_fp_sqrt``
+     - none
+     - none
+     - 3,161
+     - Equivalent
+     - 6
+     - 314
+   * - ``slv_fp_atan2``
+     - none
+     - none
+     - 11,509
+     - Equivalent
+     - 9
+     - 431
+
+The parts were also run at MAX_LAYERS 4, the binner's size in the smallest build (``make equiv-rtl-slv_binner EQUIV_PARAMS=MAX_LAYERS=4``). The same twelve parts were proved, with the extent at MAX_LAYERS 4 and the pre-processing at SLOT_W 2, as listed in the following table. The other parts are the modules of the default run, proved again. The whole target took 295 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Parameters
+     - Cells
+     - Result
+     - Time (s)
+     - Memory (MB)
+   * - ``slv_binner``
+     - MAX_LAYERS 4
+     - 13,404
+     - Equivalent
+     - 11
+     - 736
+   * - ``slv_binner_extent``
+     - MAX_LAYERS 4
+     - 19,017
+     - Equivalent
+     - 19
+     - 660
+   * - ``slv_binner_prep``
+     - SLOT_W 2
+     - 43,103
+     - Equivalent
+     - 19
+     - 1,158
+
+The parts prove netlists synthesized for the cut. Layout is given the binner synthesized whole, which has 512,858 cells against about 674,000 in the parts with each floating-point unit counted at every instance, because synthesis of the whole unit carries constant operands and unread results across the borders of its modules. The flat netlist was synthesized again at revision 147ab0e for the layout flow (``build/pnr/slv_binner/synth``, 181 s, 3.2 GB) and has the cell count of the laid-out netlist. Its proof from the joined netlists of the parts was not run for the whole binner. For the pre-processing alone, the equivalence check of its flat netlist (191,546 cells) against its cut netlist joined with the netlists of its floating-point units (about 243,500 cells) gave no answer within 600 s and a peak of 2.3 GB, under the claim of the synthesis proof and guided by the stages of the flat synthesis. The flat netlist is about 52,000 cells smaller, so much of it was likely simplified across the borders of the floating-point units, and the check found too little shared structure to decide. This was not examined further. ``make pnr-slv_binner`` therefore still runs its synthesis proof on the flat netlist, which is not expected to decide within 6 GB, and the chain from the binner's RTL to its routed netlist remains open.
