@@ -122,7 +122,8 @@ done
 # The netlists of the parts as one design, each box filled by the netlist of
 # its part under the box's name
 stitched=${summary%.txt}.v
-{
+rm -f "$stitched"
+[ "$failed" -eq 0 ] && {
   echo "// Netlists of the parts of $unit, each under the name of its box"
   cat "$(folder_of "$unit" "${EQUIV_PARAMS:-}" "$(cut_of "$unit")")/synth/netlist.v"
   for box in "${!box_item[@]}"; do
