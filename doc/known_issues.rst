@@ -38,7 +38,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built.
    * - Routed netlists of the texel fetch and the binner not proved from the RTL
-     - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit, at the default parameters and at those of the other builds (``doc/synthesis.rst``, sections 8.3 and 8.4). The texel fetch was not laid out again, so it is not shown that its routed netlist is the one proved. The binner is proved in twelve parts, each within 1.8 GB, but these prove netlists synthesized for the cut. The routed binner equals its flat netlist of synthesis, whose proof from the RTL as one design was stopped after about 150 s at 6.6 GB and still growing, and whose proof from the joined parts was not run. The same check on the pre-processing alone gave no answer in 600 s, so ``make pnr-slv_binner`` does not decide its synthesis proof.
+     - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit, at the default parameters and at those of the other builds (``doc/synthesis.rst``, sections 8.3 and 8.4). The texel fetch was not laid out again, so it is not shown that its routed netlist is the one proved. The binner is proved in twelve parts, each within 1.8 GB, but these prove netlists synthesized for the cut. The routed binner equals its flat netlist of synthesis, whose proof from the RTL as one design was stopped after about 150 s at 6.6 GB and still growing, and whose proof from the joined parts was not run. The same check on the pre-processing alone gave no answer in 600 s, so ``make pnr-slv_binner`` does not decide its synthesis proof. Closing the chain needs either that check to decide for the whole binner or a layout netlist that keeps the borders of the parts, which means laying the binner out again.
    * - Eight units were laid out with port delays from the ideal edge (``make pnr``)
      - The unit constraints now count port delays in layout from the clock at one of the unit's registers (``doc/synthesis.rst``, section 4). The binner, transform table, AXI read, stream output, slice setup and ray generator were laid out since. The figures of the frame control, register file, crossing, grid fetch, texel fetch, lane, filter and blend come from the earlier model, which is stricter on input hold and looser on output setup by their tree latency. Of these, only the texel fetch has changed since its layout (its victim choice), so its routed netlist is of the previous RTL.
    * - Register file macros read with a changed abstract
