@@ -111,12 +111,18 @@ EQUIV_CUT    ?=
 EQUIV_CORES  ?= 2
 equiv_folder  = $(EQUIV_BUILD)/$1$(subst $() ,,$(subst =,,$(foreach p,$(EQUIV_PARAMS),_$p) $(foreach m,$(EQUIV_CUT),_cut_$m)))
 
-equiv-rtl-%: equiv-run-% ;
-
-equiv-run-%:
+# A unit proved whole, or one part of a unit proved in parts
+define EQUIV_RUN
 	@rm -f $(call equiv_folder,$*)/equiv.txt
 	@$(call SYN_RUN,$(call equiv_folder,$*)/synth,$*,syn/slv_unit.sdc,$(EQUIV_PARAMS),stages,$(EQUIV_CUT))
 	@$(call RTL_EQUIV,$(call equiv_folder,$*),$*)
+endef
+
+equiv-rtl-%:
+	$(EQUIV_RUN)
+
+equiv-run-%:
+	$(EQUIV_RUN)
 
 # The binner's 512,858 cells are proved in parts. Its top is proved with the
 # modules below kept as boxes, and each box alone at the parameters of its
