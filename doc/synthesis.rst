@@ -1091,4 +1091,4 @@ The parts were also run at MAX_LAYERS 4, the binner's size in the smallest build
      - 19
      - 1,158
 
-The parts prove netlists synthesized for the cut. Layout is given the binner synthesized whole, which has 512,858 cells against about 674,000 in the parts with each floating-point unit counted at every instance, because synthesis of the whole unit carries constant operands and unread results across the borders of its modules. The flat netlist was synthesized again at revision 147ab0e for the layout flow (``build/pnr/slv_binner/synth``, 181 s, 3.2 GB) and has the cell count of the laid-out netlist. Its proof from the joined netlists of the parts was not run for the whole binner. For the pre-processing alone, the equivalence check of its flat netlist (191,546 cells) against its cut netlist joined with the netlists of its floating-point units (about 243,500 cells) gave no answer within 600 s and a peak of 2.3 GB, under the claim of the synthesis proof and guided by the stages of the flat synthesis. Without that guide it ran out of a 3 GB budget after 454 s. The flat netlist is about 52,000 cells smaller and has 2,850 fewer registers, so much of it was likely simplified across the borders of the floating-point units, and the check found too little shared structure to decide. This was not examined further. ``make pnr-slv_binner`` therefore still runs its synthesis proof on the flat netlist, which is not expected to decide within 6 GB, and the chain from the binner's RTL to its routed netlist remains open.
+The parts prove netlists synthesized for the cut. Layout is given the binner synthesized whole, which has 512,858 cells against about 674,000 in the parts with each floating-point unit counted at every instance, most likely because synthesis of the whole unit carries constant operands and unread results across the borders of its modules. The flat netlist was synthesized again at revision 147ab0e with the synthesis step of ``make layout-slv_binner`` (181 s, 3.2 GB) and has the cell count of the laid-out netlist. Its proof from the joined netlists of the parts was not run for the whole binner. For the pre-processing alone, the equivalence check of its flat netlist (191,546 cells) against its cut netlist joined with the netlists of its floating-point units (about 243,500 cells) gave no answer within 600 s and a peak of 2.3 GB, under the claim of the synthesis proof and guided by the stages of the flat synthesis. Without that guide it ran out of a 3 GB budget after 454 s. The flat netlist is about 52,000 cells smaller and has 2,850 fewer registers, so much of it was likely simplified across the borders of the floating-point units, and the check found too little shared structure to decide. This was not examined further. ``make pnr-slv_binner`` therefore still runs its synthesis proof on the flat netlist, which was stopped at 6.6 GB, and the chain from the binner's RTL to its routed netlist remains open.
