@@ -102,7 +102,7 @@ while [ "${#queue[@]}" -gt 0 ]; do
   report=$folder/equiv/synthesis/report.json
   wall=$(grep -o '"wall_s":[0-9.]*' "$report" 2>/dev/null | head -n 1 | cut -d: -f2)
   memory=$(grep -o '"peak_rss_mb":[0-9]*' "$report" 2>/dev/null | head -n 1 | cut -d: -f2)
-  rows+=("$(printf '%-22s %-16s %8s %6s %6s  %-16s %s' "$module" "${params:--}" "${cells:--}" \
+  rows+=("$(printf '%-22s %-16s %8s %6s %6s  %-16s %s' "$module" "$(tr " " "," <<<"${params:--}")" "${cells:--}" \
     "$(printf '%.0f' "${wall:-0}")" "${memory:--}" "$result" "${cut:--}")")
 
   # Each box of an equivalent part is proved alone
