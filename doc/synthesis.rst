@@ -1061,34 +1061,35 @@ The parts are listed in the following table, from the RTL of revision 147ab0e, i
      - 9
      - 431
 
-The parts were also run at MAX_LAYERS 4, the binner's size in the smallest build (``make equiv-rtl-slv_binner EQUIV_PARAMS=MAX_LAYERS=4``). The same twelve parts were proved, with the extent at MAX_LAYERS 4 and the pre-processing at SLOT_W 2, as listed in the following table. The other parts are the modules of the default run, proved again. The whole target took 295 s.
+The parts were also run at the parameters of the other builds and for the right eye (``make equiv-rtl-slv_binner EQUIV_PARAMS=...``), as listed in the following table. Each run proved the same twelve parts, with the extent, pre-processing and packing at the parameters that their instances take from the binner's, and every part was equivalent. The memory is the peak of the largest proof of the run, which was the cylinder test's in every run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Part
-     - Parameters
-     - Cells
-     - Result
-     - Time (s)
-     - Memory (MB)
-   * - ``slv_binner``
-     - MAX_LAYERS 4
+   * - Parameters
+     - Parts at other parameters than the default run
+     - Top cells
+     - Largest proof (MB)
+     - Time of the target (s)
+   * - EYE 1
+     - the top
+     - 7,507
+     - 1,588
+     - 212
+   * - LANES_PER_EYE 3
+     - the top and packing (LANES_PER_EYE 3)
+     - 7,513
+     - 1,813
+     - 208
+   * - MAX_LAYERS 4
+     - the top, extent (MAX_LAYERS 4) and pre-processing (SLOT_W 2)
      - 13,404
-     - Equivalent
-     - 11
-     - 736
-   * - ``slv_binner_extent``
-     - MAX_LAYERS 4
-     - 19,017
-     - Equivalent
-     - 19
-     - 660
-   * - ``slv_binner_prep``
-     - SLOT_W 2
-     - 43,103
-     - Equivalent
-     - 19
-     - 1,158
+     - 1,683
+     - 295
+   * - MAX_LAYERS 4, LANES_PER_EYE 2
+     - the top, extent, pre-processing and packing (LANES_PER_EYE 2)
+     - 13,404
+     - 1,750
+     - 194
 
 The parts prove netlists synthesized for the cut. Layout is given the binner synthesized whole, which has 512,858 cells against about 674,000 in the parts with each floating-point unit counted at every instance, most likely because synthesis of the whole unit carries constant operands and unread results across the borders of its modules. The flat netlist was synthesized again at revision 147ab0e with the synthesis step of ``make layout-slv_binner`` (181 s, 3.2 GB) and has the cell count of the laid-out netlist. Its proof from the joined netlists of the parts was not run for the whole binner. For the pre-processing alone, the equivalence check of its flat netlist (191,546 cells) against its cut netlist joined with the netlists of its floating-point units (about 243,500 cells) gave no answer within 600 s and a peak of 2.3 GB, under the claim of the synthesis proof and guided by the stages of the flat synthesis. Without that guide it ran out of a 3 GB budget after 454 s. The flat netlist is about 52,000 cells smaller and has 2,850 fewer registers, so much of it was likely simplified across the borders of the floating-point units, and the check found too little shared structure to decide. This was not examined further. ``make pnr-slv_binner`` therefore still runs its synthesis proof on the flat netlist, which was stopped at 6.6 GB, and the chain from the binner's RTL to its routed netlist remains open.
