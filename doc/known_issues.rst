@@ -38,7 +38,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built.
    * - Routed netlist of the binner not proved from the RTL
-     - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit but the binner, at the default parameters and at those of the other builds (``doc/synthesis.rst``, section 8.3). The routed binner equals its netlist of synthesis, but the synthesis proof of its 512,858 cells was stopped after about 150 s, at 6.6 GB and still growing, because the shared machine had no memory to spare.
+     - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit, at the default parameters and at those of the other builds (``doc/synthesis.rst``, sections 8.3 and 8.4). The binner is proved in twelve parts, each within 1.8 GB, but these prove netlists synthesized for the cut. The routed binner equals its flat netlist of synthesis, whose proof from the RTL as one design was stopped after about 150 s at 6.6 GB and still growing, and whose proof from the joined parts was not run. The same check on the pre-processing alone gave no answer in 600 s, so ``make pnr-slv_binner`` does not decide its synthesis proof. Closing the chain needs either that check to decide for the whole binner or a layout netlist that keeps the borders of the parts, which means laying the binner out again.
    * - Lane proof without an answer at the default budget on a loaded machine (``make pnr-slv_lane``)
      - The lane's synthesis proof gave no answer within the default budget of 1,800 s under ``make pnr-slv_lane`` on a machine with about 2 GB free and a load of about 25, although it took 159 s with a peak of 5.9 GB when run again on the same layout (``make equiv-slv_lane EQUIV_BUDGET=3000``). Under load the target can therefore fail with no difference found, and ``equiv.txt`` of the unit tells which proof gave no answer (``doc/synthesis.rst``, section 8.3).
    * - Five units were laid out with port delays from the ideal edge (``make pnr``)
