@@ -31,6 +31,12 @@ PNR_EQUIV = SYN_LIST=$(SYN_LIST) SYN_DEFINES="$(SYN_DEFINES)" SYN_LIBS="$(SYN_LI
             EQUIV_BUDGET=$(EQUIV_BUDGET) EQUIV_CORES=$(PNR_CORES) EQUIV_BOXES="$(PNR_MACROS)" EQUIV_STEPS="$(EQUIV_STEPS)" \
             tools/pnr_equiv.sh $1 $2
 
+# $(call PNR_LAYOUT_EQUIV,folder,unit)
+# The layout step alone, for a unit whose netlist is proved in parts
+PNR_LAYOUT_EQUIV = SYN_LIST=$(SYN_LIST) SYN_DEFINES="$(SYN_DEFINES)" SYN_LIBS="$(SYN_LIBS)" \
+                   EQUIV_BUDGET=$(EQUIV_BUDGET) EQUIV_CORES=$(PNR_CORES) EQUIV_BOXES="$(PNR_MACROS)" \
+                   EQUIV_MEMORY=$(EQUIV_MEMORY) tools/pnr_equiv.sh $1 $2 layout
+
 EQUIV_BUDGET ?= 1800
 EQUIV_MEMORY ?=
 EQUIV_STEPS  ?= synthesis layout

@@ -2,7 +2,7 @@
 # =============================================================================
 # pnr_equiv.sh : eqcheck proof of a routed unit against its RTL
 # =============================================================================
-# Usage: tools/pnr_equiv.sh FOLDER UNIT [synthesis], with SYN_LIST,
+# Usage: tools/pnr_equiv.sh FOLDER UNIT [synthesis|layout], with SYN_LIST,
 # SYN_DEFINES, SYN_LIBS, EQUIV_BUDGET (seconds for each step), EQUIV_CORES and
 # EQUIV_BOXES (the RAM macros, compared at their pins) in the environment,
 # and EQUIV_MEMORY (gigabytes for each step) where it is set.
@@ -10,7 +10,9 @@
 # which fails. With the third word only the synthesis step is run and needed,
 # for a netlist synthesized for the proof alone: EQUIV_PARAMS then gives the
 # parameters of the top and EQUIV_CUT the modules that both designs keep as
-# boxes, compared at their pins like the macros.
+# boxes, compared at their pins like the macros. With the word layout only the
+# layout step is run and needed, for a unit whose netlist given to layout is
+# proved from its RTL in parts (tools/equiv_parts.sh).
 # The proof is a chain of two steps. The RTL is proved equal to the netlist of
 # synthesis from a reset of two clocks, guided by the stages of synthesis in
 # FOLDER/synth/stages. That step runs in mode replace, where each power-up of
@@ -30,6 +32,7 @@ unit=$2
 claim=${3:-routed}
 steps=${EQUIV_STEPS:-synthesis layout}
 [ "$claim" = synthesis ] && steps=synthesis
+[ "$claim" = layout ] && steps=layout
 work=$folder/equiv
 rm -rf "$work"
 mkdir -p "$work/synthesis/in" "$work/layout/in"
@@ -57,9 +60,11 @@ if ! gatesyn ref --top "$unit" -o "$work/synthesis/in/ref.v" --findings "$work/s
   echo "equiv $unit: FAILED (no reference), log in $work/ref.log"
   exit 1
 fi
-cp "$folder/synth/netlist.v" "$work/synthesis/in/net.v"
-cp -r "$folder/synth/stages" "$work/synthesis/in/stages"
-if [ "$claim" = routed ]; then
+if [ "$claim" != layout ]; then
+  cp "$folder/synth/netlist.v" "$work/synthesis/in/net.v"
+  cp -r "$folder/synth/stages" "$work/synthesis/in/stages"
+fi
+if [ "$claim" != synthesis ]; then
   cp "$folder/synth/netlist.v" "$work/layout/in/ref.v"
   cp "$folder/results/asap7/$unit/base/6_final.v" "$work/layout/in/net.v"
   cp "$work/synthesis/in/ref.v.boxes" "$work/layout/in/ref.v.boxes"
@@ -122,6 +127,7 @@ results=()
 passed=0
 for step in synthesis layout; do
   [ "$claim" = synthesis ] && [ "$step" = layout ] && continue
+  [ "$claim" = layout ] && [ "$step" = synthesis ] && continue
   if ! grep -q -w "$step" <<<"$steps"; then
     results+=("$step not run")
     continue
@@ -144,6 +150,11 @@ start_state="from reset"
 if [ "$claim" = synthesis ] && [ "$passed" -eq 1 ]; then
   echo "equivalent" >"$folder/equiv.txt"
   echo "equiv $unit: netlist of synthesis equivalent to the RTL $start_state ($(($(date +%s) - start)) s)"
+  exit 0
+fi
+if [ "$claim" = layout ] && [ "$passed" -eq 1 ]; then
+  echo "equivalent" >"$folder/equiv.txt"
+  echo "equiv $unit: routed netlist equivalent to the netlist given to layout ($(($(date +%s) - start)) s)"
   exit 0
 fi
 if [ "$claim" = routed ] && [ "$passed" -eq 2 ]; then
