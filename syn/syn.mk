@@ -76,6 +76,10 @@ $(PNR_MACRO_LEF_DIR)/%.lef: $(SYN_LEF_DIR)/%.lef
 	      { print } \
 	      END { exit fixed != 1 }' $< >$@ || { rm -f $@; echo "pnr: no M4 obstruction in $<"; exit 1; }
 
+# Units laid out from the netlists of their proved parts (section below)
+PNR_PARTS_UNITS := slv_binner
+PNR_WHOLE_UNITS := $(filter-out $(PNR_PARTS_UNITS),$(PNR_UNITS))
+
 .PHONY: pnr $(PNR_UNITS:%=pnr-%) $(PNR_UNITS:%=layout-%) $(PNR_UNITS:%=equiv-%)
 
 pnr:
@@ -88,15 +92,36 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	@$(MAKE) --no-print-directory equiv-$*
 
 # Synthesis with the stages for the proof, layout, timing at both corners
-$(PNR_UNITS:%=layout-%): layout-%: $(PNR_MACROS:%=$(PNR_MACRO_LEF_DIR)/%.lef)
+$(PNR_WHOLE_UNITS:%=layout-%): layout-%: $(PNR_MACROS:%=$(PNR_MACRO_LEF_DIR)/%.lef)
 	@rm -rf $(PNR_BUILD)/$*
 	@$(call SYN_RUN,$(PNR_BUILD)/$*/synth,$*,syn/slv_unit.sdc,,stages)
 	@$(call PNR_RUN,$(PNR_BUILD)/$*,$*)
 	@$(call PNR_REPORT,$(PNR_BUILD)/$*,$*)
 
 # Equivalence of the routed unit to its RTL
-$(PNR_UNITS:%=equiv-%): equiv-%:
+$(PNR_WHOLE_UNITS:%=equiv-%): equiv-%:
 	@$(call PNR_EQUIV,$(PNR_BUILD)/$*,$*)
+
+# A unit proved in parts is laid out from the parts' netlists joined into one
+# design, so that no cell crosses a border that the proofs did not. The
+# parts are proved first, and the joined netlist is only written when every
+# part is equivalent.
+$(PNR_PARTS_UNITS:%=layout-%): layout-%: $(PNR_MACROS:%=$(PNR_MACRO_LEF_DIR)/%.lef)
+	@rm -rf $(PNR_BUILD)/$*
+	@$(MAKE) --no-print-directory equiv-rtl-$* EQUIV_PARAMS=
+	@mkdir -p $(PNR_BUILD)/$*/synth
+	@cp $(EQUIV_BUILD)/$*_parts.v $(PNR_BUILD)/$*/synth/netlist.v
+	@cp $(EQUIV_BUILD)/$*_parts.txt $(PNR_BUILD)/$*/synth/parts.txt
+	@$(call PNR_RUN,$(PNR_BUILD)/$*,$*)
+	@$(call PNR_REPORT,$(PNR_BUILD)/$*,$*)
+
+# The parts are proved again from the current RTL, their joined netlist must
+# be the one that was laid out, and the routed netlist is proved equal to it
+$(PNR_PARTS_UNITS:%=equiv-%): equiv-%:
+	@$(MAKE) --no-print-directory equiv-rtl-$* EQUIV_PARAMS=
+	@cmp -s $(EQUIV_BUILD)/$*_parts.v $(PNR_BUILD)/$*/synth/netlist.v || \
+	  { echo "equiv $*: FAILED (the parts' netlist is not the one in $(PNR_BUILD)/$*/synth)"; exit 1; }
+	@$(call PNR_LAYOUT_EQUIV,$(PNR_BUILD)/$*,$*)
 
 # -----------------------------------------------------------------------------
 # Equivalence from the RTL alone
