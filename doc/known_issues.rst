@@ -37,8 +37,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The testbench's aim is under a minute per test. After a shorter lead-in and cheaper checkers and scoreboard, user processor time of ``top_quad_world`` fell from 130 s to 104 s but that of ``top_uc1_cache64`` did not change (165 s and 164 s), so no gain beyond the spread of the load is shown. A one-frame test still simulates about 105,000 core cycles with eight FP32 lanes. Wall-clock times were measured only with 20 to 48 runnable jobs on the 8 cores, where they vary by a factor of up to three; on an idle machine the fastest one-frame tests took 35 s before the changes. The share of the design, the checkers and the model was not measured again. Tests that run two to four frames (``top_grid_change``, ``top_reset_apb``, ``top_reset_core``, ``top_uc2_pose_latency``, ``top_axi_errors``, ``top_grid_errors``) take the longest and were not shortened.
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built.
-   * - Routed netlist of the binner not proved from the RTL
-     - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit, at the default parameters and at those of the other builds (``doc/synthesis.rst``, sections 8.3 and 8.4). The binner is proved in twelve parts, each within 1.8 GB, but these prove netlists synthesized for the cut. The routed binner equals its flat netlist of synthesis, whose proof from the RTL as one design was stopped after about 150 s at 6.6 GB and still growing, and whose proof from the joined parts was not run. The same check on the pre-processing alone gave no answer in 600 s, so ``make pnr-slv_binner`` does not decide its synthesis proof. Closing the chain needs either that check to decide for the whole binner or a layout netlist that keeps the borders of the parts, which means laying the binner out again.
    * - Lane proof without an answer at the default budget on a loaded machine (``make pnr-slv_lane``)
      - The lane's synthesis proof gave no answer within the default budget of 1,800 s under ``make pnr-slv_lane`` on a machine with about 2 GB free and a load of about 25, although it took 159 s with a peak of 5.9 GB when run again on the same layout (``make equiv-slv_lane EQUIV_BUDGET=3000``). Under load the target can therefore fail with no difference found, and ``equiv.txt`` of the unit tells which proof gave no answer (``doc/synthesis.rst``, section 8.3).
    * - Five units were laid out with port delays from the ideal edge (``make pnr``)

@@ -542,17 +542,17 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 1,216
    * - ``slv_binner``
-     - 659,275
+     - 965,309
      - 12
-     - 97,347
-     - 221
-     - 42
-     - 1,002
-     - 8
+     - 122,097
+     - 190
+     - 44
+     - 962
+     - 11
      - 0
-     - 3,620
+     - 1,684
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the filter (200 ps), and the least hold margin that of the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, and the texel fetch, lane and grid fetch, laid out again at revision 147ab0e, the texel fetch with its new victim choice, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the binner (190 ps), followed by the filter (200 ps), and the least hold margin is that of the binner at the fast corner (11 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, and the texel fetch, lane and grid fetch, laid out again at revision 147ab0e, the texel fetch with its new victim choice, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
 
 The earlier layout of the texel fetch, with the previous victim rule and its ports timed from the ideal edge, had 277,770 cells, 55,630 um2 and 135 ps of setup slack at the slow corner, in 1,179 s. Timed from a register's clock pin, its inputs no longer need hold buffers worth the tree latency, and hold repair inserted 1,510 buffers in all (945 after the clock tree and 565 after global routing). The core is at 32% utilization after routing, from 30% at floorplan.
 
@@ -560,25 +560,56 @@ The lane's earlier layout, with ports timed from the ideal edge, had 216,761 cel
 
 The grid fetch's earlier layout, with ports timed from the ideal edge, had 140,273 cells and 19,086 um2. Its hold repair now inserted one buffer, and the core is at 48% utilization after routing, from 45% at floorplan.
 
-The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module.
+The binner is laid out from the netlists of its twelve proved parts joined into one design (section 8.4), not from a synthesis of the whole unit, so that every cell of the layout lies inside a border that the proofs keep. The joined netlist holds 673,686 cells and the 12 register file macros, with every floating-point unit counted at each of its instances. Its layout took 28 minutes on four threads, with a peak of 8.6 GB in detailed routing. The figures are given in the following table next to those of the earlier layout of the binner synthesized whole, which had 512,858 cells before layout. Both come from the binner's RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module, and the layout from the parts was run at revision 847ec51.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
+     - From the parts
+     - Whole
+   * - Cells after layout
+     - 965,309
+     - 659,275
+   * - Registers
+     - 155,947
+     - 139,749 (before layout)
+   * - Tie cells
+     - 158,647
+     - not counted
+   * - Area (um2)
+     - 122,097
+     - 97,347
    * - Utilization after routing
+     - 53.2% (45% at floorplan)
      - 51.6% (45% at floorplan)
    * - Clock tree
+     - 5,822 buffers, latency 477 to 490 ps, skew 13 ps
      - 6,506 buffers, 9 levels, latency 478 to 487 ps, skew 10 ps
    * - Hold buffers
+     - 101,222 after the clock tree and 3,446 after global routing
      - 112,137 after the clock tree and 4,806 after global routing
+   * - Setup slack, WC and BC (ps)
+     - 190 and 962
+     - 221 and 1,002
+   * - Hold slack, WC and BC (ps)
+     - 44 and 11
+     - 42 and 8
    * - Total negative slack, setup and hold, WC and BC
      - 0 ps
+     - 0 ps
    * - Detailed routing
+     - 0 violations after 11 iterations (62,637 after the first)
      - 0 violations after 12 iterations (48,398 after the first)
+   * - Layout time
+     - 1,684 s
+     - 3,620 s
 
-After the clock tree, hold repair found 66,385 endpoints short of its 20 ps margin, the worst at -38 ps, among them the register file inputs and the delay lines beside the clip's multiply-adds. The paths of the other endpoints were not broken down. An earlier run of the same netlist, with the ports timed from the ideal edge, had -392 ps of hold slack before repair, which is about the tree latency less the 117.5 ps input hold budget, and its hold repair stopped at the flow's buffer limit with -108 ps left. That run was stopped in global routing, and the layout steps of ``make layout-slv_binner`` were run again on the netlist that its synthesis had written, from the same RTL.
+The layout from the parts has 46% more cells and 25% more area than the whole one. Synthesis cannot carry constants and unread results across the borders of the parts, so constant operands of the floating-point units remain as 158,647 tie cells, and registers whose results the whole synthesis removed remain (16,198 more). Its setup slack at the slow corner is 31 ps smaller, and its hold slack at the fast corner 3 ps larger. After the clock tree, hold repair found 57,526 endpoints short of its 20 ps margin. The paths of these endpoints were not broken down.
+
+The first run of the detailed router was ended by the operating system after about three minutes, at 8.4 GB, while other jobs held most of the machine's memory. The flow was resumed from the global route that it had written (``5_1_grt.odb``) with the same settings, and the figures above are those of the resumed run. The layout time is the wall time of the completed steps up to the merged GDS, without the three minutes of the stopped router run. The checks of ``make layout-slv_binner`` (``syn/pnr_report.tcl`` and the checks of section 6) were run on the result.
+
+The earlier layout of the whole binner, with the ports timed from the ideal edge, had -392 ps of hold slack before repair, which is about the tree latency less the 117.5 ps input hold budget, and its hold repair stopped at the flow's buffer limit with -108 ps left.
 
 
 8. Equivalence
@@ -924,11 +955,6 @@ The routed chain of section 8.1 was run again for the units in the following tab
      - Equivalent
      - 900
      - 48
-   * - ``slv_binner``
-     - Stopped
-     - Equivalent
-     - 1,500
-     - 34
 
 
 At revision e35d05c the AXI read, stream output, ray generator and slice setup, and at revision 480647d the transform table, were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. The time is that of both proofs.
@@ -985,7 +1011,7 @@ At revision 147ab0e the texel fetch, grid fetch and lane were laid out again and
 
 The lane's synthesis proof gave no answer in its first run under ``make pnr-slv_lane``, at the default budget of 1,800 s, while the shared machine had about 2 GB of memory free and a load of about 25 on its eight cores. The proof dropped its search guided by the stages of synthesis part way and ran unguided until the budget ran out, with 1,650 s of processor time. Whether time or memory ended the guided search was not recorded. The routed netlist was proved equal to the netlist of synthesis in that run. A second run, with a budget of 3,600 s, was stopped after three minutes at 4.9 GB, because the machine was short of memory. The chain was then run again on the same layout (``make equiv-slv_lane PNR_CORES=2 EQUIV_BUDGET=3000``), where the guided search completed and the synthesis proof took 159 s with a peak of 5.9 GB.
 
-Every unit but the binner is thereby proved from its RTL to its routed netlist at the revisions named. The binner's RTL is proved equal to the netlists of its parts (section 8.4), but not to the flat netlist that was laid out. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``).
+Every unit is thereby proved from its RTL to its routed netlist at the revisions named, the binner through its parts (section 8.4). To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference.
 
 8.4 The Binner in Parts
 -----------------------
@@ -1122,4 +1148,32 @@ The parts were also run at the parameters of the other builds and for the right 
      - 1,750
      - 194
 
-The parts prove netlists synthesized for the cut. Layout is given the binner synthesized whole, which has 512,858 cells against about 674,000 in the parts with each floating-point unit counted at every instance, most likely because synthesis of the whole unit carries constant operands and unread results across the borders of its modules. The flat netlist was synthesized again at revision 147ab0e with the synthesis step of ``make layout-slv_binner`` (181 s, 3.2 GB) and has the cell count of the laid-out netlist. Its proof from the joined netlists of the parts was not run for the whole binner. For the pre-processing alone, the equivalence check of its flat netlist (191,546 cells) against its cut netlist joined with the netlists of its floating-point units (about 243,500 cells) gave no answer within 600 s and a peak of 2.3 GB, under the claim of the synthesis proof and guided by the stages of the flat synthesis. Without that guide it ran out of a 3 GB budget after 454 s. The flat netlist is about 52,000 cells smaller and has 2,850 fewer registers, so much of it was likely simplified across the borders of the floating-point units, and the check found too little shared structure to decide. This was not examined further. ``make pnr-slv_binner`` therefore still runs its synthesis proof on the flat netlist, which was stopped at 6.6 GB, and the chain from the binner's RTL to its routed netlist remains open.
+The binner is laid out from these parts. ``make layout-slv_binner`` runs ``make equiv-rtl-slv_binner`` and hands the joined netlist of the parts to layout, which flattens it. ``make equiv-slv_binner`` proves the parts again from the current RTL, fails unless their joined netlist is the same file, byte for byte, as the one in ``build/pnr/slv_binner/synth``, and then proves the routed netlist equal to it (the layout proof of section 8.1, register by register). ``make pnr-slv_binner`` runs both targets, so it fails when any part is not equivalent or gives no answer, when the netlists differ, or when the layout proof fails. The two proofs together take the binner from its RTL to its routed netlist.
+
+The chain was run on the layout of section 7 with ``make equiv-slv_binner PNR_CORES=4`` at revision 5120d70, as listed in the following table. The target took 161 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Reference
+     - Implementation
+     - Result
+     - Time (s)
+     - Memory (MB)
+   * - Twelve parts (``make equiv-rtl-slv_binner``)
+     - RTL of each part
+     - Netlist of each part
+     - Equivalent, every part
+     - 133 for the target, at most 20 for one proof
+     - 1,723 (the cylinder test)
+   * - Layout
+     - Joined netlist of the parts (673,686 cells)
+     - Routed netlist
+     - Equivalent
+     - 27
+     - 3,043
+
+The reference of the layout proof keeps the hierarchy of the parts, and the routed netlist is flat. To check that the proof still finds a fault across that difference, the same job was run on a design of two chained floating-point adders against a copy flattened by OpenROAD with one AND gate changed to an OR gate, and it reported the difference.
+
+The binner synthesized whole has 512,858 cells against 673,686 in the joined parts, because synthesis of the whole unit carries constant operands and unread results across the borders of its modules. That netlist is no longer laid out. Its proof from the RTL as one design was stopped at 6.6 GB after about 150 s, and for the pre-processing alone the equivalence check of the flat netlist against the joined one gave no answer within 600 s.
