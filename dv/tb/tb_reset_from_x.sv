@@ -67,6 +67,7 @@ module tb_reset_from_x #(
 
   int errors = 0;
   int unknown_cycles[OUTPUTS];
+  logic [OUTPUTS-1:0] reset_values;
 
   // Sampled on the falling edge, away from the block's own edges
   task automatic check_known(input string phase);
@@ -93,6 +94,7 @@ module tb_reset_from_x #(
       @(negedge u_env.clk) check_known("in reset");
     end
 
+    reset_values = controls;
     u_env.release_resets();
 
     // Idle ports, with line strobes so that the line logic runs
@@ -102,7 +104,13 @@ module tb_reset_from_x #(
     end
 
     for (int k = 0; k < OUTPUTS; k++)
-    $display("FIGURE %-12s unknown for %0d cycles", NAMES[k], unknown_cycles[k]);
+    $display(
+        "FIGURE %-12s %b in reset, %b at the end, unknown for %0d cycles",
+        NAMES[k],
+        reset_values[k],
+        controls[k],
+        unknown_cycles[k]
+    );
     if (errors == 0 && sb.errors == 0) begin
       $display("PASS reset_from_x");
     end else begin
