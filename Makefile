@@ -238,19 +238,30 @@ include tools/gates.mk
 
 GATES_BUILD   := $(BUILD)/gates
 GATES_TIMEOUT ?= 10800
+GATES_THREADS ?= 2
 GATES_CELLS   := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
                  $(PLATFORM_DIR)/verilog/stdcell/empty.v
 GATES_DUT     := rtl/slv_pkg.sv $(GATES_BUILD)/synth/netlist.v syn/models/macro_models.f $(GATES_CELLS)
 GATES_TB      := $(GATES_DUT) dv/tb/slv_tb.f
 GATES_TESTS   := gates_reset_from_x gates_world_panels
 
-.PHONY: gates gates-synth
+.PHONY: gates gates-synth gates-sim
 gates: gates-synth
-	@$(MAKE) --no-print-directory -k -j2 $(GATES_TESTS:%=$(GATES_BUILD)/%/result) || true
-	@dv/report_tests.sh $(GATES_BUILD) $(GATES_TESTS)
+	@$(MAKE) --no-print-directory gates-sim
 
+# Synthesis runs mostly on one thread, so two leave the cores to the tests.
+# The revision is kept with the netlist, marked when rtl/ or syn/ differ from it.
+gates-synth: SYN_THREADS = $(GATES_THREADS)
 gates-synth:
 	@$(call SYN_RUN,$(GATES_BUILD)/synth,$(TOP),syn/slv_top.sdc,$(BUILD_smallest))
+	@echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -- rtl syn | grep -q . && echo ', with changes in rtl/ or syn/')" \
+	  >$(GATES_BUILD)/synth/revision
+
+# Runs the tests again on the netlist in place, which must exist
+gates-sim:
+	@[ -s $(GATES_BUILD)/synth/netlist.v ] || { echo "gates: no netlist in $(GATES_BUILD)/synth"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j2 $(GATES_TESTS:%=$(GATES_BUILD)/%/result) || true
+	@dv/report_gates.sh $(GATES_BUILD); record=$$?; dv/report_tests.sh $(GATES_BUILD) $(GATES_TESTS) && exit $$record
 
 $(GATES_BUILD)/gates_reset_from_x/result: FORCE
 	@dv/run_test.sh gates_reset_from_x $(@D) $(GATES_TIMEOUT) no \
