@@ -257,10 +257,11 @@ gates-synth:
 	@echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -- rtl syn | grep -q . && echo ', with changes in rtl/ or syn/')" \
 	  >$(GATES_BUILD)/synth/revision
 
-# Runs the tests again on the netlist in place, which must exist
+# Runs the tests again on the netlist in place, which must exist. They run one
+# after the other, because each one holds the whole netlist in several GB.
 gates-sim:
 	@[ -s $(GATES_BUILD)/synth/netlist.v ] || { echo "gates: no netlist in $(GATES_BUILD)/synth"; exit 1; }
-	@$(MAKE) --no-print-directory -k -j2 $(GATES_TESTS:%=$(GATES_BUILD)/%/result) || true
+	@$(MAKE) --no-print-directory -k -j1 $(GATES_TESTS:%=$(GATES_BUILD)/%/result) || true
 	@dv/report_gates.sh $(GATES_BUILD); record=$$?; dv/report_tests.sh $(GATES_BUILD) $(GATES_TESTS) && exit $$record
 
 $(GATES_BUILD)/gates_reset_from_x/result: FORCE
