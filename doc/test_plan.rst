@@ -729,6 +729,8 @@ The share of the design, the checkers and the reference model in the time was no
 
 For the netlist the testbench is compiled with the macro ``SLV_TB_NETLIST``. The block is then instantiated without parameters, and the lane probes are left out because their signals do not survive synthesis. The pixel stream, the counters and every port check are compared with the reference model as in the RTL run.
 
+``make gates-sim`` runs the two tests again on the netlist left in ``build/gates/synth/`` and fails at once when there is none. The tests run one after the other, because each holds the whole netlist in several GB. ``dv/report_gates.sh`` then prints the netlist, the revision that ``make gates`` wrote beside it, the cell count, each result line and the figure lines checked (the twelve control outputs of the reset run, and the pixel and underflow figures of the top-level run). The target fails when the netlist, a result or one of those figure lines is missing, or when a test fails or runs past ``GATES_TIMEOUT`` (10,800 s). A revision marked as having changes in ``rtl/`` or ``syn/`` was synthesized from an uncommitted tree.
+
 The runs of the target are listed in the following table.
 
 .. list-table::
@@ -739,9 +741,45 @@ The runs of the target are listed in the following table.
      - Result
    * - gates_reset_from_x
      - ``tb_reset_from_x``, as ``top_reset_from_x``
-     - Passed on the netlist of the current design in 23 s: all twelve control outputs known from the first sampled cycle of reset on. An earlier netlist, synthesized before the stream output reset TUSER and TLAST, left those four unknown.
+     - Passed on the netlist of revision 147ab0e in 51 s. Every control output was known from the first sampled cycle of reset on, with the values of the next table. An earlier netlist, synthesized before the stream output reset TUSER and TLAST, left those four unknown.
    * - gates_world_panels
      - ``tb_top_uc1_world_panels`` at seed 6 with the parameters of ``top_uc1_smallest``
-     - Passed on the netlist of the current design in 1,580 s on the shared machine: 131,072 pixels compared, all within 1 LSB, no underflow, every counter as expected
+     - Not yet passed on the netlist of revision 147ab0e. The first run was ended after 354 s by the kernel, which was out of memory on the shared machine, before the test had reported anything. On the netlist of revision 54fbb8c it passed in 1,580 s with 131,072 pixels compared, all within 1 LSB, no underflow and every counter as expected.
 
-The current netlist was synthesized by ``make gates`` after the binner took its delay lines from the library module (revision 54fbb8c, whose RTL is unchanged since). It holds 2,076,387 cells, 568,497 of them registers, in 361,655 um\ :sup:`2`, from 1,066 s of synthesis on four threads (556 s of processor time, 7.4 GB at the peak). The two runs then started together, and the whole target took 2,646 s in one call. An earlier netlist of 1,529,069 cells, synthesized before the binner grew to its present size, passed the same two runs.
+The control outputs of the reset run on the netlist are given in the following table, sampled on the falling clock edge in the last cycle of reset and 2,000 cycles after its release, with the display model giving line strobes and every other port idle. The RTL run ``top_reset_from_x`` gives the same values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - In reset
+     - 2,000 cycles after
+   * - pose_ready
+     - 0
+     - 0
+   * - axi_arvalid
+     - 0
+     - 0
+   * - axi_rready
+     - 0
+     - 1
+   * - left_tvalid, right_tvalid
+     - 0
+     - 0
+   * - left_tuser, right_tuser
+     - 0
+     - 0
+   * - left_tlast, right_tlast
+     - 0
+     - 0
+   * - apb_pready
+     - 1
+     - 1
+   * - apb_pslverr
+     - 0
+     - 0
+   * - irq
+     - 0
+     - 0
+
+The current netlist was synthesized by ``make gates`` at revision 147ab0e, after the texel cache victim, the overload recovery and the read master's eye priority had changed the RTL. It holds 2,093,928 cells, 572,321 of them registers, in 364,199 um\ :sup:`2`, from 671 s of synthesis on two threads (418 s of processor time and 6.5 GB at the peak, as synthesis reports them). The previous netlist, of revision 54fbb8c, held 2,076,387 cells and passed both runs, and an earlier one of 1,529,069 cells, synthesized before the binner grew to its present size, passed them too.
