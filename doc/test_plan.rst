@@ -744,7 +744,7 @@ The runs of the target are listed in the following table.
      - Passed on the netlist of revision 147ab0e in 51 s. Every control output was known from the first sampled cycle of reset on, with the values of the next table. An earlier netlist, synthesized before the stream output reset TUSER and TLAST, left those four unknown.
    * - gates_world_panels
      - ``tb_top_uc1_world_panels`` at seed 6 with the parameters of ``top_uc1_smallest``
-     - Not yet passed on the netlist of revision 147ab0e. The first run was ended after 354 s by the kernel, which was out of memory on the shared machine, before the test had reported anything. On the netlist of revision 54fbb8c it passed in 1,580 s with 131,072 pixels compared, all within 1 LSB, no underflow and every counter as expected.
+     - Not passed on the netlist of revision 147ab0e. Three runs were ended by the kernel, out of memory on the shared machine, after 354 s, 527 s and 258 s, while the simulator held 4.0 GB of its 4.6 GB peak. A fourth run started at a time when 10 GB were free, and it had reported nothing after 51 minutes (47 minutes of processor time), when it was still running. On the netlist of revision 54fbb8c the test passed in 1,580 s with 131,072 pixels compared, all within 1 LSB, no underflow and every counter as expected.
 
 The control outputs of the reset run on the netlist are given in the following table, sampled on the falling clock edge in the last cycle of reset and 2,000 cycles after its release, with the display model giving line strobes and every other port idle. The RTL run ``top_reset_from_x`` gives the same values.
 
