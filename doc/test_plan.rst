@@ -729,7 +729,7 @@ The share of the design, the checkers and the reference model in the time was no
 
 For the netlist the testbench is compiled with the macro ``SLV_TB_NETLIST``. The block is then instantiated without parameters, and the lane probes are left out because their signals do not survive synthesis. The pixel stream, the counters and every port check are compared with the reference model as in the RTL run.
 
-``make gates-sim`` runs the two tests again on the netlist left in ``build/gates/synth/`` and fails at once when there is none. The tests run one after the other, because each holds the whole netlist in several GB. ``dv/report_gates.sh`` then prints the netlist, the revision that ``make gates`` wrote beside it, the cell count, each result line and the figure lines checked (the twelve control outputs of the reset run, and the pixel and underflow figures of the top-level run). The target fails when the netlist, a result or one of those figure lines is missing, or when a test fails or runs past ``GATES_TIMEOUT`` (10,800 s). A revision marked as having changes in ``rtl/`` or ``syn/`` was synthesized from an uncommitted tree.
+``make gates-sim`` runs the two tests again on the netlist left in ``build/gates/synth/`` and fails at once when there is none. The tests run one after the other, because each holds the whole netlist (4.7 GB at the peak for the top-level run). ``dv/report_gates.sh`` then prints the netlist, the revision that ``make gates`` wrote beside it, the cell count, each result line and the figure lines checked (the twelve control outputs of the reset run, and the pixel and underflow figures of the top-level run). The target fails when the netlist, a result or one of those figure lines is missing, or when a test fails or runs past ``GATES_TIMEOUT`` (10,800 s). A revision marked as having changes in ``rtl/`` or ``syn/`` was synthesized from an uncommitted tree.
 
 The runs of the target are listed in the following table.
 
@@ -744,7 +744,7 @@ The runs of the target are listed in the following table.
      - Passed on the netlist of revision 147ab0e in 51 s. Every control output was known from the first sampled cycle of reset on, with the values of the next table. An earlier netlist, synthesized before the stream output reset TUSER and TLAST, left those four unknown.
    * - gates_world_panels
      - ``tb_top_uc1_world_panels`` at seed 6 with the parameters of ``top_uc1_smallest``
-     - Not passed on the netlist of revision 147ab0e. Three runs were ended by the kernel, out of memory on the shared machine, after 354 s, 527 s and 258 s, while the simulator held 4.0 GB of its 4.6 GB peak. A fourth run started at a time when 10 GB were free, and it had reported nothing after 51 minutes (47 minutes of processor time), when it was still running. On the netlist of revision 54fbb8c the test passed in 1,580 s with 131,072 pixels compared, all within 1 LSB, no underflow and every counter as expected.
+     - Passed on the netlist of revision 147ab0e in 3,216 s (3,090 s of processor time, 4.7 GB at the peak): 131,072 pixels compared, all within 1 LSB with the largest error 1 LSB, no underflow, every counter as expected. Three earlier runs on this netlist were ended by the kernel, out of memory on the shared machine, after 354 s, 527 s and 258 s, so the passing run was started alone through its result target once 10 GB were free.
 
 The control outputs of the reset run on the netlist are given in the following table, sampled on the falling clock edge in the last cycle of reset and 2,000 cycles after its release, with the display model giving line strobes and every other port idle. The RTL run ``top_reset_from_x`` gives the same values.
 
@@ -782,4 +782,4 @@ The control outputs of the reset run on the netlist are given in the following t
      - 0
      - 0
 
-The current netlist was synthesized by ``make gates`` at revision 147ab0e, after the texel cache victim, the overload recovery and the read master's eye priority had changed the RTL. It holds 2,093,928 cells, 572,321 of them registers, in 364,199 um\ :sup:`2`, from 671 s of synthesis on two threads (418 s of processor time and 6.5 GB at the peak, as synthesis reports them). The previous netlist, of revision 54fbb8c, held 2,076,387 cells and passed both runs, and an earlier one of 1,529,069 cells, synthesized before the binner grew to its present size, passed them too.
+The current netlist was synthesized by ``make gates`` at revision 147ab0e, after the texel cache victim, the overload recovery and the read master's eye priority had changed the RTL. It holds 2,093,928 cells, 572,321 of them registers, in 364,199 um\ :sup:`2`, from 671 s of synthesis on two threads (418 s of processor time and 6.5 GB at the peak, as synthesis reports them). ``dv/report_gates.sh build/gates`` found the netlist, both results and every figure line, and passed. The previous netlist, of revision 54fbb8c, held 2,076,387 cells and passed both runs (the top-level one in 1,580 s), and an earlier one of 1,529,069 cells, synthesized before the binner grew to its present size, passed them too.
