@@ -73,13 +73,16 @@ module slv_pixel_buffer
 
   assign write_continues = track[write_track].valid
       && (track[write_track].frame == out_buffer_write_slot.frame)
-      && (track[write_track].row == out_buffer_write_slot.row);
+      && (track[write_track].row == out_buffer_write_slot.row)
+      && (track[write_track].frontier == out_buffer_write_slot.col);
 
-  // A restart keeps only the early rows of the new frame. Writes arrive in
-  // column order within a row, so the first and newest columns bound what has
-  // arrived. A row may start in mid-row, when its first pixels came after
-  // their slots or the producer resumed after a restart, and the columns
-  // before it still hold another row.
+  // A restart keeps only the early rows of the new frame. Each tracker holds
+  // the run of adjacent columns that the row's latest writes filled, from its
+  // first to its newest column. A write that does not extend the run starts
+  // a new one, because the columns it jumped over still hold an older row.
+  // Such a jump follows pixels that were dropped or never issued, and a row
+  // may also start in mid-row, when its first pixels came after their slots
+  // or the producer resumed after a restart.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track <= '0;

@@ -4,38 +4,47 @@
 
 module slv_stream_out_check
   import slv_pkg::*;
-(
-    input logic               clk,
-    input logic               rst_n,
-    input logic [        1:0] state,
-    input logic               issue_live,
-    input logic               issue_active,
-    input logic               flush,
-    input logic               line_zero,
-    input logic               restart,
-    input logic               restart_held,
-    input logic               frame_eye_running,
-    input logic               line_event,
-    input logic               frame_done,
-    input logic               issue_slot,
-    input logic               issue_filler,
-    input logic               issue_background,
-    input logic [COORD_W-1:0] issue_row,
-    input logic [COORD_W-1:0] issue_col,
-    input logic [COORD_W-1:0] issue_row_ahead,
-    input logic [COORD_W-1:0] last_col,
-    input logic               write_accept,
-    input logic [COORD_W-1:0] write_row,
-    input logic [COORD_W-1:0] write_col,
-    input logic [        1:0] queue_count,
-    input logic [        2:0] stale_count,
-    input logic               fetch_valid,
-    input logic [TDATA_W-1:0] axis_tdata,
-    input logic               axis_tvalid,
-    input logic               axis_tready,
-    input logic               axis_tuser,
-    input logic               axis_tlast,
-    input logic               out_event_underflow
+#(
+    parameter int unsigned MAX_WIDTH = 1920
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic      [        1:0] state,
+    input logic                    issue_live,
+    input logic                    issue_active,
+    input logic                    flush,
+    input logic                    line_zero,
+    input logic                    restart,
+    input logic                    restart_held,
+    input logic                    frame_eye_running,
+    input logic                    line_event,
+    input logic                    frame_done,
+    input logic                    issue_slot,
+    input logic                    issue_filler,
+    input logic                    issue_background,
+    input logic      [COORD_W-1:0] issue_row,
+    input logic      [COORD_W-1:0] issue_col,
+    input logic      [COORD_W-1:0] issue_row_ahead,
+    input logic      [COORD_W-1:0] last_col,
+    input logic                    write_accept,
+    input logic                    write_frame,
+    input logic      [COORD_W-1:0] write_row,
+    input logic      [COORD_W-1:0] write_col,
+    input logic                    buffer_clear,
+    input logic                    restart_frame,
+    input logic                    issue_pixel,
+    input slv_slot_t               issue_slot_position,
+    input logic      [        1:0] read_row_slot,
+    input logic      [COORD_W-1:0] read_col,
+    input logic      [        1:0] queue_count,
+    input logic      [        2:0] stale_count,
+    input logic                    fetch_valid,
+    input logic      [TDATA_W-1:0] axis_tdata,
+    input logic                    axis_tvalid,
+    input logic                    axis_tready,
+    input logic                    axis_tuser,
+    input logic                    axis_tlast,
+    input logic                    out_event_underflow
 );
 
   localparam logic [1:0] WAIT = 2'd0;
@@ -146,6 +155,92 @@ module slv_stream_out_check
   else $error("%m: row %0d written before the stream has a position", write_row);
 
   // ---------------------------------------------------------------------------
+  // Pixels read from the buffer belong to their slot
+  // ---------------------------------------------------------------------------
+  // Every buffer location records the row and frame of its last write since
+  // the row entered the buffer. The invalidation mirrors the row trackers: a
+  // clear drops every row, and a restart keeps only the early rows of the new
+  // frame, unless the same cycle writes the location.
+  typedef struct packed {
+    logic               valid;
+    logic               frame;
+    logic [COORD_W-1:0] row;
+  } written_t;
+
+  written_t written[PIXEL_BUFFER_ROWS][MAX_WIDTH];
+  slv_slot_t read_slot;
+  written_t read_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < PIXEL_BUFFER_ROWS; slot++) begin
+        for (int col = 0; col < MAX_WIDTH; col++) begin
+          written[slot][col].valid <= 1'b0;
+        end
+      end
+    end else if (buffer_clear) begin
+      for (int slot = 0; slot < PIXEL_BUFFER_ROWS; slot++) begin
+        for (int col = 0; col < MAX_WIDTH; col++) begin
+          written[slot][col].valid <= 1'b0;
+        end
+      end
+    end else begin
+      if (restart) begin
+        for (int slot = 0; slot < PIXEL_BUFFER_ROWS; slot++) begin
+          for (int col = 0; col < MAX_WIDTH; col++) begin
+            if ((written[slot][col].frame != restart_frame)
+                || (written[slot][col].row >= COORD_W'(PIXEL_BUFFER_ROWS))) begin
+              written[slot][col].valid <= 1'b0;
+            end
+          end
+        end
+      end
+      if (write_accept && (write_col < COORD_W'(MAX_WIDTH))) begin
+        written[write_row%PIXEL_BUFFER_ROWS][write_col] <= '{
+            valid: 1'b1,
+            frame: write_frame,
+            row: write_row
+        };
+      end
+    end
+  end
+
+  // A restart that keeps a beat reads pixel (1, 0) of the new frame
+  assign read_slot = restart_held ?
+      '{frame: restart_frame, row: '0, col: COORD_W'(1)}
+      : issue_slot_position;
+  assign read_entry = (read_row_slot < 2'(PIXEL_BUFFER_ROWS)) && (read_col < COORD_W'(MAX_WIDTH))
+      ? written[read_row_slot][read_col] : '0;
+
+  a_read_own_pixel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_pixel |-> read_entry.valid && (read_entry.frame == read_slot.frame)
+                      && (read_entry.row == read_slot.row) && (read_col == read_slot.col)
+                      && (read_row_slot == 2'(read_slot.row % PIXEL_BUFFER_ROWS)))
+  else
+    $error(
+        "%m: slot (%0d, %0d) of frame %0d sent from the buffer, location holds row %0d frame %0d valid %b",
+        $sampled(
+            read_slot.col
+        ),
+        $sampled(
+            read_slot.row
+        ),
+        $sampled(
+            read_slot.frame
+        ),
+        $sampled(
+            read_entry.row
+        ),
+        $sampled(
+            read_entry.frame
+        ),
+        $sampled(
+            read_entry.valid
+        )
+    );
+
+  // ---------------------------------------------------------------------------
   // AXI4-Stream
   // ---------------------------------------------------------------------------
   logic [TDATA_W+1:0] beat;
@@ -221,7 +316,9 @@ module slv_stream_out_check
 
 endmodule
 
-bind slv_stream_out slv_stream_out_check u_stream_out_check (
+bind slv_stream_out slv_stream_out_check #(
+    .MAX_WIDTH(MAX_WIDTH)
+) u_stream_out_check (
     .clk                (clk),
     .rst_n              (rst_n),
     .state              (state),
@@ -242,8 +339,15 @@ bind slv_stream_out slv_stream_out_check u_stream_out_check (
     .issue_row_ahead    (issue_row_ahead),
     .last_col           (last_col),
     .write_accept       (write_accept),
+    .write_frame        (blend_out_tag.frame),
     .write_row          (blend_out_tag.row),
     .write_col          (blend_out_tag.col),
+    .buffer_clear       (buffer_clear),
+    .restart_frame      (frame_eye_frame_parity),
+    .issue_pixel        (issue_pixel),
+    .issue_slot_position(out_raygen_slot),
+    .read_row_slot      (read_row_slot),
+    .read_col           (read_col),
     .queue_count        (queue_count),
     .stale_count        (stale_count),
     .fetch_valid        (fetch_valid),

@@ -278,6 +278,12 @@ module tb_slv_stream_out;
           if ((display_line == missing_col_row) && (display_col == missing_col)) begin
             fail($sformatf("held-back pixel (%0d, %0d) shown", display_col, display_line));
           end
+          if ((display_line / 2 == gap_pair) && (display_col >= 2 * gap_quad_from)
+              && (display_col < 2 * gap_quad_to)) begin
+            fail($sformatf(
+                 "slot (%0d, %0d) of a cell never produced shows a pixel", display_col, display_line
+                 ));
+          end
         end
       end
       last_transfer = longint'(cycle);
@@ -405,6 +411,9 @@ module tb_slv_stream_out;
   int          produce_quad = 0;
   int          produce_pixel = 0;
   int          skip_pair = -1;
+  int          gap_pair = -1;
+  int          gap_quad_from = -1;
+  int          gap_quad_to = -1;
   int          hold_row = -1;
   int          hold_col = -1;
   bit          hold_released = 1'b0;
@@ -434,6 +443,9 @@ module tb_slv_stream_out;
     if (produce_pixel == 4) begin
       produce_pixel = 0;
       produce_quad++;
+      if ((produce_pair == gap_pair) && (produce_quad == gap_quad_from)) begin
+        produce_quad = gap_quad_to;
+      end
       if (produce_quad == WIDTH / 2) begin
         produce_quad = 0;
         produce_pair++;
@@ -738,6 +750,21 @@ module tb_slv_stream_out;
     missing_row_to = -1;
     run_frame(1'b1);
     check_counts("frame after the missing rows", 0, 0);
+
+    // Columns in mid-row of one row pair never produced, while the producer
+    // runs ahead of the stream. Their buffer locations still hold the pixels
+    // of the rows three above, which must not be sent. The pixels before the
+    // gap may be given up as well, but never replaced by another row's.
+    gap_pair = 5;
+    gap_quad_from = WIDTH / 8;
+    gap_quad_to = 3 * WIDTH / 8;
+    run_frame(1'b1);
+    check_counts("columns missing in mid-row", 2 * (WIDTH / 2), 2 * (3 * WIDTH / 4));
+    gap_pair = -1;
+    gap_quad_from = -1;
+    gap_quad_to = -1;
+    run_frame(1'b1);
+    check_counts("frame after the missing columns", 0, 0);
 
     // A memory stall of two lines in mid-line, which the skip slot projects
     // ahead while the stream is behind
