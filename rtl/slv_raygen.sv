@@ -257,7 +257,9 @@ module slv_raygen
   // A record not yet begun whose every slot has passed issues nothing. The
   // skip slot is checked again at a row pair's first cell, because the walk
   // decided the pair up to RECORD_DEPTH cells earlier, and a pair skipped
-  // there drops all of its cells.
+  // there drops all of its cells. A record begins only once its flags are
+  // trusted, or a cell of a skipped pair would issue and leave a gap ahead
+  // of the stream.
   assign record_begin = quad_start && !pass_q && (quad_q == '0);
   assign head_first = record_first_q[record_rd_q];
   assign pair_skip = head_first ? record_skip_q[record_rd_q] : pair_skip_q;
@@ -265,7 +267,8 @@ module slv_raygen
                       record_checked_q[record_rd_q] && (record_late_q[record_rd_q] || pair_skip);
 
   assign issue      = head_valid && head.has_cell && !(quad_start && (abandon_q || stale)) &&
-                      !late_drop && (!quad_start || (credit_q >= QUAD_CREDITS));
+                      !late_drop && !(record_begin && !record_checked_q[record_rd_q]) &&
+                      (!quad_start || (credit_q >= QUAD_CREDITS));
   assign pass_end = issue && (position_q == 2'd3);
   assign record_end = pass_end && last_pass && (quad_q == QUAD_W'(QUADS_PER_CELL - 1));
 
