@@ -53,8 +53,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - With POSE_WINDOW 1 and LEAD_CYCLES 0, ``pose_ready`` stayed low before all eight boundaries of the produced frame, where the specification raises it in cycle b - 1. The window is placed at an offset after an earlier line start, found from the measured line length. The test's display gives lines of 348 and 349 core cycles (its slots come at 351/425 of the core clock), so when the line before the boundary is one cycle shorter than the measured length, the offset of 348 is never reached. A window of two cycles from the same line start (``top_limits_levels``) and a window of one cycle inside the boundary's own line (POSE_WINDOW 1, LEAD_CYCLES 600) were opened as specified. The specification now states that a window which begins in an earlier line than its boundary must be longer than the number of line starts between them, so this case lies outside the specified use. The test stays a known failure, because the placement was not made exact.
    * - A quad 2^25 m wide or wider is missing from cells of the right eye (``top_limits_wide``, a known failure)
      - A quad 2^126 m wide and 0.8 m high, 3 m from the viewer and turned 15 degrees about its vertical axis, shows the background instead of the quad in part of the right eye, from pixel (245, 123) onwards at seed 1 in the simulator (88.9% of pixels within 1 LSB against a target of 99.9%), and from pixel (252, 124) at seed 3, the registered seed, in the coverage run under Verilator. No lane sampled the quad in those pixels, which points to the cell listing rather than the intersection. The same scene passed at widths of 2^8 and 2^20 m (``+wide_exponent``) and failed at 2^25, 2^30, 2^40, 2^50, 2^75 and 2^100 m. The specification now limits a quad's width and height to 2^20 m, so the test's scene lies outside the specified range. It stays in the suite as a known failure, because the limit was set after the failure was found and the binner's listing of wider quads was not made conservative.
-   * - Slots of cells that were not issued carry stale pixels at two lanes (``top_mixed_random_lanes2``, a known failure)
-     - In ``make test-top_mixed_random_lanes2`` (LANES_PER_EYE 2, seed 6) both eyes fall behind from row 34, because cells of three and four layers run at half rate, and the engine skips work as the specification allows. In the right eye of frame 1, the first row pair of slice 3 issued only cells 2 and 6, yet the slots of cells 3 to 5 (columns 96 to 191 of rows 96 and 97) carried pixels instead of the background, up to 453 LSB from the model and close to the pixels of the rows above. Pixel (140, 96) carried 0x0e2be135 against 0x13bd9970. The same happened to columns 96 to 127 of rows 160 and 161, the first row pair of slice 5. No lane produced a sample for any of these pixels, so the values did not come from the pixel's own work. Earlier scenes of the same test at two lanes showed it at rows 96 and 97 of the right eye at seeds 6 and 11, and three and four lanes did not show it. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from a full run of the same seed.
    * - The invariants of the tag pipeline proof have no concurrent assertion
      - They close the induction and compare the design with the harness's own shadow of every line and queue entry, which no checker keeps, so the simulator does not check them. The properties they support are asserted in ``slv_fetch_tag_check`` (``doc/formal.rst``, section 6).
    * - Three stream order properties are checked by testbench code, not by concurrent assertions
