@@ -386,6 +386,10 @@ module tb_raygen #(
       end else begin
         want = expected.pop_front();
         last_pixel_of_slice_cycle[want.slice] = cycle;
+        if (skipping_row == int'(want.row - want.row % 2)) begin
+          $error("cell %0d of the skipped row pair at row %0d issued", want.column, skipping_row);
+          errors++;
+        end
         if (pixel_tag.row != want.row || pixel_tag.col != want.col ||
             pixel_tag.quad_pos != want.position || pixel_tag.first_pass != want.first_pass ||
             pixel_tag.last_pass != want.last_pass || pixel_tag.bank != want.slice[0] ||
@@ -574,6 +578,26 @@ module tb_raygen #(
       errors++;
     end
     drain_percent = 100;
+
+    // The same with a binner so slow that some cells of a slice's first row
+    // pair are listed only after the pair's first cell was dropped, so that
+    // they reach the issue stage in the cycle after they were written
+    list_period    = 1200;
+    drain_percent  = 50;
+    stream_period  = 1;
+    skip_lead_rows = 4;
+    stream_moving  = 1'b1;
+    run_frame(256, 128, 1'b0, 0, 0);
+    stream_moving = 1'b0;
+    $display("overtaken with a slow binner: %0d pixels, %0d cells dropped", pixels_seen,
+             cells_dropped);
+    if (cells_dropped == 0 || pixels_seen == 0) begin
+      $error("overtaken frame dropped %0d cells and kept %0d pixels", cells_dropped, pixels_seen);
+      errors++;
+    end
+    list_period   = 8;
+    drain_percent = 100;
+    stream_period = 2;
 
     // Abandon in mid-frame
     run_frame(256, 256, 1'b1, 0, 20_000);
