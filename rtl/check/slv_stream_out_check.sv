@@ -7,44 +7,44 @@ module slv_stream_out_check
 #(
     parameter int unsigned MAX_WIDTH = 1920
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic      [        1:0] state,
-    input logic                    issue_live,
-    input logic                    issue_active,
-    input logic                    flush,
-    input logic                    line_zero,
-    input logic                    restart,
-    input logic                    restart_held,
-    input logic                    frame_eye_running,
-    input logic                    line_event,
-    input logic                    frame_done,
-    input logic                    issue_slot,
-    input logic                    issue_filler,
-    input logic                    issue_background,
-    input logic      [COORD_W-1:0] issue_row,
-    input logic      [COORD_W-1:0] issue_col,
-    input logic      [COORD_W-1:0] issue_row_ahead,
-    input logic      [COORD_W-1:0] last_col,
-    input logic                    write_accept,
-    input logic                    write_frame,
-    input logic      [COORD_W-1:0] write_row,
-    input logic      [COORD_W-1:0] write_col,
-    input logic                    buffer_clear,
-    input logic                    restart_frame,
-    input logic                    issue_pixel,
-    input slv_slot_t               issue_slot_position,
-    input logic      [        1:0] read_row_slot,
-    input logic      [COORD_W-1:0] read_col,
-    input logic      [        1:0] queue_count,
-    input logic      [        2:0] stale_count,
-    input logic                    fetch_valid,
-    input logic      [TDATA_W-1:0] axis_tdata,
-    input logic                    axis_tvalid,
-    input logic                    axis_tready,
-    input logic                    axis_tuser,
-    input logic                    axis_tlast,
-    input logic                    out_event_underflow
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic      [           1:0] state,
+    input logic                       issue_live,
+    input logic                       issue_active,
+    input logic                       flush,
+    input logic                       line_zero,
+    input logic                       restart,
+    input logic                       restart_held,
+    input logic                       frame_eye_running,
+    input logic                       line_event,
+    input logic                       frame_done,
+    input logic                       issue_slot,
+    input logic                       issue_filler,
+    input logic                       issue_background,
+    input logic      [   COORD_W-1:0] issue_row,
+    input logic      [   COORD_W-1:0] issue_col,
+    input logic      [   COORD_W-1:0] issue_row_ahead,
+    input logic      [   COORD_W-1:0] last_col,
+    input logic                       write_accept,
+    input logic                       write_frame,
+    input logic      [   COORD_W-1:0] write_row,
+    input logic      [   COORD_W-1:0] write_col,
+    input logic                       buffer_clear,
+    input logic                       restart_frame,
+    input logic                       issue_pixel,
+    input slv_slot_t                  issue_slot_position,
+    input logic      [ROW_SLOT_W-1:0] read_row_slot,
+    input logic      [   COORD_W-1:0] read_col,
+    input logic      [           1:0] queue_count,
+    input logic      [           2:0] stale_count,
+    input logic                       fetch_valid,
+    input logic      [   TDATA_W-1:0] axis_tdata,
+    input logic                       axis_tvalid,
+    input logic                       axis_tready,
+    input logic                       axis_tuser,
+    input logic                       axis_tlast,
+    input logic                       out_event_underflow
 );
 
   localparam logic [1:0] WAIT = 2'd0;
@@ -167,6 +167,8 @@ module slv_stream_out_check
     logic [COORD_W-1:0] row;
   } written_t;
 
+  localparam int unsigned COL_INDEX_W = $clog2(MAX_WIDTH);
+
   written_t written[PIXEL_BUFFER_ROWS][MAX_WIDTH];
   slv_slot_t read_slot;
   written_t read_entry;
@@ -196,7 +198,7 @@ module slv_stream_out_check
         end
       end
       if (write_accept && (write_col < COORD_W'(MAX_WIDTH))) begin
-        written[write_row%PIXEL_BUFFER_ROWS][write_col] <= '{
+        written[ROW_SLOT_W'(write_row%COORD_W'(PIXEL_BUFFER_ROWS))][COL_INDEX_W'(write_col)] <= '{
             valid: 1'b1,
             frame: write_frame,
             row: write_row
@@ -209,14 +211,14 @@ module slv_stream_out_check
   assign read_slot = restart_held ?
       '{frame: restart_frame, row: '0, col: COORD_W'(1)}
       : issue_slot_position;
-  assign read_entry = (read_row_slot < 2'(PIXEL_BUFFER_ROWS)) && (read_col < COORD_W'(MAX_WIDTH))
-      ? written[read_row_slot][read_col] : '0;
+  assign read_entry = (read_row_slot < ROW_SLOT_W'(PIXEL_BUFFER_ROWS)) && (read_col < COORD_W'(MAX_WIDTH))
+      ? written[read_row_slot][COL_INDEX_W'(read_col)] : '0;
 
   a_read_own_pixel :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_pixel |-> read_entry.valid && (read_entry.frame == read_slot.frame)
                       && (read_entry.row == read_slot.row) && (read_col == read_slot.col)
-                      && (read_row_slot == 2'(read_slot.row % PIXEL_BUFFER_ROWS)))
+                      && (read_row_slot == ROW_SLOT_W'(read_slot.row % PIXEL_BUFFER_ROWS)))
   else
     $error(
         "%m: slot (%0d, %0d) of frame %0d sent from the buffer, location holds row %0d frame %0d valid %b",
