@@ -442,25 +442,25 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 419
    * - ``slv_grid_fetch``
-     - 140,273
+     - 116,213
      - 0
-     - 19,086
-     - 728
-     - 64
-     - 1,242
-     - 21
+     - 17,155
+     - 739
+     - 67
+     - 1,264
+     - 20
      - 0
-     - 543
+     - 531
    * - ``slv_texel_fetch``
-     - 277,770
+     - 216,614
      - 70
-     - 55,630
-     - 135
-     - 25
-     - 956
-     - 15
+     - 50,604
+     - 660
+     - 18
+     - 1,229
+     - 19
      - 0
-     - 1,179
+     - 483
    * - ``slv_axi_read``
      - 2,638
      - 0
@@ -502,15 +502,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 198
    * - ``slv_lane``
-     - 216,761
+     - 207,385
      - 0
-     - 31,217
-     - 62
-     - 25
-     - 962
-     - 8
+     - 30,316
+     - 213
+     - 34
+     - 988
+     - 14
      - 0
-     - 658
+     - 416
    * - ``slv_filter``
      - 31,285
      - 0
@@ -552,7 +552,13 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 3,620
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane and the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. Of these, only the texel fetch changed since its layout (its victim choice), so its figures are those of the previous victim rule. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The stream output and ray generator were laid out once more from the RTL of revision fd18c14, after the pixel buffer's run rule and the issue stage's wait for trusted record flags, by ``make pnr-slv_stream_out`` and ``make pnr-slv_raygen``, whose proofs found both routed netlists equivalent to the RTL. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the filter (200 ps), and the least hold margin that of the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, and the texel fetch, lane and grid fetch, laid out again at revision 147ab0e, the texel fetch with its new victim choice, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The stream output and ray generator were laid out once more from the RTL of revision fd18c14, after the pixel buffer's run rule and the issue stage's wait for trusted record flags, by ``make pnr-slv_stream_out`` and ``make pnr-slv_raygen``, whose proofs found both routed netlists equivalent to the RTL. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+
+The earlier layout of the texel fetch, with the previous victim rule and its ports timed from the ideal edge, had 277,770 cells, 55,630 um2 and 135 ps of setup slack at the slow corner, in 1,179 s. Timed from a register's clock pin, its inputs no longer need hold buffers worth the tree latency, and hold repair inserted 1,510 buffers in all (945 after the clock tree and 565 after global routing). The core is at 32% utilization after routing, from 30% at floorplan.
+
+The lane's earlier layout, with ports timed from the ideal edge, had 216,761 cells and 62 ps of setup slack at the slow corner. Its hold repair inserted 53,181 buffers (32,628 after the clock tree and 20,553 after global routing), and the paths of these endpoints were not broken down. The core is at 31% utilization after routing, from 25% at floorplan.
+
+The grid fetch's earlier layout, with ports timed from the ideal edge, had 140,273 cells and 19,086 um2. Its hold repair now inserted one buffer, and the core is at 48% utilization after routing, from 45% at floorplan.
 
 The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module.
 
@@ -619,6 +625,9 @@ After the clock tree, hold repair found 66,385 endpoints short of its 20 ps marg
    * - ``EQUIV_CORES``
      - 2
      - Threads of the proof (``make equiv-<unit>`` takes ``PNR_CORES``)
+   * - ``EQUIV_MEMORY``
+     - empty (6 for a unit proved in parts)
+     - Memory of each proof in GB, beyond which it ends without an answer
 
 The crossing (``slv_cfg_cdc``), which has both clocks, is proved with the check for pulses on clocks and crossings turned off, so its crossings are covered by the formal proofs and tests of the crossing, not by this proof. Where the reference holds an x (the ray generator's RTL does), the synthesis proof lets it take any value, because synthesis is free to choose it. A planted fault (an AND gate of the routed frame control changed to an OR gate) was found by the layout proof.
 
@@ -660,7 +669,7 @@ The cell record flags of the ray generator's walk (``read_has_cell_q``, ``read_e
 8.3 Results
 -----------
 
-The synthesis proof was run from the RTL at the default parameters for the units in the following table (``make equiv-rtl-<unit>``, budget 900 s and 1,200 s for the lane, two threads, on a machine shared with other jobs). The slice setup, stream output and crossing were proved in the routed chain further below, and the binner was not proved. The RTL is that of revision 7fadb83, and for the ray generator that of revision e807efd, which adds the reset of section 8.2. The time is that of the proof, without synthesis. The netlists of the blend, filter and lane were compared with the ones given to their layouts and are the same file.
+The synthesis proof was run from the RTL at the default parameters for the units in the following table (``make equiv-rtl-<unit>``, budget 900 s and 1,200 s for the lane, two threads, on a machine shared with other jobs). The slice setup, stream output and crossing were proved in the routed chain further below, and the binner is proved in parts (section 8.4). The RTL is that of revision 7fadb83, and for the ray generator that of revision e807efd, which adds the reset of section 8.2. The time is that of the proof, without synthesis. The netlists of the blend, filter and lane were compared with the ones given to their layouts and are the same file.
 
 .. list-table::
    :header-rows: 1
@@ -850,7 +859,7 @@ The texel fetch at 64 KiB was first run with a budget of 900 s and gave no answe
      - Equivalent
      - 5
 
-The routed chain of section 8.1 was run again for the units in the following table (``make equiv-<unit>``, two threads). The lane, filter, blend, slice setup, stream output and crossing were proved on the layouts of section 7. The ray generator was laid out again at revision e807efd, and the grid fetch, frame control, AXI read and register file at revision 7fadb83 (``make pnr-<unit>`` with ``PNR_CORES=2``, layout times of 594 s, 1,971 s, 177 s, 144 s and 367 s). The time is that of both proofs.
+The routed chain of section 8.1 was run again for the units in the following table (``make equiv-<unit>``, two threads). The filter, blend, slice setup, stream output and crossing were proved on the layouts of section 7, and the lane on its layout before revision 147ab0e. The ray generator was laid out again at revision e807efd, and the grid fetch, frame control, AXI read and register file at revision 7fadb83 (``make pnr-<unit>`` with ``PNR_CORES=2``, layout times of 594 s, 1,971 s, 177 s, 144 s and 367 s). The time is that of both proofs.
 
 .. list-table::
    :header-rows: 1
@@ -952,4 +961,165 @@ At revision e35d05c the AXI read, stream output, ray generator and slice setup, 
      - Equivalent
      - 11
 
-Every unit but the texel fetch and the binner is thereby proved from its RTL to its routed netlist at the revisions named. The texel fetch's netlist of synthesis is proved equal to its RTL, but its layout was not run again, so it is not shown that its routed netlist is the one proved. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``). Its synthesis proof was stopped after about 150 s, when it held 6.6 GB and the shared machine had little memory left, so the time in the table is that of the layout proof alone.
+At revision 147ab0e the texel fetch, grid fetch and lane were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. These proofs are of the layouts in section 7 and take the place of the earlier ones above. The time is that of both proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis proof
+     - Layout proof
+     - Time (s)
+   * - ``slv_texel_fetch``
+     - Equivalent
+     - Equivalent
+     - 86
+   * - ``slv_grid_fetch``
+     - Equivalent
+     - Equivalent
+     - 68
+   * - ``slv_lane``
+     - Equivalent
+     - Equivalent
+     - 171
+
+The lane's synthesis proof gave no answer in its first run under ``make pnr-slv_lane``, at the default budget of 1,800 s, while the shared machine had about 2 GB of memory free and a load of about 25 on its eight cores. The proof dropped its search guided by the stages of synthesis part way and ran unguided until the budget ran out, with 1,650 s of processor time. Whether time or memory ended the guided search was not recorded. The routed netlist was proved equal to the netlist of synthesis in that run. A second run, with a budget of 3,600 s, was stopped after three minutes at 4.9 GB, because the machine was short of memory. The chain was then run again on the same layout (``make equiv-slv_lane PNR_CORES=2 EQUIV_BUDGET=3000``), where the guided search completed and the synthesis proof took 159 s with a peak of 5.9 GB.
+
+Every unit but the binner is thereby proved from its RTL to its routed netlist at the revisions named. The binner's RTL is proved equal to the netlists of its parts (section 8.4), but not to the flat netlist that was laid out. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``).
+
+8.4 The Binner in Parts
+-----------------------
+
+The binner synthesizes to 512,858 cells, and its synthesis proof as one design held 6.6 GB after about 150 s and was still growing. It is therefore proved in parts by ``make equiv-rtl-slv_binner``. The top of the binner is proved with its five large modules kept as boxes in the RTL and in the netlist, and each box is then proved alone at the parameters of its instance. The pre-processing and the cylinder test are cut again at their floating-point units (71 and 89 instances), which have no parameters and are proved once each. The cuts are listed in ``syn/syn.mk`` (``EQUIV_CUT_<module>``), the parts with their figures in ``build/equiv/slv_binner_parts.txt``, and the netlists of the parts joined into one design in ``build/equiv/slv_binner_parts.v``. The target reads the boxes of every proof from its reference and runs a proof for each, so no box is left unproved, and a part that is not equivalent or gives no answer fails the target. The parts run one at a time, each with the memory budget of 6 GB and the wall-time budget of 1,800 s.
+
+The floating-point units have no reset, so their proof claims that every power-up of the netlist acts as some power-up of the RTL, with no reset cycles. One gate of the multiply-add's netlist was changed from AND to OR, and that proof reported the difference.
+
+The parts are listed in the following table, from the RTL of revision 147ab0e, in which the binner's sources are those of revision 54fbb8c. They were run on two threads on a machine shared with other jobs. The time and memory are those of the proof, without synthesis, whose runs took 2 to 12 s and at most 621 MB each. The whole target took 219 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Parameters
+     - Kept as boxes
+     - Cells
+     - Result
+     - Time (s)
+     - Memory (MB)
+   * - ``slv_binner``
+     - defaults
+     - the five modules below it
+     - 7,513
+     - Equivalent
+     - 13
+     - 719
+   * - ``slv_binner_extent``
+     - MAX_LAYERS 16
+     - none
+     - 25,351
+     - Equivalent
+     - 25
+     - 772
+   * - ``slv_binner_prep``
+     - SLOT_W 4
+     - floating-point units
+     - 43,371
+     - Equivalent
+     - 21
+     - 1,123
+   * - ``slv_binner_cylinder``
+     - none
+     - floating-point units
+     - 59,192
+     - Equivalent
+     - 50
+     - 1,727
+   * - ``slv_binner_test``
+     - none
+     - none
+     - 21,612
+     - Equivalent
+     - 20
+     - 616
+   * - ``slv_binner_pack``
+     - LANES_PER_EYE 4
+     - none
+     - 1,505
+     - Equivalent
+     - 3
+     - 566
+   * - ``slv_fp_fma``
+     - none
+     - none
+     - 4,202
+     - Equivalent
+     - 6
+     - 253
+   * - ``slv_fp_mul``
+     - none
+     - none
+     - 1,912
+     - Equivalent
+     - 4
+     - 234
+   * - ``slv_fp_add``
+     - none
+     - none
+     - 1,122
+     - Equivalent
+     - 2
+     - 191
+   * - ``slv_fp_recip``
+     - none
+     - none
+     - 3,669
+     - Equivalent
+     - 4
+     - 285
+   * - ``slv_fp_sqrt``
+     - none
+     - none
+     - 3,161
+     - Equivalent
+     - 6
+     - 314
+   * - ``slv_fp_atan2``
+     - none
+     - none
+     - 11,509
+     - Equivalent
+     - 9
+     - 431
+
+The parts were also run at the parameters of the other builds and for the right eye (``make equiv-rtl-slv_binner EQUIV_PARAMS=...``), as listed in the following table. Each run proved the same twelve parts, with the extent, pre-processing and packing at the parameters that their instances take from the binner's, and every part was equivalent. The memory is the peak of the largest proof of the run, which was the cylinder test's in every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameters
+     - Parts at other parameters than the default run
+     - Top cells
+     - Largest proof (MB)
+     - Time of the target (s)
+   * - EYE 1
+     - the top
+     - 7,507
+     - 1,588
+     - 212
+   * - LANES_PER_EYE 3
+     - the top and packing (LANES_PER_EYE 3)
+     - 7,513
+     - 1,813
+     - 208
+   * - MAX_LAYERS 4
+     - the top, extent (MAX_LAYERS 4) and pre-processing (SLOT_W 2)
+     - 13,404
+     - 1,683
+     - 295
+   * - MAX_LAYERS 4, LANES_PER_EYE 2
+     - the top, extent, pre-processing and packing (LANES_PER_EYE 2)
+     - 13,404
+     - 1,750
+     - 194
+
+The parts prove netlists synthesized for the cut. Layout is given the binner synthesized whole, which has 512,858 cells against about 674,000 in the parts with each floating-point unit counted at every instance, most likely because synthesis of the whole unit carries constant operands and unread results across the borders of its modules. The flat netlist was synthesized again at revision 147ab0e with the synthesis step of ``make layout-slv_binner`` (181 s, 3.2 GB) and has the cell count of the laid-out netlist. Its proof from the joined netlists of the parts was not run for the whole binner. For the pre-processing alone, the equivalence check of its flat netlist (191,546 cells) against its cut netlist joined with the netlists of its floating-point units (about 243,500 cells) gave no answer within 600 s and a peak of 2.3 GB, under the claim of the synthesis proof and guided by the stages of the flat synthesis. Without that guide it ran out of a 3 GB budget after 454 s. The flat netlist is about 52,000 cells smaller and has 2,850 fewer registers, so much of it was likely simplified across the borders of the floating-point units, and the check found too little shared structure to decide. This was not examined further. ``make pnr-slv_binner`` therefore still runs its synthesis proof on the flat netlist, which was stopped at 6.6 GB, and the chain from the binner's RTL to its routed netlist remains open.
