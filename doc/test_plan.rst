@@ -706,7 +706,7 @@ User processor time of ``top_quad_world`` fell from 130 s to 104 s, while that o
      - 135
    * - top_mixed_random_lanes2
      - not yet written
-     - 30 (known failure, stopped at its limit)
+     - 60
    * - top_mixed_random_lanes3
      - not yet written
      - 88
