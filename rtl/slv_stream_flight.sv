@@ -34,7 +34,15 @@ module slv_stream_flight
   // generator to the last pixel of its top row at the texel fetch head. Pixels
   // leave the head in issue order, so a later row pair at the head ends a
   // sample whose last pixel was dropped as late, with the flight so far.
+  //
+  // A row pair issued while the eye was in time and finished while it is
+  // behind was caught by whatever put the eye behind, such as a memory stall.
+  // Its flight lasts as long as that event and says nothing of the backlog
+  // once it is over, so the flight in use is kept. Projecting it would skip
+  // row pairs begun early, whose flights then report the early start and keep
+  // the eye skipping long after the stall.
   logic                         sample_valid_q;
+  logic                         sample_behind_q;
   logic                         sample_frame_q;
   logic        [   COORD_W-1:0] sample_row_q;
   logic        [   COORD_W-1:0] start_row_q;
@@ -45,6 +53,8 @@ module slv_stream_flight
   logic                         sample_end;
   logic                         sample_passed;
   logic                         sample_lost;
+  logic                         sample_kept;
+  logic                         behind_q;
 
   assign sample_start = !sample_valid_q && raygen_flight_valid && raygen_flight_tag.first_pass
       && (raygen_flight_tag.col == '0) && !raygen_flight_tag.row[0]
@@ -61,13 +71,18 @@ module slv_stream_flight
 
   assign sample_lost = sample_valid_q && fetch_flight_pop && (fetch_flight_tag.frame != sample_frame_q);
 
+  assign sample_kept = (sample_end || sample_passed) && !stream_flight_cancel
+      && (sample_behind_q || !behind_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sample_valid_q <= 1'b0;
+      sample_valid_q  <= 1'b0;
+      sample_behind_q <= 1'b0;
     end else if (stream_flight_cancel || sample_end || sample_passed || sample_lost) begin
       sample_valid_q <= 1'b0;
     end else if (sample_start) begin
-      sample_valid_q <= 1'b1;
+      sample_valid_q  <= 1'b1;
+      sample_behind_q <= behind_q;
     end
   end
 
@@ -85,7 +100,7 @@ module slv_stream_flight
     if (!rst_n) begin
       flight_rows_q <= '0;
       flight_cols_q <= '0;
-    end else if ((sample_end || sample_passed) && !stream_flight_cancel) begin
+    end else if (sample_kept) begin
       flight_rows_q <= DISTANCE_W'(stream_flight_slot.row) - DISTANCE_W'(start_row_q);
       flight_cols_q <= DISTANCE_W'(stream_flight_slot.col) - DISTANCE_W'(start_col_q);
     end
@@ -102,7 +117,6 @@ module slv_stream_flight
   slv_slot_t                    sum_q;
   slv_slot_t                    slot_q;
   slv_slot_t                    skip_slot_q;
-  logic                         behind_q;
   logic signed [DISTANCE_W-1:0] width;
   logic signed [DISTANCE_W-1:0] sum_col;
   logic signed [DISTANCE_W-1:0] sum_row;

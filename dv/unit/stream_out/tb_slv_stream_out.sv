@@ -414,6 +414,7 @@ module tb_slv_stream_out;
   bit          catch_released = 1'b0;
   int          stall_row = -1;
   int          stall_col = -1;
+  int          stall_next_row = -1;
   int unsigned stall_cycles = 0;
 
 
@@ -485,8 +486,9 @@ module tb_slv_stream_out;
               && !catch_released);
       if (producing && (int'(producer_tag().row) == stall_row)
           && (int'(producer_tag().col) == stall_col)) begin
-        stall_until = cycle + stall_cycles;
-        stall_row   = -1;
+        stall_until    = cycle + stall_cycles;
+        stall_row      = stall_next_row;
+        stall_next_row = -1;
       end
       fetch_out_head_valid <= producing && !held && (cycle >= stall_until);
       fetch_out_head_tag   <= producer_tag();
@@ -739,14 +741,17 @@ module tb_slv_stream_out;
     run_frame(1'b1);
     check_counts("frame after the missing rows", 0, 0);
 
-    // A memory stall of two lines in mid-line, which the skip slot projects
-    // ahead while the stream is behind
+    // Two memory stalls of two lines in mid-line, in consecutive row pairs.
+    // The flight of the first row pair began in time and is not projected.
+    // The second row pair leaves while the stream is still behind, so its
+    // flight moves the skip slot ahead.
     stall_row = HEIGHT / 2;
+    stall_next_row = HEIGHT / 2 + 2;
     stall_col = WIDTH / 2;
     stall_cycles = 2 * LINE_CYCLES;
     projected_cycles = 0;
     run_frame(1'b1);
-    check_counts("stall in mid-line", 1, 3 * WIDTH);
+    check_counts("two stalls in mid-line", 1, 8 * WIDTH);
     $display("tb_slv_stream_out: skip slot ahead in %0d cycles", projected_cycles);
     if (projected_cycles == 0) begin
       fail("skip slot never ahead of the stream behind a stall");
