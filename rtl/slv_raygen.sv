@@ -186,7 +186,6 @@ module slv_raygen
   slv_slot_t                    skip_slot_q;
   logic      [RECORD_DEPTH-1:0] record_late_q;
   logic      [RECORD_DEPTH-1:0] record_skip_q;
-  logic      [RECORD_DEPTH-1:0] record_first_q;
   logic      [RECORD_DEPTH-1:0] record_checked_q;
 
   function automatic logic slot_after(input slv_slot_t slot, input logic parity,
@@ -217,12 +216,10 @@ module slv_raygen
       if (!rst_n) begin
         record_late_q[entry]    <= 1'b0;
         record_skip_q[entry]    <= 1'b0;
-        record_first_q[entry]   <= 1'b0;
         record_checked_q[entry] <= 1'b0;
       end else begin
         record_late_q[entry]    <= slot_after(slot_q, record_q[entry].parity, last_row, last_col);
         record_skip_q[entry]    <= slot_after(skip_slot_q, record_q[entry].parity, first_row, '0);
-        record_first_q[entry]   <= record_q[entry].column == '0;
         record_checked_q[entry] <= !(record_push && (record_wr_q == RECORD_PTR_W'(entry)));
       end
     end
@@ -259,7 +256,7 @@ module slv_raygen
   // decided the pair up to RECORD_DEPTH cells earlier, and a pair skipped
   // there drops all of its cells.
   assign record_begin = quad_start && !pass_q && (quad_q == '0);
-  assign head_first = record_first_q[record_rd_q];
+  assign head_first = head.column == '0;
   assign pair_skip = head_first ? record_skip_q[record_rd_q] : pair_skip_q;
   assign late_drop  = head_valid && head.has_cell && !stale && !abandon_q && record_begin &&
                       record_checked_q[record_rd_q] && (record_late_q[record_rd_q] || pair_skip);
