@@ -179,6 +179,8 @@ The stream therefore measures the flight of one row pair at a time (``slv_stream
 
 The projection applies only while the eye is behind. An eye that is ahead holds pixels at the latency FIFO head until their row is within three rows of the stream, so its flights are long although no pixel is late, and projecting them would skip pairs that are on time. A pair is always skipped whole, and a cell is dropped only once its slots have passed, because the pixel buffer tracks each row by its first and newest column and a hole ahead of the stream would show stale pixels as present.
 
+A row pair issued while the eye is in time and finished while it is behind does not replace the flight in use. Such a pair was caught by whatever put the eye behind, typically a memory stall, and its flight lasts as long as the stall. Projected after the stall, that flight skipped the row pairs near the stream and let the ray generator begin the next kept pair rows before its slot. The pair then waited at the latency FIFO head for its rows to come within reach of the stream, so its own flight came out nearly as long as the projection, and the eye kept skipping. In ``make test-top_recovery_stall_data`` the left eye was in time again only from row 172. Keeping the flight measured in time limits the skip after a stall to the eye's lead before it, at most 5 W + 768 slots, and the next row pair issued while behind measures the backlog that is left.
+
 10. Budgets
 ===========
 

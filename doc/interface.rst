@@ -670,7 +670,11 @@ Each eye's stream is locked to the display's pixel slots. The display pipe raise
 
 The stream raises TVALID as soon as the current slot's pixel has been produced. A cycle with TREADY high and TVALID low is an underflow cycle. The stream then offers the background colour for that slot from the next cycle, and for each following slot whose pixel is not yet there it offers the background at once, until a slot's pixel is present when the slot is reached. A pixel that arrives after its slot was filled is discarded. Every slot therefore receives exactly one pixel in raster order, and an underflow never shifts later pixels. Each slot filled with the background while a frame is in production counts once in that eye's underflow counter and raises its UNDERFLOW event. The stream's position returns to slot (0, 0) at every line 0.
 
-An eye that falls behind gives up work that would arrive late, so that the work it keeps can arrive in time. The eye counts as behind from a slot filled with the background while a frame is in production until the end of the next row in which no slot is, and never into a new frame. The ray generator judges each row pair against the skip slot twice, when it reads the pair's cell lists and again when the pair's first cell would issue. While the eye is behind, the skip slot is the stream's next slot advanced by the flight of the last sampled row pair, less W - 1 slots, but never before the next slot. Otherwise it is the next slot. A flight is the number of slots that the stream decided between the issue of a row pair's first pixel and the release of the last pixel of its top row, or of the first pixel of a later row pair if that pixel was dropped. One row pair is sampled at a time, and a new frame cancels the sample in progress. A row pair whose first slot comes before the skip slot is skipped whole. Independently, a cell of a row pair whose 64 slots have all passed when its first pixel would issue is not issued. Skipped and dropped work never leaves a gap ahead of the stream within a row, its slots receive the background and count as underflow as above, and every other rule of this section holds unchanged.
+An eye that falls behind gives up work that would arrive late, so that the work it keeps can arrive in time. The eye counts as behind from a slot filled with the background while a frame is in production until the end of the next row in which no slot is, and never into a new frame. The ray generator judges each row pair against the skip slot twice, when it reads the pair's cell lists and again when the pair's first cell would issue. While the eye is behind, the skip slot is the stream's next slot advanced by the flight in use, less W - 1 slots, but never before the next slot. Otherwise it is the next slot. A row pair whose first slot comes before the skip slot is skipped whole. Independently, a cell of a row pair whose 64 slots have all passed when its first pixel would issue is not issued. Skipped and dropped work never leaves a gap ahead of the stream within a row, its slots receive the background and count as underflow as above, and every other rule of this section holds unchanged.
+
+A flight is the number of slots that the stream decided between the issue of a row pair's first pixel and the release of the last pixel of its top row, or of the first pixel of a later row pair if that pixel was dropped. One row pair is sampled at a time, the next one issued after a sample ends is sampled next, and a new frame cancels the sample in progress. A finished sample's flight becomes the flight in use, except when the eye was in time at the issue of the row pair's first pixel and is behind when the sample ends. Such a sample spans whatever put the eye behind, such as a memory stall, and its flight would go on skipping row pairs after the stall has ended. The flight in use is zero after reset and carries over from frame to frame.
+
+After a stall that begins while the eye is in time, the flight in use is therefore one measured in time until a row pair issued while the eye is behind has been sampled. A row pair whose top row ends in time was issued at most 5 W + 768 slots before its first slot, because the stream releases pixels at most three rows ahead of its next slot, and the skid buffer and latency FIFO hold 768 pixels. On that flight, a row pair is skipped only if its first slot comes less than 5 W + 768 slots after the next slot. Once a row without a background slot has ended, the eye is in time and only row pairs whose first slot has passed are skipped.
 
 A line 0 that comes while the stream is still behind in the previous frame restarts it at slot (0, 0). A beat already offered stays on the port, as AXI4-Stream requires, and goes to slot (0, 0). Otherwise slot (0, 0) receives the background at once. While a frame is in production, slot (0, 0) counts as an underflow, and the background given to it begins a run in the same way as an underflow cycle, so each following slot whose pixel is not yet there receives the background at once.
 
