@@ -472,15 +472,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 46
    * - ``slv_stream_out``
-     - 9,145
+     - 9,213
      - 45
-     - 13,893
-     - 238
-     - 65
-     - 839
+     - 13,926
+     - 252
+     - 66
+     - 815
      - 20
      - 0
-     - 242
+     - 150
    * - ``slv_setup``
      - 26,507
      - 12
@@ -492,15 +492,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 286
    * - ``slv_raygen``
-     - 32,283
+     - 31,998
      - 0
-     - 4,654
-     - 300
-     - 59
-     - 944
-     - 18
+     - 4,637
+     - 318
+     - 56
+     - 936
+     - 17
      - 0
-     - 265
+     - 137
    * - ``slv_lane``
      - 216,761
      - 0
@@ -553,6 +553,8 @@ The routed units are listed in the following table, as measured by ``make layout
      - 3,620
 
 Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane and the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. Of these, only the texel fetch changed since its layout (its victim choice), so its figures are those of the previous victim rule. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+
+The ray generator and the stream output were laid out again at revision 8578a92, after the change of the row pair flight rule and of the ray generator's first-cell flag (``make pnr-slv_raygen PNR_CORES=2`` and ``make pnr-slv_stream_out PNR_CORES=2``), and the table holds those figures. The proofs of both routed netlists against their RTL passed, in 27 s and 7 s. The first proof of the stream output was stopped after 17 minutes without an answer, and the same proof run again passed. In synthesis the ray generator's wire slack is -129 ps, against -133 ps before the change. The stream output's is -295 ps, against -71 ps, on a path from ``disp_line_index`` through the line decode to the enable of the flight's sample registers, although the change adds only the flag that records whether the eye was behind. Its routed setup slack rose from 238 ps to 252 ps.
 
 The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module.
 
