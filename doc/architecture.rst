@@ -179,6 +179,8 @@ The stream therefore measures the flight of one row pair at a time (``slv_stream
 
 The projection applies only while the eye is behind. An eye that is ahead holds pixels at the latency FIFO head until their row is within three rows of the stream, so its flights are long although no pixel is late, and projecting them would skip pairs that are on time. A pair is always skipped whole, and a cell is dropped only once its slots have passed, so that no hole opens ahead of the stream. The issue stage therefore begins a record only in the cycle after its late and skip flags were formed. The pixel buffer tracks each row as the run of adjacent columns written last, and a write that jumps past some columns starts a new run. A hole ahead of the stream then costs the background in its own slots and in the unread slots of the run before it, and the buffer never shows the older row that its locations still hold.
 
+A row pair issued while the eye is in time and finished while it is behind does not replace the flight in use. Such a pair was caught by whatever put the eye behind, typically a memory stall, and its flight lasts as long as the stall. Projected after the stall, that flight skipped the row pairs near the stream and let the ray generator begin the next kept pair rows before its slot. The pair then waited at the latency FIFO head for its rows to come within reach of the stream, so its own flight came out nearly as long as the projection, and the eye kept skipping. In ``make test-top_recovery_stall_data`` the left eye was in time again only from row 172. Keeping the flight measured in time limits the skip after a stall to the eye's lead before it, at most 5 W + 768 slots, and the next row pair issued while behind measures the backlog that is left.
+
 10. Budgets
 ===========
 

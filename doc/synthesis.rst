@@ -560,6 +560,8 @@ The lane's earlier layout, with ports timed from the ideal edge, had 216,761 cel
 
 The grid fetch's earlier layout, with ports timed from the ideal edge, had 140,273 cells and 19,086 um2. Its hold repair now inserted one buffer, and the core is at 48% utilization after routing, from 45% at floorplan.
 
+The ray generator and the stream output were laid out again at revision 8578a92, after the change of the row pair flight rule and of the ray generator's first-cell flag (``make pnr-slv_raygen PNR_CORES=2`` and ``make pnr-slv_stream_out PNR_CORES=2``), and the table holds those figures. The proofs of both routed netlists against their RTL passed, in 27 s and 7 s. The first proof of the stream output was stopped after 17 minutes without an answer, and the same proof run again passed. In synthesis the ray generator's wire slack is -129 ps, against -133 ps before the change. The stream output's is -295 ps, against -71 ps, on a path from ``disp_line_index`` through the line decode to the enable of the flight's sample registers, although the change adds only the flag that records whether the eye was behind. Its routed setup slack rose from 238 ps to 252 ps.
+
 The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module.
 
 .. list-table::
