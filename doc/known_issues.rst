@@ -39,8 +39,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built.
    * - Routed netlists of the texel fetch and the binner not proved from the RTL
      - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit but the binner, at the default parameters and at those of the other builds (``doc/synthesis.rst``, section 8.3). The texel fetch was not laid out again, so it is not shown that its routed netlist is the one proved. The routed binner equals its netlist of synthesis, but the synthesis proof of its 512,858 cells was stopped after about 150 s, at 6.6 GB and still growing, because the shared machine had no memory to spare.
-   * - Six units were laid out with port delays from the ideal edge (``make pnr``)
-     - The unit constraints now count port delays in layout from the clock at one of the unit's registers (``doc/synthesis.rst``, section 4). The binner, transform table, AXI read, stream output, slice setup, ray generator, register file and filter were laid out since. The figures of the frame control, crossing, grid fetch, texel fetch, lane and blend come from the earlier model, which is stricter on input hold and looser on output setup by their tree latency. Of these, only the texel fetch has changed since its layout (its victim choice), so its routed netlist is of the previous RTL.
+   * - Five units were laid out with port delays from the ideal edge (``make pnr``)
+     - The unit constraints now count port delays in layout from the clock at one of the unit's registers (``doc/synthesis.rst``, section 4). The binner, transform table, AXI read, stream output, slice setup, ray generator, register file, crossing and filter were laid out since. The figures of the frame control, grid fetch, texel fetch, lane and blend come from the earlier model, which is stricter on input hold and looser on output setup by their tree latency. Of these, only the texel fetch has changed since its layout (its victim choice), so its routed netlist is of the previous RTL.
    * - Register file macros read with a changed abstract
      - The platform's LEFs of the register file macros leave M4 open for 0.1 um inside the side edges beside the signal pins, and routing there left thousands of violations (5,662 in the stream output). The layout reads copies whose M4 obstruction covers the whole macro, as the platform's RAM macros do. The real macros' abstracts decide whether this holds.
    * - Simulator restarts under heavy load

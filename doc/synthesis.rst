@@ -379,8 +379,8 @@ Some units need a larger core than their cells, for their macros with halos or f
      - Utilization 25%, pins on M4 to M7 one track apart
      - 7,165 ports, every configuration field
    * - ``slv_cfg_cdc``
-     - Utilization 30%, pins on M4 to M7 one track apart
-     - 18,278 ports, the committed and the active copy of every field
+     - Utilization 25%, pins on M4 to M7 one track apart
+     - 18,278 ports, the committed and the active copy of every field, and one short between a port wire and the next pin at 30%
    * - ``slv_stream_out``
      - Utilization 15%
      - 45 macros with their halos, and few cells
@@ -432,15 +432,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 107
    * - ``slv_cfg_cdc``
-     - 79,581
+     - 79,707
      - 0
-     - 11,386
-     - 910
-     - 55
-     - 1,376
-     - 18
+     - 11,396
+     - 886
+     - 58
+     - 1,423
+     - 19
      - 0
-     - 419
+     - 222
    * - ``slv_grid_fetch``
      - 140,273
      - 0
@@ -552,7 +552,7 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 3,620
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane and the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, are the units whose ports were timed from the clock at one of their registers (section 4). The register file and the filter were laid out again at revision 147ab0e in the same way. The register file has only ``pclk``, and every one of its ports is timed from the clock pin of ``committed_global_q[0]``, a ``pclk`` register, as the constraints written by layout show. The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. Of these, only the texel fetch changed since its layout (its victim choice), so its figures are those of the previous victim rule. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane and the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, are the units whose ports were timed from the clock at one of their registers (section 4). The register file, the crossing and the filter were laid out again at revision 147ab0e in the same way. The register file has only ``pclk``, and every one of its ports is timed from the clock pin of ``committed_global_q[0]``, a ``pclk`` register. In the crossing, the ``pclk`` ports are timed from the clock pin of ``g_event[0].u_event_sync.u_ack.state_q[0]``, a ``pclk`` register, and the ``clk`` ports from that of ``core_running_q``, a ``clk`` register. The constraints written by layout and the clock of each of these registers show this. The crossing's first layout at 30% utilization ended with one short on M6, where the wire of the input ``regs_cdc_committed[1161]`` ran over the pin of the output ``cdc_core_active[4035]`` at the right edge, and the extraction refused the layout. At 25% the router left no violation. The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. Of these, only the texel fetch changed since its layout (its victim choice), so its figures are those of the previous victim rule. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
 
 The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module.
 
@@ -922,7 +922,7 @@ The routed chain of section 8.1 was run again for the units in the following tab
      - 34
 
 
-At revision e35d05c the AXI read, stream output, ray generator and slice setup, at revision 480647d the transform table, and at revision 147ab0e the register file and the filter were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. The time is that of both proofs.
+At revision e35d05c the AXI read, stream output, ray generator and slice setup, at revision 480647d the transform table, and at revision 147ab0e the register file, crossing and filter were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. The time is that of both proofs.
 
 .. list-table::
    :header-rows: 1
@@ -955,6 +955,10 @@ At revision e35d05c the AXI read, stream output, ray generator and slice setup, 
      - Equivalent
      - Equivalent
      - 25
+   * - ``slv_cfg_cdc``
+     - Equivalent
+     - Equivalent
+     - 36
    * - ``slv_filter``
      - Equivalent
      - Equivalent

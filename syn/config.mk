@@ -66,8 +66,10 @@ export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
+# At 30% the crossing's edge pins left one short on M6 between a port wire and
+# the next pin, which the router could not clear.
 ifeq ($(PNR_UNIT),slv_cfg_cdc)
-export CORE_UTILIZATION    = 30
+export CORE_UTILIZATION    = 25
 endif
 
 # Macro-heavy units: 45 macros in the stream output, 70 in the texel fetch,
