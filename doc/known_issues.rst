@@ -30,7 +30,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, although they have 298 ps of slack with pin loads alone and the layout estimate of the unit meets the clock with 25 ps to spare. The unit's worst paths, at -534 ps, are the normalizing stages of its multiply-adds.
    * - Negative wire slack in the datapath units
-     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -403 ps, worst in the filters' vertical weights and then in the last stage of the binners' multiply-adds (``make synth-top``, +55 ps estimated). Routed, the lane has 62 ps, the filter 198 ps, the ray generator 332 ps and the blend 282 ps of setup slack at the slow corner (``make pnr``), and the slice setup has not been routed.
+     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -403 ps, worst in the filters' vertical weights and then in the last stage of the binners' multiply-adds (``make synth-top``, +55 ps estimated). Routed, the lane has 62 ps, the filter 198 ps, the ray generator 332 ps and the blend 279 ps of setup slack at the slow corner (``make pnr``), and the slice setup has not been routed.
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
      - At 16 lines the fill unit's order queue moves to RAM storage. The proof at 16 lines, with invariants on the head queue and the RAM, ran its induction step for 20 minutes on a loaded machine without an answer and was stopped (``doc/formal.rst``, section 2). 8 lines is the largest size proved.
    * - Top-level tests take 5 to 139 s each, 68 s at the median (``make test``, eight cores)
@@ -39,8 +39,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built.
    * - Routed netlists of the texel fetch and the binner not proved from the RTL
      - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit but the binner, at the default parameters and at those of the other builds (``doc/synthesis.rst``, section 8.3). The texel fetch was not laid out again, so it is not shown that its routed netlist is the one proved. The routed binner equals its netlist of synthesis, but the synthesis proof of its 512,858 cells was stopped after about 150 s, at 6.6 GB and still growing, because the shared machine had no memory to spare.
-   * - Five units were laid out with port delays from the ideal edge (``make pnr``)
-     - The unit constraints now count port delays in layout from the clock at one of the unit's registers (``doc/synthesis.rst``, section 4). The binner, transform table, AXI read, stream output, slice setup, ray generator, register file, crossing and filter were laid out since. The figures of the frame control, grid fetch, texel fetch, lane and blend come from the earlier model, which is stricter on input hold and looser on output setup by their tree latency. Of these, only the texel fetch has changed since its layout (its victim choice), so its routed netlist is of the previous RTL.
+   * - Four units were laid out with port delays from the ideal edge (``make pnr``)
+     - The unit constraints now count port delays in layout from the clock at one of the unit's registers (``doc/synthesis.rst``, section 4). The binner, transform table, AXI read, stream output, slice setup, ray generator, register file, crossing, filter and blend were laid out since. The figures of the frame control, grid fetch, texel fetch and lane come from the earlier model, which is stricter on input hold and looser on output setup by their tree latency. Of these, only the texel fetch has changed since its layout (its victim choice), so its routed netlist is of the previous RTL.
    * - Register file macros read with a changed abstract
      - The platform's LEFs of the register file macros leave M4 open for 0.1 um inside the side edges beside the signal pins, and routing there left thousands of violations (5,662 in the stream output). The layout reads copies whose M4 obstruction covers the whole macro, as the platform's RAM macros do. The real macros' abstracts decide whether this holds.
    * - Simulator restarts under heavy load

@@ -309,9 +309,9 @@ These paths meet the layout estimate, for which synthesis sizes the cells, and s
      - ``make pnr PNR_UNIT=slv_raygen``
    * - ``slv_blend``
      - -98
-     - 282
-     - 46
-     - ``make pnr PNR_UNIT=slv_blend``
+     - 279
+     - 65
+     - ``make pnr-slv_blend``
 
 6. Layout
 =========
@@ -522,15 +522,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 154
    * - ``slv_blend``
-     - 20,992
+     - 20,163
      - 0
-     - 2,967
-     - 282
-     - 46
-     - 1,318
-     - 18
+     - 2,887
+     - 279
+     - 65
+     - 1,317
+     - 19
      - 0
-     - 268
+     - 105
    * - ``slv_xform_table``
      - 17,435
      - 45
@@ -552,7 +552,7 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 3,620
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane and the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, are the units whose ports were timed from the clock at one of their registers (section 4). The register file, the crossing and the filter were laid out again at revision 147ab0e in the same way. The register file has only ``pclk``, and every one of its ports is timed from the clock pin of ``committed_global_q[0]``, a ``pclk`` register. In the crossing, the ``pclk`` ports are timed from the clock pin of ``g_event[0].u_event_sync.u_ack.state_q[0]``, a ``pclk`` register, and the ``clk`` ports from that of ``core_running_q``, a ``clk`` register. The constraints written by layout and the clock of each of these registers show this. The crossing's first layout at 30% utilization ended with one short on M6, where the wire of the input ``regs_cdc_committed[1161]`` ran over the pin of the output ``cdc_core_active[4035]`` at the right edge, and the extraction refused the layout. At 25% the router left no violation. The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. Of these, only the texel fetch changed since its layout (its victim choice), so its figures are those of the previous victim rule. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane and the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, are the units whose ports were timed from the clock at one of their registers (section 4). The register file, the crossing, the filter and the blend were laid out again at revision 147ab0e in the same way. The register file has only ``pclk``, and every one of its ports is timed from the clock pin of ``committed_global_q[0]``, a ``pclk`` register. In the crossing, the ``pclk`` ports are timed from the clock pin of ``g_event[0].u_event_sync.u_ack.state_q[0]``, a ``pclk`` register, and the ``clk`` ports from that of ``core_running_q``, a ``clk`` register. The constraints written by layout and the clock of each of these registers show this. The crossing's first layout at 30% utilization ended with one short on M6, where the wire of the input ``regs_cdc_committed[1161]`` ran over the pin of the output ``cdc_core_active[4035]`` at the right edge, and the extraction refused the layout. At 25% the router left no violation. The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. Of these, only the texel fetch changed since its layout (its victim choice), so its figures are those of the previous victim rule. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The lane was laid out again after the pipelining of the multiply-add, filter and blend, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
 
 The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module.
 
@@ -922,7 +922,7 @@ The routed chain of section 8.1 was run again for the units in the following tab
      - 34
 
 
-At revision e35d05c the AXI read, stream output, ray generator and slice setup, at revision 480647d the transform table, and at revision 147ab0e the register file, crossing and filter were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. The time is that of both proofs.
+At revision e35d05c the AXI read, stream output, ray generator and slice setup, at revision 480647d the transform table, and at revision 147ab0e the register file, crossing, filter and blend were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. The time is that of both proofs.
 
 .. list-table::
    :header-rows: 1
@@ -963,5 +963,9 @@ At revision e35d05c the AXI read, stream output, ray generator and slice setup, 
      - Equivalent
      - Equivalent
      - 48
+   * - ``slv_blend``
+     - Equivalent
+     - Equivalent
+     - 22
 
 Every unit but the texel fetch and the binner is thereby proved from its RTL to its routed netlist at the revisions named. The texel fetch's netlist of synthesis is proved equal to its RTL, but its layout was not run again, so it is not shown that its routed netlist is the one proved. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``). Its synthesis proof was stopped after about 150 s, when it held 6.6 GB and the shared machine had little memory left, so the time in the table is that of the layout proof alone.
