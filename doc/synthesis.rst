@@ -376,7 +376,7 @@ Some units need a larger core than their cells, for their macros with halos or f
      - Utilization 25%
      - 12,183 ports
    * - ``slv_regs``
-     - Utilization 25%, pins on M4 to M7 one track apart
+     - Pins on M4 to M7 one track apart, at the default utilization
      - 7,165 ports, every configuration field
    * - ``slv_cfg_cdc``
      - Utilization 25%, pins on M4 to M7 one track apart
