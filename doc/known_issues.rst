@@ -30,7 +30,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, although they have 298 ps of slack with pin loads alone and the layout estimate of the unit meets the clock with 25 ps to spare. The unit's worst paths, at -534 ps, are the normalizing stages of its multiply-adds.
    * - Negative wire slack in the datapath units
-     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -403 ps, worst in the filters' vertical weights and then in the last stage of the binners' multiply-adds (``make synth-top``, +55 ps estimated). Routed, the lane has 62 ps, the filter 198 ps, the ray generator 332 ps and the blend 279 ps of setup slack at the slow corner (``make pnr``), and the slice setup has not been routed.
+     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -380 ps, worst in an arc hit of the binner's cylinder test and then in the filters' vertical weights (``make synth-top`` at revision d680087, +10 ps estimated). Routed, the lane has 62 ps, the filter 198 ps, the ray generator 332 ps and the blend 279 ps of setup slack at the slow corner (``make pnr``), and the slice setup has not been routed.
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
      - At 16 lines the fill unit's order queue moves to RAM storage. The proof at 16 lines, with invariants on the head queue and the RAM, ran its induction step for 20 minutes on a loaded machine without an answer and was stopped (``doc/formal.rst``, section 2). 8 lines is the largest size proved.
    * - Top-level tests take 5 to 139 s each, 68 s at the median (``make test``, eight cores)

@@ -122,12 +122,12 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - Wire slack, pclk (ps)
      - Pin slack (ps)
    * - ``slv_top``
-     - 2,582,195
-     - 492,263
-     - 55
-     - -403
-     - 3538
-     - 186
+     - 3,167,711
+     - 587,301
+     - 10
+     - -380
+     - 3594
+     - 119
    * - ``slv_setup``
      - 19,037
      - 5,685
@@ -220,9 +220,9 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 498
 
-The block holds 2,582,195 cells, of which 686,424 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 12 minutes on six threads and 9.3 GB of memory, and the lanes' floating-point units make up about a quarter of its gates.
+The block's row was measured by ``make synth-top`` at revision d680087, whose RTL is that of 147ab0e, and the unit rows are those of earlier runs. The block holds 3,167,711 cells, of which 843,754 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 18 minutes on four threads and 10.9 GB of memory, and by the rough count of synthesis the multiply-adds make up about a third of its gates. The previous run of the block had 2,582,195 cells, of which 686,424 were registers, +55 ps of estimated slack and -403 ps of wire slack. That growth of about 157,000 registers has not been traced to its units.
 
-Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. The growth since then (about 106,000 registers) has not been traced to its units. With wires from the die area, 23 unit instances of the block have negative slack. The worst of each kind are listed in the following table.
+Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. With wires from the die area, 27 unit instances of the block have negative slack. The worst of each kind are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -231,30 +231,42 @@ Every design meets the clock by the layout estimate, and every design has positi
      - Wire slack (ps)
      - Pin slack (ps)
      - Worst path
-   * - Filter (``g_filter[3]`` of the left eye)
-     - -403
-     - 186
-     - ``sum_s6``, the vertical weights
    * - Binner (left eye)
-     - -318
-     - 327
-     - The last stage of a multiply-add in ``u_prep``: fine shift, rounding and packing
-   * - Lane (``g_lane[3]`` of the left eye)
-     - -196
-     - 224
-     - A rotation step of the arctangent
+     - -380
+     - 278
+     - ``coarse_sig_s6`` to ``y`` of an arc hit in ``u_cylinder``
+   * - Filter (``g_filter[0]`` of the right eye)
+     - -371
+     - 119
+     - ``weight_top_s5`` to ``sum_s6``, the vertical weights
+   * - Lane (``g_lane[1]`` of the left eye)
+     - -238
+     - 206
+     - ``first_s3`` to ``product2_low_s4`` of the reciprocal
    * - Blend (left eye)
-     - -189
-     - 359
+     - -224
+     - 339
      - ``rest_add`` to ``product_multiply``
    * - Ray generator (right eye)
-     - -109
-     - 407
-     - The first partial products of a multiply-add in ``u_interp``
+     - -199
+     - 374
+     - A multiply-add result to the alignment of an add in ``u_interp``
+   * - Transform table (left eye)
+     - -105
+     - 401
+     - ``start_busy_q`` to the first partial products of the origin multiply-add
+   * - Texel fetch (right eye)
+     - -67
+     - more than 473
+     - ``valid_q`` to ``victim_lines_q`` of a tag pipeline
    * - Slice setup
-     - -38
-     - 406
-     - The last stage of the multiply-add
+     - -61
+     - 385
+     - The first partial products to the product of the multiply-add
+   * - Stream output (right eye)
+     - -40
+     - 339
+     - Ends at ``issue_row_ahead``
 
 The normalizing stage of ``slv_fp_fma`` is split in two. The first stage takes the leading-zero count from a tree of bit pairs and shifts by whole bytes, and the second makes the last shift of up to seven bits, rounds and packs, so the multiply-add keeps its latency of seven cycles. The rounding forms both roundings and both exponents before the round bit is known. The multiplier operands of the multiply-add and of the multiply leave out the zero test, whose result travels beside the product, and the multiply-add orders its operands and sets the alignment shift for both product ranges in the stage before the product is known. The add and the arctangent use the same leading-zero tree. In the lane, the seam-wrap addend is registered before its add (one more cycle in LANE_LEVEL_LATENCY), the level position is shifted before its single add, and the first step of the reciprocal is one product. The filter's premultiply and the blend's over products are registered as two partial products, which the next stage sums (in the blend together with the layer colour), so neither latency changes. The filter's bilinear weights are registered a stage early.
 
@@ -316,7 +328,7 @@ These paths meet the layout estimate, for which synthesis sizes the cells, and s
 6. Layout
 =========
 
-The block holds 2.28 million cells and 356 macros, and it is laid out unit by unit. A unit takes minutes to lay out (section 7), a failing unit is found alone, and a unit that the block repeats (two eyes, four lanes and four filters in each eye) is laid out once. A unit is synthesized at its default parameters with the constraints of section 4 and is taken with its register file macros through floorplan, placement, clock tree, routing and fill in the open flow on the ASAP7 platform, from ``syn/config.mk`` and ``syn/slv_unit.sdc``. Its ports stand for the wires to its neighbours, with a quarter of the period on each side. The joined floorplan of the block is not built.
+The block holds 3.17 million cells and 356 macros, and it is laid out unit by unit. A unit takes minutes to lay out (section 7), a failing unit is found alone, and a unit that the block repeats (two eyes, four lanes and four filters in each eye) is laid out once. A unit is synthesized at its default parameters with the constraints of section 4 and is taken with its register file macros through floorplan, placement, clock tree, routing and fill in the open flow on the ASAP7 platform, from ``syn/config.mk`` and ``syn/slv_unit.sdc``. Its ports stand for the wires to its neighbours, with a quarter of the period on each side. The joined floorplan of the block is not built.
 
 The targets are listed in the following table. Every target runs outside CI, and each unit fails on its own.
 

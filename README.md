@@ -65,14 +65,14 @@ The results in the following table were measured by the make target named in eac
 | Full-width slices, the full-size frame's scene on rows 576 to 703, same lead and memory | 0 underflow cycles | 0 in both eyes, 100.0% of pixels within 1 LSB, the first row pair done 164 to 235 cycles before its first row's last slot in the right eye and 86 to 765 in the left | `make test-top_full_width` |
 | Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | left eye written at 871 cycles, both at 1,675 | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
-| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +55 ps estimated slack, -403 ps with wires, 2.58 million cells | `make synth-top` |
+| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +10 ps estimated slack, -380 ps with wires, 3.17 million cells, at revision d680087 | `make synth-top` |
 | Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation, least slack 62 ps setup (lane, slow) and 8 ps hold (lane and binner, fast), the binner whole at 659,275 cells; every unit but the binner proved equal from its RTL to its netlist of synthesis, and 12 units from their RTL to their routed netlist, at the revisions of doc/synthesis.rst section 8.3, the register file, crossing, filter and blend at 147ab0e; the texel fetch not laid out again after its last change, and the binner's proof from the RTL stopped for lack of memory | `make pnr`, `make equiv-rtl-<unit>` |
 | Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.7% of lines, 98.6% of branches | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught, 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
 | Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | pass on the netlist of revision 54fbb8c (2.08 million cells), before the victim, recovery and eye priority changes: every control output known after reset, test passed with 100.0% of pixels within 1 LSB; not rerun since | `make gates` |
 
-The block is laid out unit by unit. Its 2.58 million cells and over 350 macros would make every layout run of a change a long one, while a unit takes minutes, and most of the block is made of repeated units (two eyes, each with four lanes and four filters). Each distinct unit is therefore placed, routed and checked for equivalence with its RTL alone, with its ports timed as wires to its neighbours. `make pnr-<unit>` runs one unit and `make pnr` runs all of them.
+The block is laid out unit by unit. Its 3.17 million cells and over 350 macros would make every layout run of a change a long one, while a unit takes minutes, and most of the block is made of repeated units (two eyes, each with four lanes and four filters). Each distinct unit is therefore placed, routed and checked for equivalence with its RTL alone, with its ports timed as wires to its neighbours. `make pnr-<unit>` runs one unit and `make pnr` runs all of them.
 
 ## Build Parameters
 
