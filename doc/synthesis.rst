@@ -484,15 +484,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 46
    * - ``slv_stream_out``
-     - 9,340
+     - 9,325
      - 45
-     - 13,943
-     - 262
-     - 66
-     - 790
-     - 20
+     - 13,895
+     - 293
+     - 30
+     - 856
+     - 21
      - 0
-     - 136
+     - 75
    * - ``slv_setup``
      - 26,507
      - 12
@@ -504,15 +504,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 286
    * - ``slv_raygen``
-     - 32,553
+     - 32,049
      - 0
-     - 4,669
-     - 330
+     - 4,641
+     - 334
      - 59
-     - 954
-     - 19
+     - 945
+     - 18
      - 0
-     - 198
+     - 177
    * - ``slv_lane``
      - 207,385
      - 0
@@ -564,7 +564,7 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 3,620
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the filter (198 ps), and the least hold margin that of the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4`` and the transform table with ``PNR_CORES=1``. Every unit's ports were timed from the clock at one of its registers (section 4). The binner was laid out from the RTL of revision 54fbb8c, the slice setup and AXI read at revision e35d05c, the transform table at revision 480647d, the register file, crossing, filter, blend, texel fetch, lane and grid fetch at revision 147ab0e, the frame control at revision 147ab0e by ``make pnr-slv_frame_ctrl PNR_CORES=1``, and the ray generator and stream output at revision RGREV. None of these units has changed since its layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the filter (198 ps), and the least hold margin that of the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4`` and the transform table with ``PNR_CORES=1``. Every unit's ports were timed from the clock at one of its registers (section 4). The binner was laid out from the RTL of revision 54fbb8c, the slice setup and AXI read at revision e35d05c, the transform table at revision 480647d, the register file, crossing, filter, blend, texel fetch, lane and grid fetch at revision 147ab0e, the frame control at revision 147ab0e by ``make pnr-slv_frame_ctrl PNR_CORES=1``, and the ray generator and stream output at revision e0d4984. None of these units has changed since its layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
 
 The earlier layout of the texel fetch, with the previous victim rule and its ports timed from the ideal edge, had 277,770 cells, 55,630 um2 and 135 ps of setup slack at the slow corner, in 1,179 s. Timed from a register's clock pin, its inputs no longer need hold buffers worth the tree latency, and hold repair inserted 1,510 buffers in all (945 after the clock tree and 565 after global routing). The core is at 32% utilization after routing, from 30% at floorplan.
 
@@ -572,7 +572,7 @@ The lane's earlier layout, with ports timed from the ideal edge, had 216,761 cel
 
 The grid fetch's earlier layout, with ports timed from the ideal edge, had 140,273 cells and 19,086 um2. Its hold repair now inserted one buffer, and the core is at 48% utilization after routing, from 45% at floorplan.
 
-The ray generator and the stream output were laid out again at revision 8578a92, after the change of the row pair flight rule and of the ray generator's first-cell flag (``make pnr-slv_raygen PNR_CORES=2`` and ``make pnr-slv_stream_out PNR_CORES=2``), and the table holds those figures. The proofs of both routed netlists against their RTL passed, in 27 s and 7 s. The first proof of the stream output was stopped after 17 minutes without an answer, and the same proof run again passed. In synthesis the ray generator's wire slack is -129 ps, against -133 ps before the change. The stream output's is -295 ps, against -71 ps, on a path from ``disp_line_index`` through the line decode to the enable of the flight's sample registers, although the change adds only the flag that records whether the eye was behind. Its routed setup slack rose from 238 ps to 252 ps.
+The ray generator and the stream output were laid out again at revision e0d4984, after the issue stage's wait for trusted record flags, the pixel buffer's run rule and the row pair flight rule after a stall (``make pnr-slv_raygen PNR_CORES=2`` and ``make pnr-slv_stream_out PNR_CORES=2``), and the table holds those figures. Both routed netlists were proved equal to their RTL, in 18 s and 4 s. At an earlier revision with the flight rule alone, the first proof of the stream output was stopped after 17 minutes without an answer, and the same proof run again passed. In synthesis the ray generator's wire slack was -129 ps at that revision, against -133 ps before, and the stream output's -295 ps, against -71 ps, on a path from ``disp_line_index`` through the line decode to the enable of the flight's sample registers, although the change adds only the flag that records whether the eye was behind. Routed, the stream output has 293 ps of setup slack at the slow corner.
 
 The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module.
 
@@ -682,6 +682,87 @@ The cell record flags of the ray generator's walk (``read_has_cell_q``, ``read_e
 
 8.3 Results
 -----------
+
+The routed netlist of every layout in section 7 was proved equal to its RTL by the chain of section 8.1 at the revision of its layout, as listed in the following table (``make pnr-<unit>``, or ``make equiv-<unit>`` on the same layout). The time is that of both proofs. The binner is proved in parts (section 8.4). The tables after this one record earlier runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Revision
+     - Synthesis proof
+     - Layout proof
+     - Time (s)
+   * - ``slv_frame_ctrl``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 2
+   * - ``slv_regs``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 25
+   * - ``slv_cfg_cdc``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 36
+   * - ``slv_setup``
+     - e35d05c
+     - Equivalent
+     - Equivalent
+     - 104
+   * - ``slv_xform_table``
+     - 480647d
+     - Equivalent
+     - Equivalent
+     - 11
+   * - ``slv_grid_fetch``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 68
+   * - ``slv_raygen``
+     - e0d4984
+     - Equivalent
+     - Equivalent
+     - 18
+   * - ``slv_lane``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 171
+   * - ``slv_texel_fetch``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 86
+   * - ``slv_axi_read``
+     - e35d05c
+     - Equivalent
+     - Equivalent
+     - 2
+   * - ``slv_filter``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 48
+   * - ``slv_blend``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 22
+   * - ``slv_stream_out``
+     - e0d4984
+     - Equivalent
+     - Equivalent
+     - 4
+   * - ``slv_binner``
+     - 54fbb8c
+     - Equivalent in twelve parts (section 8.4), not for the flat netlist that was laid out
+     - Equivalent
+     - 34 (layout proof)
 
 The synthesis proof was run from the RTL at the default parameters for the units in the following table (``make equiv-rtl-<unit>``, budget 900 s and 1,200 s for the lane, two threads, on a machine shared with other jobs). The slice setup, stream output and crossing were proved in the routed chain further below, and the binner is proved in parts (section 8.4). The RTL is that of revision 7fadb83, and for the ray generator that of revision e807efd, which adds the reset of section 8.2. The time is that of the proof, without synthesis. The netlists of the blend, filter and lane were compared with the ones given to their layouts and are the same file.
 

@@ -66,7 +66,7 @@ The results in the following table were measured by the make target named in eac
 | Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | left eye written at 871 cycles, both at 1,675 | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +10 ps estimated slack, -380 ps with wires, 3.17 million cells, at revision d680087 | `make synth-top` |
-| Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | ROUTEDROW | `make pnr`, `make equiv-rtl-<unit>` |
+| Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation, every port timed from a register's clock, least slack 198 ps setup (filter, slow) and 8 ps hold (binner, fast), the binner whole at 659,275 cells; every unit proved equal from its RTL to its netlist of synthesis (the binner in 12 parts of at most 1.8 GB each), and 13 units from their RTL to their routed netlist at the revisions of doc/synthesis.rst section 8.3; the binner's flat netlist, which was laid out, not proved from its RTL or its parts | `make pnr`, `make equiv-rtl-<unit>` |
 | Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.7% of lines, 98.6% of branches | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught, 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
