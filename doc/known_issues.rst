@@ -16,9 +16,9 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. Full rate is measured at 32 and 64 KiB and with three lanes.
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
-     - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0, 15, 30 and 45 degrees, with slow memory and read backpressure, give 87 underflow cycles and 91,127 background slots (48,006 left, 43,121 right) against a target of 0, and keep 39,858 of the frame's 131,072 pixels. The scene reads 16.85 bytes per slot with 128 reads outstanding, at 71.7% bus occupancy over the frame and 90.3% over rows 0 to 31. The layers rolled 30 and 45 degrees exceed the reuse limit of a 64-line slice (section 12.2 of the specification), so their lines are read 3 to 4 times, and the lines that the queued pixels pin fill the slice, so misses wait on memory latency. The texel fetch then delivers a row pair of 512 pixels in well over the 697 cycles of its display. Read once, the scene's texels alone would take two thirds of the bus. The engine skips the row pairs that would end late and keeps the others, every kept pixel within 1 LSB. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
-   * - The row pair from which the engine is in time again after a stall is not checked (``top_recovery_stall_data`` and the other stall tests)
-     - The skip rule of the specification follows the measured flight of a row pair and fixes no such row, so the tests check only that a whole row pair follows the stall within the same frame. In ``make test-top_recovery_stall_data`` the right eye is in time again from row 126, but the left eye only from row 172, with 11,193 slots filled against 3,033. A ray generator that skipped only the row pairs whose first slot had passed would be back by row 140. The left eye began rows 128 and 129 1,817 cycles before their first slot and still skipped rows 130 to 137 and 144 to 151 among others, so it gave up work that would have arrived in time. After a stall of 1,391 cycles that ends 4 cycles before the first slot of row 122 (``make test-top_recovery_end_before_pair``), the left eye begins two row pairs about 2,400 cycles ahead of their first slot and skips the third, from row 126 to row 195, and fills 7,365 slots, against 2,269 slots and recovery at row 136 when the stall ends 8 cycles later. The cause is not known from outside the block.
+     - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0, 15, 30 and 45 degrees, with slow memory and read backpressure, give 99 underflow cycles and 87,208 background slots (48,510 left, 38,698 right) against a target of 0, and keep 43,765 of the frame's 131,072 pixels. The scene reads 18.46 bytes per slot with 128 reads outstanding, at 78.6% bus occupancy over the frame and 90.3% over rows 0 to 31. The layers rolled 30 and 45 degrees exceed the reuse limit of a 64-line slice (section 12.2 of the specification), so their lines are read 3 to 4 times, and the lines that the queued pixels pin fill the slice, so misses wait on memory latency. The texel fetch then delivers a row pair of 512 pixels in well over the 697 cycles of its display. Read once, the scene's texels alone would take two thirds of the bus. The engine skips the row pairs that would end late and keeps the others, every kept pixel within 1 LSB. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
+   * - The stall tests do not check the skip bound of the specification (``top_recovery_stall_data`` and the other stall tests)
+     - The tests check only that a whole row pair follows the stall within the same frame. The bound of section 14 of the specification, by which a row pair is skipped on the flight measured before a stall only if its first slot comes less than 5 W + 768 slots after the next slot, is not among their checks. In ``make test-top_recovery_stall_data`` both eyes are in time again from row 128 or earlier (3,513 slots filled left, 3,033 right), in ``make test-top_recovery_end_before_pair`` from row 128 (1,221 and 103 slots), and in ``make test-top_recovery_end_after_pair`` from row 128 (1,245 and 111 slots), against row 140 for a ray generator that skips only the row pairs whose first slot has passed.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
      - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses a few slots at the end of the first row of some slices that meet the panel, between rows 704 and 1,120 (the first near pixel (1868, 704)). That gives 8 underflow cycles and 499 background slots (507 counted by the block, with the slots of the runs) against a target of 0. The left eye has none, and every one of the 7,372,293 produced pixels is within 1 LSB of the model. The origin formed by the transform table and the read master's eye priority cut the figures from 32 underflow cycles and 5,095 background slots, and cleared them in ``make test-top_full_width`` (rows 576 to 703 of the same scene), but the eye written last still has too little head start on some slices. The run took 31 minutes and 1.5 GB.
    * - The eye written last keeps little margin at full width (``make test-top_full_width``)
@@ -30,17 +30,17 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, although they have 298 ps of slack with pin loads alone and the layout estimate of the unit meets the clock with 25 ps to spare. The unit's worst paths, at -534 ps, are the normalizing stages of its multiply-adds.
    * - Negative wire slack in the datapath units
-     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -403 ps, worst in the filters' vertical weights and then in the last stage of the binners' multiply-adds (``make synth-top``, +55 ps estimated). Routed, the lane has 62 ps, the filter 200 ps, the ray generator 332 ps and the blend 282 ps of setup slack at the slow corner (``make pnr``), and the slice setup has not been routed.
+     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -380 ps, worst in an arc hit of the binner's cylinder test and then in the filters' vertical weights (``make synth-top`` at revision d680087, +10 ps estimated). Routed, the lane has 213 ps, the filter 198 ps, the ray generator 334 ps, the blend 279 ps and the slice setup 528 ps of setup slack at the slow corner (``make pnr``).
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
      - At 16 lines the fill unit's order queue moves to RAM storage. The proof at 16 lines, with invariants on the head queue and the RAM, ran its induction step for 20 minutes on a loaded machine without an answer and was stopped (``doc/formal.rst``, section 2). 8 lines is the largest size proved.
    * - Top-level tests take 5 to 139 s each, 68 s at the median (``make test``, eight cores)
      - The testbench's aim is under a minute per test. After a shorter lead-in and cheaper checkers and scoreboard, user processor time of ``top_quad_world`` fell from 130 s to 104 s but that of ``top_uc1_cache64`` did not change (165 s and 164 s), so no gain beyond the spread of the load is shown. A one-frame test still simulates about 105,000 core cycles with eight FP32 lanes. Wall-clock times were measured only with 20 to 48 runnable jobs on the 8 cores, where they vary by a factor of up to three; on an idle machine the fastest one-frame tests took 35 s before the changes. The share of the design, the checkers and the model was not measured again. Tests that run two to four frames (``top_grid_change``, ``top_reset_apb``, ``top_reset_core``, ``top_uc2_pose_latency``, ``top_axi_errors``, ``top_grid_errors``) take the longest and were not shortened.
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built.
-   * - Routed netlists of the texel fetch and the binner not proved from the RTL
-     - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit but the binner, at the default parameters and at those of the other builds (``doc/synthesis.rst``, section 8.3). The texel fetch was not laid out again, so it is not shown that its routed netlist is the one proved. The routed binner equals its netlist of synthesis, but the synthesis proof of its 512,858 cells was stopped after about 150 s, at 6.6 GB and still growing, because the shared machine had no memory to spare.
-   * - Eight units were laid out with port delays from the ideal edge (``make pnr``)
-     - The unit constraints now count port delays in layout from the clock at one of the unit's registers (``doc/synthesis.rst``, section 4). The binner, transform table, AXI read, stream output, slice setup and ray generator were laid out since. The figures of the frame control, register file, crossing, grid fetch, texel fetch, lane, filter and blend come from the earlier model, which is stricter on input hold and looser on output setup by their tree latency. Of these, only the texel fetch has changed since its layout (its victim choice), so its routed netlist is of the previous RTL.
+   * - Routed netlist of the binner not proved from the RTL
+     - ``make equiv-rtl-<unit>`` proved the netlist of synthesis equal to the RTL for every unit, at the default parameters and at those of the other builds (``doc/synthesis.rst``, sections 8.3 and 8.4). The binner is proved in twelve parts, each within 1.8 GB, but these prove netlists synthesized for the cut. The routed binner equals its flat netlist of synthesis, whose proof from the RTL as one design was stopped after about 150 s at 6.6 GB and still growing, and whose proof from the joined parts was not run. The same check on the pre-processing alone gave no answer in 600 s, so ``make pnr-slv_binner`` does not decide its synthesis proof. Closing the chain needs either that check to decide for the whole binner or a layout netlist that keeps the borders of the parts, which means laying the binner out again.
+   * - Lane proof without an answer at the default budget on a loaded machine (``make pnr-slv_lane``)
+     - The lane's synthesis proof gave no answer within the default budget of 1,800 s under ``make pnr-slv_lane`` on a machine with about 2 GB free and a load of about 25, although it took 159 s with a peak of 5.9 GB when run again on the same layout (``make equiv-slv_lane EQUIV_BUDGET=3000``). Under load the target can therefore fail with no difference found, and ``equiv.txt`` of the unit tells which proof gave no answer (``doc/synthesis.rst``, section 8.3).
    * - Register file macros read with a changed abstract
      - The platform's LEFs of the register file macros leave M4 open for 0.1 um inside the side edges beside the signal pins, and routing there left thousands of violations (5,662 in the stream output). The layout reads copies whose M4 obstruction covers the whole macro, as the platform's RAM macros do. The real macros' abstracts decide whether this holds.
    * - Simulator restarts under heavy load

@@ -122,12 +122,12 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - Wire slack, pclk (ps)
      - Pin slack (ps)
    * - ``slv_top``
-     - 2,582,195
-     - 492,263
-     - 55
-     - -403
-     - 3538
-     - 186
+     - 3,167,711
+     - 587,301
+     - 10
+     - -380
+     - 3594
+     - 119
    * - ``slv_setup``
      - 19,037
      - 5,685
@@ -220,9 +220,9 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 498
 
-The block holds 2,582,195 cells, of which 686,424 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 12 minutes on six threads and 9.3 GB of memory, and the lanes' floating-point units make up about a quarter of its gates.
+The block's row was measured by ``make synth-top`` at revision d680087, whose RTL is that of 147ab0e, and the unit rows are those of earlier runs. The block holds 3,167,711 cells, of which 843,754 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 18 minutes on four threads and 10.9 GB of memory, and by the rough count of synthesis the multiply-adds make up about a third of its gates. The previous run of the block had 2,582,195 cells, of which 686,424 were registers, +55 ps of estimated slack and -403 ps of wire slack. That growth of about 157,000 registers has not been traced to its units.
 
-Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. The growth since then (about 106,000 registers) has not been traced to its units. With wires from the die area, 23 unit instances of the block have negative slack. The worst of each kind are listed in the following table.
+Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. With wires from the die area, 27 unit instances of the block have negative slack. The worst of each kind are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -231,30 +231,42 @@ Every design meets the clock by the layout estimate, and every design has positi
      - Wire slack (ps)
      - Pin slack (ps)
      - Worst path
-   * - Filter (``g_filter[3]`` of the left eye)
-     - -403
-     - 186
-     - ``sum_s6``, the vertical weights
    * - Binner (left eye)
-     - -318
-     - 327
-     - The last stage of a multiply-add in ``u_prep``: fine shift, rounding and packing
-   * - Lane (``g_lane[3]`` of the left eye)
-     - -196
-     - 224
-     - A rotation step of the arctangent
+     - -380
+     - 278
+     - ``coarse_sig_s6`` to ``y`` of an arc hit in ``u_cylinder``
+   * - Filter (``g_filter[0]`` of the right eye)
+     - -371
+     - 119
+     - ``weight_top_s5`` to ``sum_s6``, the vertical weights
+   * - Lane (``g_lane[1]`` of the left eye)
+     - -238
+     - 206
+     - ``first_s3`` to ``product2_low_s4`` of the reciprocal
    * - Blend (left eye)
-     - -189
-     - 359
+     - -224
+     - 339
      - ``rest_add`` to ``product_multiply``
    * - Ray generator (right eye)
-     - -109
-     - 407
-     - The first partial products of a multiply-add in ``u_interp``
+     - -199
+     - 374
+     - A multiply-add result to the alignment of an add in ``u_interp``
+   * - Transform table (left eye)
+     - -105
+     - 401
+     - ``start_busy_q`` to the first partial products of the origin multiply-add
+   * - Texel fetch (right eye)
+     - -67
+     - more than 473
+     - ``valid_q`` to ``victim_lines_q`` of a tag pipeline
    * - Slice setup
-     - -38
-     - 406
-     - The last stage of the multiply-add
+     - -61
+     - 385
+     - The first partial products to the product of the multiply-add
+   * - Stream output (right eye)
+     - -40
+     - 339
+     - Ends at ``issue_row_ahead``
 
 The normalizing stage of ``slv_fp_fma`` is split in two. The first stage takes the leading-zero count from a tree of bit pairs and shifts by whole bytes, and the second makes the last shift of up to seven bits, rounds and packs, so the multiply-add keeps its latency of seven cycles. The rounding forms both roundings and both exponents before the round bit is known. The multiplier operands of the multiply-add and of the multiply leave out the zero test, whose result travels beside the product, and the multiply-add orders its operands and sets the alignment shift for both product ranges in the stage before the product is known. The add and the arctangent use the same leading-zero tree. In the lane, the seam-wrap addend is registered before its add (one more cycle in LANE_LEVEL_LATENCY), the level position is shifted before its single add, and the first step of the reciprocal is one product. The filter's premultiply and the blend's over products are registered as two partial products, which the next stage sums (in the blend together with the layer colour), so neither latency changes. The filter's bilinear weights are registered a stage early.
 
@@ -282,7 +294,7 @@ The worst remaining paths of these units built alone are listed in the following
      - -50
      - ``sum_s5`` of the multiply-add: the 52-bit add
 
-These paths meet the layout estimate, for which synthesis sizes the cells, and synthesis builds their final adders as ripple carries where the estimate allows (the lane's reciprocal step has 40 full adders in series). The wire timing charges such paths in several stages of a unit alike, as in the filter, whose premultiply and vertical-weight stages lie within 6 ps of each other. The routed figure is therefore the measure of margin. Four units were routed after these changes, with the results in the following table. All have no DRC error and positive slack at both corners. The proofs of the lane and the filter were stopped after the slack report, and that of the blend ended without an answer after 18 minutes, noting that the registers without reset start free. The proof of the ray generator finds its routed netlist unequal to the RTL at ``raygen_lane_tag[16]`` five clocks after reset, and it finds the same at the revision before these changes, so the cause lies outside them and has not been found. The slice setup has not been routed.
+These paths meet the layout estimate, for which synthesis sizes the cells, and synthesis builds their final adders as ripple carries where the estimate allows (the lane's reciprocal step has 40 full adders in series). The wire timing charges such paths in several stages of a unit alike, as in the filter, whose premultiply and vertical-weight stages lie within 6 ps of each other. The routed figure is therefore the measure of margin. Four units were routed after these changes, with the results in the following table. All have no DRC error and positive slack at both corners. The proofs of the lane and the filter were stopped after the slack report, and that of the blend ended without an answer after 18 minutes, noting that the registers without reset start free. The proof of the ray generator finds its routed netlist unequal to the RTL at ``raygen_lane_tag[16]`` five clocks after reset, and it finds the same at the revision before these changes, so the cause lies outside them. It was later found in the proof setup (section 8.2), and the ray generator is now proved from its RTL to its routed netlist (section 8.3). The slice setup has since been routed (section 7).
 
 .. list-table::
    :header-rows: 1
@@ -299,9 +311,9 @@ These paths meet the layout estimate, for which synthesis sizes the cells, and s
      - ``make pnr PNR_UNIT=slv_lane CORE_UTILIZATION=25``
    * - ``slv_filter``
      - -93
-     - 200 (252 before)
-     - 49
-     - ``make pnr PNR_UNIT=slv_filter``
+     - 198 (252 before)
+     - 66
+     - ``make pnr-slv_filter``
    * - ``slv_raygen``
      - -87
      - 332
@@ -309,14 +321,14 @@ These paths meet the layout estimate, for which synthesis sizes the cells, and s
      - ``make pnr PNR_UNIT=slv_raygen``
    * - ``slv_blend``
      - -98
-     - 282
-     - 46
-     - ``make pnr PNR_UNIT=slv_blend``
+     - 279
+     - 65
+     - ``make pnr-slv_blend``
 
 6. Layout
 =========
 
-The block holds 2.28 million cells and 356 macros, and it is laid out unit by unit. A unit takes minutes to lay out (section 7), a failing unit is found alone, and a unit that the block repeats (two eyes, four lanes and four filters in each eye) is laid out once. A unit is synthesized at its default parameters with the constraints of section 4 and is taken with its register file macros through floorplan, placement, clock tree, routing and fill in the open flow on the ASAP7 platform, from ``syn/config.mk`` and ``syn/slv_unit.sdc``. Its ports stand for the wires to its neighbours, with a quarter of the period on each side. The joined floorplan of the block is not built.
+The block holds 3.17 million cells and 356 macros, and it is laid out unit by unit. A unit takes minutes to lay out (section 7), a failing unit is found alone, and a unit that the block repeats (two eyes, four lanes and four filters in each eye) is laid out once. A unit is synthesized at its default parameters with the constraints of section 4 and is taken with its register file macros through floorplan, placement, clock tree, routing and fill in the open flow on the ASAP7 platform, from ``syn/config.mk`` and ``syn/slv_unit.sdc``. Its ports stand for the wires to its neighbours, with a quarter of the period on each side. The joined floorplan of the block is not built.
 
 The targets are listed in the following table. Every target runs outside CI, and each unit fails on its own.
 
@@ -376,11 +388,11 @@ Some units need a larger core than their cells, for their macros with halos or f
      - Utilization 25%
      - 12,183 ports
    * - ``slv_regs``
-     - Utilization 25%, pins on M4 to M7 one track apart
+     - Pins on M4 to M7 one track apart, at the default utilization
      - 7,165 ports, every configuration field
    * - ``slv_cfg_cdc``
-     - Utilization 30%, pins on M4 to M7 one track apart
-     - 18,278 ports, the committed and the active copy of every field
+     - Utilization 25%, pins on M4 to M7 one track apart
+     - 18,278 ports, the committed and the active copy of every field, and one short between a port wire and the next pin at 30%
    * - ``slv_stream_out``
      - Utilization 15%
      - 45 macros with their halos, and few cells
@@ -412,55 +424,55 @@ The routed units are listed in the following table, as measured by ``make layout
      - DRC
      - Layout (s)
    * - ``slv_frame_ctrl``
-     - 4,208
+     - 4,189
      - 0
-     - 631
-     - 498
-     - 35
-     - 841
-     - 20
-     - 0
-     - 67
-   * - ``slv_regs``
-     - 58,727
-     - 0
-     - 9,157
-     - 4,654
-     - 74
-     - 4,806
-     - 20
-     - 0
-     - 287
-   * - ``slv_cfg_cdc``
-     - 79,581
-     - 0
-     - 11,386
-     - 910
-     - 55
-     - 1,376
-     - 18
-     - 0
-     - 419
-   * - ``slv_grid_fetch``
-     - 140,273
-     - 0
-     - 19,086
-     - 728
+     - 628
+     - 425
      - 64
-     - 1,242
-     - 21
+     - 825
+     - 19
      - 0
-     - 543
+     - 42
+   * - ``slv_regs``
+     - 58,737
+     - 0
+     - 9,158
+     - 4,629
+     - 74
+     - 4,790
+     - 22
+     - 0
+     - 107
+   * - ``slv_cfg_cdc``
+     - 79,707
+     - 0
+     - 11,396
+     - 886
+     - 58
+     - 1,423
+     - 19
+     - 0
+     - 222
+   * - ``slv_grid_fetch``
+     - 116,213
+     - 0
+     - 17,155
+     - 739
+     - 67
+     - 1,264
+     - 20
+     - 0
+     - 531
    * - ``slv_texel_fetch``
-     - 277,770
+     - 216,614
      - 70
-     - 55,630
-     - 135
-     - 25
-     - 956
-     - 15
+     - 50,604
+     - 660
+     - 18
+     - 1,229
+     - 19
      - 0
-     - 1,179
+     - 483
    * - ``slv_axi_read``
      - 2,638
      - 0
@@ -472,15 +484,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 46
    * - ``slv_stream_out``
-     - 9,145
+     - 9,325
      - 45
-     - 13,893
-     - 238
-     - 65
-     - 839
-     - 20
+     - 13,895
+     - 293
+     - 30
+     - 856
+     - 21
      - 0
-     - 242
+     - 75
    * - ``slv_setup``
      - 26,507
      - 12
@@ -492,45 +504,45 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 286
    * - ``slv_raygen``
-     - 32,283
+     - 32,049
      - 0
-     - 4,654
-     - 300
+     - 4,641
+     - 334
      - 59
-     - 944
+     - 945
      - 18
      - 0
-     - 265
+     - 177
    * - ``slv_lane``
-     - 216,761
+     - 207,385
      - 0
-     - 31,217
-     - 62
-     - 25
-     - 962
-     - 8
+     - 30,316
+     - 213
+     - 34
+     - 988
+     - 14
      - 0
-     - 658
+     - 416
    * - ``slv_filter``
-     - 31,285
+     - 30,575
      - 0
-     - 4,100
-     - 200
-     - 49
-     - 1,286
+     - 4,037
+     - 198
+     - 66
+     - 1,284
+     - 20
+     - 0
+     - 154
+   * - ``slv_blend``
+     - 20,163
+     - 0
+     - 2,887
+     - 279
+     - 65
+     - 1,317
      - 19
      - 0
-     - 357
-   * - ``slv_blend``
-     - 20,992
-     - 0
-     - 2,967
-     - 282
-     - 46
-     - 1,318
-     - 18
-     - 0
-     - 268
+     - 105
    * - ``slv_xform_table``
      - 17,435
      - 45
@@ -552,7 +564,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 3,620
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (62 ps), and the least hold margin that of the lane and the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. Of these, only the texel fetch changed since its layout (its victim choice), so its figures are those of the previous victim rule. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The lane, ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the filter (198 ps), and the least hold margin that of the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4`` and the transform table with ``PNR_CORES=1``. Every unit's ports were timed from the clock at one of its registers (section 4). The binner was laid out from the RTL of revision 54fbb8c, the slice setup and AXI read at revision e35d05c, the transform table at revision 480647d, the register file, crossing, filter, blend, texel fetch, lane and grid fetch at revision 147ab0e, the frame control at revision 147ab0e by ``make pnr-slv_frame_ctrl PNR_CORES=1``, and the ray generator and stream output at revision e0d4984. None of these units has changed since its layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+
+The earlier layout of the texel fetch, with the previous victim rule and its ports timed from the ideal edge, had 277,770 cells, 55,630 um2 and 135 ps of setup slack at the slow corner, in 1,179 s. Timed from a register's clock pin, its inputs no longer need hold buffers worth the tree latency, and hold repair inserted 1,510 buffers in all (945 after the clock tree and 565 after global routing). The core is at 32% utilization after routing, from 30% at floorplan.
+
+The lane's earlier layout, with ports timed from the ideal edge, had 216,761 cells and 62 ps of setup slack at the slow corner. Its hold repair inserted 53,181 buffers (32,628 after the clock tree and 20,553 after global routing), and the paths of these endpoints were not broken down. The core is at 31% utilization after routing, from 25% at floorplan.
+
+The grid fetch's earlier layout, with ports timed from the ideal edge, had 140,273 cells and 19,086 um2. Its hold repair now inserted one buffer, and the core is at 48% utilization after routing, from 45% at floorplan.
+
+The ray generator and the stream output were laid out again at revision e0d4984, after the issue stage's wait for trusted record flags, the pixel buffer's run rule and the row pair flight rule after a stall (``make pnr-slv_raygen PNR_CORES=2`` and ``make pnr-slv_stream_out PNR_CORES=2``), and the table holds those figures. Both routed netlists were proved equal to their RTL, in 18 s and 4 s. At an earlier revision with the flight rule alone, the first proof of the stream output was stopped after 17 minutes without an answer, and the same proof run again passed. In synthesis the ray generator's wire slack was -129 ps at that revision, against -133 ps before, and the stream output's -295 ps, against -71 ps, on a path from ``disp_line_index`` through the line decode to the enable of the flight's sample registers, although the change adds only the flag that records whether the eye was behind. Routed, the stream output has 293 ps of setup slack at the slow corner.
 
 The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module.
 
@@ -619,6 +639,9 @@ After the clock tree, hold repair found 66,385 endpoints short of its 20 ps marg
    * - ``EQUIV_CORES``
      - 2
      - Threads of the proof (``make equiv-<unit>`` takes ``PNR_CORES``)
+   * - ``EQUIV_MEMORY``
+     - empty (6 for a unit proved in parts)
+     - Memory of each proof in GB, beyond which it ends without an answer
 
 The crossing (``slv_cfg_cdc``), which has both clocks, is proved with the check for pulses on clocks and crossings turned off, so its crossings are covered by the formal proofs and tests of the crossing, not by this proof. Where the reference holds an x (the ray generator's RTL does), the synthesis proof lets it take any value, because synthesis is free to choose it. A planted fault (an AND gate of the routed frame control changed to an OR gate) was found by the layout proof.
 
@@ -660,7 +683,88 @@ The cell record flags of the ray generator's walk (``read_has_cell_q``, ``read_e
 8.3 Results
 -----------
 
-The synthesis proof was run from the RTL at the default parameters for the units in the following table (``make equiv-rtl-<unit>``, budget 900 s and 1,200 s for the lane, two threads, on a machine shared with other jobs). The slice setup, stream output and crossing were proved in the routed chain further below, and the binner was not proved. The RTL is that of revision 7fadb83, and for the ray generator that of revision e807efd, which adds the reset of section 8.2. The time is that of the proof, without synthesis. The netlists of the blend, filter and lane were compared with the ones given to their layouts and are the same file.
+The routed netlist of every layout in section 7 was proved equal to its RTL by the chain of section 8.1 at the revision of its layout, as listed in the following table (``make pnr-<unit>``, or ``make equiv-<unit>`` on the same layout). The time is that of both proofs. The binner is proved in parts (section 8.4). The tables after this one record earlier runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Revision
+     - Synthesis proof
+     - Layout proof
+     - Time (s)
+   * - ``slv_frame_ctrl``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 2
+   * - ``slv_regs``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 25
+   * - ``slv_cfg_cdc``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 36
+   * - ``slv_setup``
+     - e35d05c
+     - Equivalent
+     - Equivalent
+     - 104
+   * - ``slv_xform_table``
+     - 480647d
+     - Equivalent
+     - Equivalent
+     - 11
+   * - ``slv_grid_fetch``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 68
+   * - ``slv_raygen``
+     - e0d4984
+     - Equivalent
+     - Equivalent
+     - 18
+   * - ``slv_lane``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 171
+   * - ``slv_texel_fetch``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 86
+   * - ``slv_axi_read``
+     - e35d05c
+     - Equivalent
+     - Equivalent
+     - 2
+   * - ``slv_filter``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 48
+   * - ``slv_blend``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 22
+   * - ``slv_stream_out``
+     - e0d4984
+     - Equivalent
+     - Equivalent
+     - 4
+   * - ``slv_binner``
+     - 54fbb8c
+     - Equivalent in twelve parts (section 8.4), not for the flat netlist that was laid out
+     - Equivalent
+     - 34 (layout proof)
+
+The synthesis proof was run from the RTL at the default parameters for the units in the following table (``make equiv-rtl-<unit>``, budget 900 s and 1,200 s for the lane, two threads, on a machine shared with other jobs). The slice setup, stream output and crossing were proved in the routed chain further below, and the binner is proved in parts (section 8.4). The RTL is that of revision 7fadb83, and for the ray generator that of revision e807efd, which adds the reset of section 8.2. The time is that of the proof, without synthesis. The netlists of the blend, filter and lane were compared with the ones given to their layouts and are the same file.
 
 .. list-table::
    :header-rows: 1
@@ -850,7 +954,7 @@ The texel fetch at 64 KiB was first run with a budget of 900 s and gave no answe
      - Equivalent
      - 5
 
-The routed chain of section 8.1 was run again for the units in the following table (``make equiv-<unit>``, two threads). The lane, filter, blend, slice setup, stream output and crossing were proved on the layouts of section 7. The ray generator was laid out again at revision e807efd, and the grid fetch, frame control, AXI read and register file at revision 7fadb83 (``make pnr-<unit>`` with ``PNR_CORES=2``, layout times of 594 s, 1,971 s, 177 s, 144 s and 367 s). The time is that of both proofs.
+The routed chain of section 8.1 was run again for the units in the following table (``make equiv-<unit>``, two threads). The filter, blend, slice setup, stream output and crossing were proved on the layouts of section 7, and the lane on its layout before revision 147ab0e. The ray generator was laid out again at revision e807efd, and the grid fetch, frame control, AXI read and register file at revision 7fadb83 (``make pnr-<unit>`` with ``PNR_CORES=2``, layout times of 594 s, 1,971 s, 177 s, 144 s and 367 s). The time is that of both proofs.
 
 .. list-table::
    :header-rows: 1
@@ -922,7 +1026,7 @@ The routed chain of section 8.1 was run again for the units in the following tab
      - 34
 
 
-At revision e35d05c the AXI read, stream output, ray generator and slice setup, and at revision 480647d the transform table, were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. The time is that of both proofs.
+At revision e35d05c the AXI read, stream output, ray generator and slice setup, at revision 480647d the transform table, and at revision 147ab0e the register file, crossing, filter and blend were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. The time is that of both proofs.
 
 .. list-table::
    :header-rows: 1
@@ -951,5 +1055,182 @@ At revision e35d05c the AXI read, stream output, ray generator and slice setup, 
      - Equivalent
      - Equivalent
      - 11
+   * - ``slv_regs``
+     - Equivalent
+     - Equivalent
+     - 25
+   * - ``slv_cfg_cdc``
+     - Equivalent
+     - Equivalent
+     - 36
+   * - ``slv_filter``
+     - Equivalent
+     - Equivalent
+     - 48
+   * - ``slv_blend``
+     - Equivalent
+     - Equivalent
+     - 22
 
-Every unit but the texel fetch and the binner is thereby proved from its RTL to its routed netlist at the revisions named. The texel fetch's netlist of synthesis is proved equal to its RTL, but its layout was not run again, so it is not shown that its routed netlist is the one proved. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``). Its synthesis proof was stopped after about 150 s, when it held 6.6 GB and the shared machine had little memory left, so the time in the table is that of the layout proof alone.
+At revision 147ab0e the texel fetch, grid fetch and lane were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. These proofs are of the layouts in section 7 and take the place of the earlier ones above. The time is that of both proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis proof
+     - Layout proof
+     - Time (s)
+   * - ``slv_texel_fetch``
+     - Equivalent
+     - Equivalent
+     - 86
+   * - ``slv_grid_fetch``
+     - Equivalent
+     - Equivalent
+     - 68
+   * - ``slv_lane``
+     - Equivalent
+     - Equivalent
+     - 171
+
+The lane's synthesis proof gave no answer in its first run under ``make pnr-slv_lane``, at the default budget of 1,800 s, while the shared machine had about 2 GB of memory free and a load of about 25 on its eight cores. The proof dropped its search guided by the stages of synthesis part way and ran unguided until the budget ran out, with 1,650 s of processor time. Whether time or memory ended the guided search was not recorded. The routed netlist was proved equal to the netlist of synthesis in that run. A second run, with a budget of 3,600 s, was stopped after three minutes at 4.9 GB, because the machine was short of memory. The chain was then run again on the same layout (``make equiv-slv_lane PNR_CORES=2 EQUIV_BUDGET=3000``), where the guided search completed and the synthesis proof took 159 s with a peak of 5.9 GB.
+
+Every unit but the binner is thereby proved from its RTL to its routed netlist at the revisions named. The binner's RTL is proved equal to the netlists of its parts (section 8.4), but not to the flat netlist that was laid out. To check that the claim of section 8.1 still finds a fault, one gate of the frame control's netlist of synthesis was changed from AND to OR and proved against the RTL with ``tools/pnr_equiv.sh``, which reported the difference. The binner's layout proof took 34 s (``EQUIV_STEPS=layout``).
+
+8.4 The Binner in Parts
+-----------------------
+
+The binner synthesizes to 512,858 cells, and its synthesis proof as one design held 6.6 GB after about 150 s and was still growing. It is therefore proved in parts by ``make equiv-rtl-slv_binner``. The top of the binner is proved with its five large modules kept as boxes in the RTL and in the netlist, and each box is then proved alone at the parameters of its instance. The pre-processing and the cylinder test are cut again at their floating-point units (71 and 89 instances), which have no parameters and are proved once each. The cuts are listed in ``syn/syn.mk`` (``EQUIV_CUT_<module>``), the parts with their figures in ``build/equiv/slv_binner_parts.txt``, and the netlists of the parts joined into one design in ``build/equiv/slv_binner_parts.v``. The target reads the boxes of every proof from its reference and runs a proof for each, so no box is left unproved, and a part that is not equivalent or gives no answer fails the target. The parts run one at a time, each with the memory budget of 6 GB and the wall-time budget of 1,800 s.
+
+The floating-point units have no reset, so their proof claims that every power-up of the netlist acts as some power-up of the RTL, with no reset cycles. One gate of the multiply-add's netlist was changed from AND to OR, and that proof reported the difference.
+
+The parts are listed in the following table, from the RTL of revision 147ab0e, in which the binner's sources are those of revision 54fbb8c. They were run on two threads on a machine shared with other jobs. The time and memory are those of the proof, without synthesis, whose runs took 2 to 12 s and at most 621 MB each. The whole target took 219 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Parameters
+     - Kept as boxes
+     - Cells
+     - Result
+     - Time (s)
+     - Memory (MB)
+   * - ``slv_binner``
+     - defaults
+     - the five modules below it
+     - 7,513
+     - Equivalent
+     - 13
+     - 719
+   * - ``slv_binner_extent``
+     - MAX_LAYERS 16
+     - none
+     - 25,351
+     - Equivalent
+     - 25
+     - 772
+   * - ``slv_binner_prep``
+     - SLOT_W 4
+     - floating-point units
+     - 43,371
+     - Equivalent
+     - 21
+     - 1,123
+   * - ``slv_binner_cylinder``
+     - none
+     - floating-point units
+     - 59,192
+     - Equivalent
+     - 50
+     - 1,727
+   * - ``slv_binner_test``
+     - none
+     - none
+     - 21,612
+     - Equivalent
+     - 20
+     - 616
+   * - ``slv_binner_pack``
+     - LANES_PER_EYE 4
+     - none
+     - 1,505
+     - Equivalent
+     - 3
+     - 566
+   * - ``slv_fp_fma``
+     - none
+     - none
+     - 4,202
+     - Equivalent
+     - 6
+     - 253
+   * - ``slv_fp_mul``
+     - none
+     - none
+     - 1,912
+     - Equivalent
+     - 4
+     - 234
+   * - ``slv_fp_add``
+     - none
+     - none
+     - 1,122
+     - Equivalent
+     - 2
+     - 191
+   * - ``slv_fp_recip``
+     - none
+     - none
+     - 3,669
+     - Equivalent
+     - 4
+     - 285
+   * - ``slv_fp_sqrt``
+     - none
+     - none
+     - 3,161
+     - Equivalent
+     - 6
+     - 314
+   * - ``slv_fp_atan2``
+     - none
+     - none
+     - 11,509
+     - Equivalent
+     - 9
+     - 431
+
+The parts were also run at the parameters of the other builds and for the right eye (``make equiv-rtl-slv_binner EQUIV_PARAMS=...``), as listed in the following table. Each run proved the same twelve parts, with the extent, pre-processing and packing at the parameters that their instances take from the binner's, and every part was equivalent. The memory is the peak of the largest proof of the run, which was the cylinder test's in every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameters
+     - Parts at other parameters than the default run
+     - Top cells
+     - Largest proof (MB)
+     - Time of the target (s)
+   * - EYE 1
+     - the top
+     - 7,507
+     - 1,588
+     - 212
+   * - LANES_PER_EYE 3
+     - the top and packing (LANES_PER_EYE 3)
+     - 7,513
+     - 1,813
+     - 208
+   * - MAX_LAYERS 4
+     - the top, extent (MAX_LAYERS 4) and pre-processing (SLOT_W 2)
+     - 13,404
+     - 1,683
+     - 295
+   * - MAX_LAYERS 4, LANES_PER_EYE 2
+     - the top, extent, pre-processing and packing (LANES_PER_EYE 2)
+     - 13,404
+     - 1,750
+     - 194
+
+The parts prove netlists synthesized for the cut. Layout is given the binner synthesized whole, which has 512,858 cells against about 674,000 in the parts with each floating-point unit counted at every instance, most likely because synthesis of the whole unit carries constant operands and unread results across the borders of its modules. The flat netlist was synthesized again at revision 147ab0e with the synthesis step of ``make layout-slv_binner`` (181 s, 3.2 GB) and has the cell count of the laid-out netlist. Its proof from the joined netlists of the parts was not run for the whole binner. For the pre-processing alone, the equivalence check of its flat netlist (191,546 cells) against its cut netlist joined with the netlists of its floating-point units (about 243,500 cells) gave no answer within 600 s and a peak of 2.3 GB, under the claim of the synthesis proof and guided by the stages of the flat synthesis. Without that guide it ran out of a 3 GB budget after 454 s. The flat netlist is about 52,000 cells smaller and has 2,850 fewer registers, so much of it was likely simplified across the borders of the floating-point units, and the check found too little shared structure to decide. This was not examined further. ``make pnr-slv_binner`` therefore still runs its synthesis proof on the flat netlist, which was stopped at 6.6 GB, and the chain from the binner's RTL to its routed netlist remains open.

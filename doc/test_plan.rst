@@ -107,14 +107,16 @@ Where the specification lets a result vary, the model gives every allowed result
      - The layer may count as hit or missed for that pixel
    * - Layer separation from a cell between zero and 2 m
      - The listing may go either way, so the expected drops are a range
+   * - More than four layers listed in a cell, with a layer of that band among the four highest
+     - Each lower layer that the binner may then keep, because fewer than four certain listings lie above it, is accepted with and without its contribution, and its lane samples are checked. Together with the level cases, at most four layers of a pixel vary.
    * - Eye within 2^-20 r^2 of a cylinder's inside threshold
      - Only the box test's separation decides that the cylinder must not be listed
    * - A corner ray of a cell that is edge-on to the range test's tangent plane, within a relative tolerance of 10^-6
      - The range test's separation is zero, because rounding may find that corner edge-on
    * - Grid rows whose read failed
      - Rays are unknown, so tests that fail grid reads pause the pixel and sample checks for that frame
-   * - Opaque cover within 2% of the rectangle's edge at a cell corner
-     - Culling may go either way, so the lowest expected drop count is zero
+   * - Opaque cover within 2% of the rectangle's edge at a corner of the cell's box grown by the margin
+     - Culling may go either way, so the lowest expected drop count is zero. The box corners are tested rather than the cell's own corners, because the box of a skewed cell reaches past them.
    * - Slot after an underflow
      - The background or the produced pixel is accepted until the first produced pixel arrives
 
@@ -297,6 +299,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Register map at 16 and at 4 layers
      - Reset values, implemented bits, byte strobes, PSLVERR on read-only and unmapped offsets, W1C interrupt status, ``irq``, counter reads during a core reset, accesses in the first cycle after each reset
      - Registers, R15
+   * - top_mixed_random, top_mixed_random_lanes2, top_mixed_random_lanes3
+     - A wall around the viewer, a drum in front, panels stacked three deep in each quadrant of the view and four deep in one, and an opaque quad nearest, 16 layers in all, so that most cells of a quadrant list four layers and some five or six. Formats in turn, texture alpha used or ignored, premultiplied or straight colour, a quarter of the layers head-locked and an eighth seen by one eye, LOD bias from -2 to +2 with at most 0.9 level-0 texels per pixel under a negative bias and 1.8 otherwise. Poses up to 4 degrees and 3 cm per slice, latency 100 to 425 cycles, ARREADY withheld in 20% and R idle in 10% of cycles, one frame. Seed 1 at the default build, seed 6 at LANES_PER_EYE 2 and seed 7 at LANES_PER_EYE 3
+     - Every check of section 3 with lane samples of every format and alpha mode, some cell listing a fifth layer by the model's drop range, and at four lanes no underflow cycle and every slot compared. At two and three lanes, cells with more layers than lanes run at half rate and the streams underflow, so only the slots not filled are compared.
+     - Use cases 1, 3 and 4 together
    * - top_reset_from_x
      - Both resets held from time zero with every flop unknown, then 2,000 cycles with the environment's models idle and the display model giving line strobes from line 250, also run on the netlist (``make gates``)
      - ``pose_ready``, ARVALID, RREADY, each stream's TVALID, TUSER and TLAST, PREADY, PSLVERR and ``irq`` known in and after reset
@@ -322,7 +328,7 @@ The stream output's unit testbench has a restart mode, selected by the plusarg `
 
 The recovery tests run ``tb_top_recovery``, whose scene has three random panels per seed, as in use case 1, in front of an opaque backdrop that fills the view at about one level-0 texel per pixel. Every pixel therefore shows a layer, so a slot filled with the background is told apart from a produced pixel, and the scoreboard records these slots per frame, eye and row. In the blanking after each produced frame, each UNDERFLOW counter must equal the slots that its stream filled, and each UNDERFLOW event must be set exactly when its counter moved. Every other slot is compared with the model to the use case 1 tolerance.
 
-A stall must fill slots in at least two row pairs (one for the short stalls), none above the line where it began, and must leave a later row pair of the same frame whole, unless it outlasts the first slot of the frame's last row pair. The frame after it must fill no slot. The skip rule of the specification (section 14) fixes no row from which the engine is in time again, because its skip slot follows the measured flight of a row pair. The test prints that row next to the row by which a ray generator that skips every row pair whose first slot has passed would be back, and checks only the recovery within the frame. For each row pair begun after the stall, it prints the first lane sample's time from the row pair's first slot, and a first lane sample more than the 700-cycle pipeline allowance after that slot is an error, because such a row pair must have been skipped. It also names the row pairs that had no lane sample at all. Under overload, every overloaded frame must fill slots and still produce a whole row pair after its first filled one, and the test checks that the scene's demand, read in the frame after the load drops, exceeds what the withheld bus carries. The tests are listed in the following table.
+A stall must fill slots in at least two row pairs (one for the short stalls), none above the line where it began, and must leave a later row pair of the same frame whole, unless it outlasts the first slot of the frame's last row pair. The frame after it must fill no slot. The skip rule of the specification (section 14) bounds how far ahead the flight measured before a stall can skip (5 W + 768 slots past the next slot), but fixes no row from which the engine is in time again, because later flights are measured while the eye is behind. The test does not check that bound. It prints the row from which the eye is in time again next to the row by which a ray generator that skips every row pair whose first slot has passed would be back, and checks only the recovery within the frame. For each row pair begun after the stall, it prints the first lane sample's time from the row pair's first slot, and a first lane sample more than the 700-cycle pipeline allowance after that slot is an error, because such a row pair must have been skipped. It also names the row pairs that had no lane sample at all. Under overload, every overloaded frame must fill slots and still produce a whole row pair after its first filled one, and the test checks that the scene's demand, read in the frame after the load drops, exceeds what the withheld bus carries. The tests are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -695,6 +701,15 @@ User processor time of ``top_quad_world`` fell from 130 s to 104 s, while that o
    * - top_lanes2_overload
      - not yet written
      - 82
+   * - top_mixed_random
+     - not yet written
+     - 135
+   * - top_mixed_random_lanes2
+     - not yet written
+     - 60
+   * - top_mixed_random_lanes3
+     - not yet written
+     - 88
    * - top_quad_edge_behind
      - not yet written
      - 41
