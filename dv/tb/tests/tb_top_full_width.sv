@@ -16,7 +16,6 @@ module tb_top_full_width #(
   // Display timing of the design point, four slices high
   localparam int WIDTH = 1920;
   localparam int HEIGHT = 128;
-  localparam int H_TOTAL = 2000;
   localparam int V_TOTAL = 140;
   localparam int SLICES = HEIGHT / 32;
 
@@ -24,13 +23,6 @@ module tb_top_full_width #(
   // panel's lines begin.
   localparam int FULL_HEIGHT = 1920;
   localparam int FIRST_ROW = 576;
-
-  // Same lead and pose window as the full-size frame
-  localparam int LEAD_LINES = 2;
-  localparam int LEAD_CYCLES = 343;
-  localparam int POSE_WINDOW = 500;
-
-  localparam real TEXELS_PER_METRE = 725.0;
 
   slv_tb_env #(
       .MAX_LAYERS     (MAX_LAYERS),
@@ -40,6 +32,8 @@ module tb_top_full_width #(
       .TEST_NAME      ("full_width"),
       .WATCHDOG_CYCLES(2_000_000)
   ) u_env ();
+
+  tb_full_frame_scene #(.MAX_LAYERS(MAX_LAYERS)) u_scene ();
 
   // ---------------------------------------------------------------------------
   // Lens grids of the full-size display, cut to the rows shown
@@ -192,47 +186,14 @@ module tb_top_full_width #(
   // ---------------------------------------------------------------------------
   // The full-size frame's wall and translucent panel
   initial begin
-    tb_layer_t wall;
-    tb_layer_t panel;
-    int        wall_texels;
-    int        panel_width;
-    int        panel_height;
-
     u_env.reset_all();
-    u_env.set_display(WIDTH, HEIGHT, H_TOTAL, V_TOTAL, LEAD_LINES, LEAD_CYCLES, POSE_WINDOW);
-    u_env.set_optics();
+    u_scene.set_display(WIDTH, HEIGHT, V_TOTAL);
     write_window_grid(u_env.GRID_BASE_LEFT, 0.04);
     write_window_grid(u_env.GRID_BASE_RIGHT, -0.04);
-    u_env.set_background(30'h0c0_3010);
-
-    wall_texels = int'(3.8 * TEXELS_PER_METRE) & ~7;
-    wall = u_env.quad(pose_facing(1.0, 0.0, 0.0, 0.0, 0.0, 0.0), 3.8, 3.8, wall_texels, wall_texels,
-                      71, FMT_RGBA8);
-    u_env.write_layer(0, wall);
-
-    panel_width = int'(1.7 * TEXELS_PER_METRE / 1.25) & ~7;
-    panel_height = int'(1.2 * TEXELS_PER_METRE / 1.25) & ~3;
-    panel = u_env.quad(
-        pose_facing(
-            1.25, 0.0, 0.0, 8.0, -12.0, 10.0
-        ),
-        1.7,
-        1.2,
-        panel_width,
-        panel_height,
-        72,
-        FMT_RGB10A2,
-        1'b1,
-        1'b0
-    );
-    u_env.write_layer(MAX_LAYERS - 1, panel);
-    u_env.commit();
+    u_scene.write_layers();
 
     // Run
-    u_env.u_mem.latency_min = 100;
-    u_env.u_mem.latency_max = 425;
-    u_env.u_pose.max_angle  = 1.0;
-    u_env.u_pose.max_shift  = 0.01;
+    u_scene.set_traffic();
     u_env.start(HEIGHT + 2);
     timeline_on = 1'b1;
     u_env.wait_frames(1);
