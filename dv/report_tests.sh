@@ -3,7 +3,8 @@
 # report_tests.sh : totals of a test run
 # =============================================================================
 # Usage: dv/report_tests.sh FOLDER NAME...
-# The closing line is also kept in FOLDER/summary.
+# The closing line is also kept in FOLDER/summary. The line before it sums
+# the processor time that the tests' runs left in FOLDER/NAME/processor.
 # Known failures are listed apart and do not count as failed. Exits non-zero
 # when any other test failed or left no result.
 set -u
@@ -32,5 +33,12 @@ for name in "$@"; do
 done
 
 [ "${#known[@]}" -eq 0 ] || echo "known failures: ${known[*]}"
+for name in "$@"; do
+  cat "$folder/$name/processor" 2>/dev/null || echo "none $name"
+done | awk '$1 == "none" { missing++; next }
+  { sum += $1; if ($1 > most) most = $1 }
+  END { printf "processor time %.0f s in all, longest test %.0f s", sum, most
+        if (missing) printf ", %d tests without a figure", missing
+        printf "\n" }'
 echo "$passed passed, $failed failed" | tee "$folder/summary"
 [ "$failed" -eq 0 ]

@@ -3,7 +3,8 @@
 # run_test.sh : one registered test in its own folder
 # =============================================================================
 # Usage: dv/run_test.sh NAME FOLDER TIMEOUT KNOWN COMMAND...
-# Writes FOLDER/result as "STATUS NAME SECONDS REASON". A test fails when it
+# Writes FOLDER/result as "STATUS NAME SECONDS REASON" and the processor
+# seconds of the run (user and system) to FOLDER/processor. A test fails when it
 # exits non-zero, runs past TIMEOUT seconds, or prints a FAIL line or no PASS
 # line. KNOWN=yes marks a known failure (XFAIL, or XPASS once it passes).
 set -u
@@ -18,10 +19,13 @@ rm -rf "$folder"
 mkdir -p "$folder"
 cd "$folder" || exit 1
 
+# The time keyword counts the processor time of every thread of the run
+TIMEFORMAT='%U %S'
 start=$(date +%s)
-timeout --kill-after=10 "$limit" "$@" >sim.log 2>&1 </dev/null
+{ time timeout --kill-after=10 "$limit" "$@" >sim.log 2>&1 </dev/null; } 2>processor.raw
 status=$?
 seconds=$(($(date +%s) - start))
+awk '{ printf "%.1f\n", $1 + $2 }' processor.raw >processor && rm -f processor.raw
 
 reason=""
 if [ "$status" -eq 124 ] || { [ "$status" -eq 137 ] && [ "$seconds" -ge "$limit" ]; }; then
