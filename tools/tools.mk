@@ -7,10 +7,16 @@
 # -----------------------------------------------------------------------------
 SIM := poppy
 
+# Compile threads of each run. Poppy compiles while it simulates, by default
+# on many threads, which costs a top-level test a fifth to a half more
+# processor time and oversubscribes the cores when make runs one test per
+# core.
+SIM_BUILD_THREADS ?= 1
+
 # $(call SIM_RUN,sources,top,seed,arguments)
 # Sources are .f lists (paths relative to the list) or single files. Arguments
 # are NAME=VALUE parameters of the top or +plusargs.
-SIM_RUN = $(SIM) sim \
+SIM_RUN = $(SIM) sim --build-threads $(SIM_BUILD_THREADS) \
           $(foreach s,$1,$(if $(filter %.f,$s),-F $(abspath $s),$(abspath $s))) \
           --top $2 --seed $3 \
           $(foreach a,$4,$(if $(filter +%,$a),$a,-G$a))
