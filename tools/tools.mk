@@ -8,9 +8,8 @@
 SIM := poppy
 
 # Compile threads of each run. Poppy compiles while it simulates, by default
-# on many threads, which costs a top-level test a fifth to a half more
-# processor time and oversubscribes the cores when make runs one test per
-# core.
+# on many threads, which nearly doubles the processor time of a top-level
+# test and oversubscribes the cores when make runs one test per core.
 SIM_BUILD_THREADS ?= 1
 
 # $(call SIM_RUN,sources,top,seed,arguments)
