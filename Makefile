@@ -81,9 +81,12 @@ test_field = $(shell awk -v name=$1 '$$1 == name { for (i = $2; i <= $(or $3,$2)
 # $(call test_timeout,name)
 test_timeout = $(if $(filter $1,$(LONG_TESTS)),$(LONG_TIMEOUT),$(if $(filter yes,$(call test_field,$1,5)),$(KNOWN_TIMEOUT),$(TEST_TIMEOUT)))
 
+# Top-level tests start first, so that the short unit tests fill the cores
+# at the end of the run
 test:
 	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -k -j$(NPROC) $(TESTS:%=$(BUILD)/test/%/result) || true
+	@$(MAKE) --no-print-directory -k -j$(NPROC) \
+	  $(patsubst %,$(BUILD)/test/%/result,$(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS))) || true
 	@dv/report_tests.sh $(BUILD)/test $(TESTS)
 
 test-%:
@@ -106,10 +109,13 @@ comma := ,
 # Tests with the same top, sources and parameters share one Verilator build,
 # named after the first of them, and each test runs on it with its own seed
 # and plusargs. Errors do not stop a run, so that a failing test still
-# writes its points and prints its own verdict. C++ is compiled at -O1, and
-# at -O0 for the code that runs once, to build faster than at Verilator's
-# default. ccache keeps the Verilator runtime, which every build compiles
-# alike.
+# writes its points and prints its own verdict. ccache keeps the Verilator
+# runtime, which every build compiles alike.
+#
+# A unit build is compiled at -O0, because the C++ compiler takes most of its
+# time and its run lasts seconds. A top-level build is compiled at -O1, and
+# at -O0 for the code that runs once, because its run simulates a whole
+# frame. Both build faster than at Verilator's default.
 COVER_TARGET     := 90
 COVER_EXCLUSIONS := dv/coverage_exclusions.tsv
 COVER_POINTS     := dv/cover_points.tsv
@@ -118,9 +124,10 @@ COVER_POINTS     := dv/cover_points.tsv
 # The limits tests share one build and reach points that no unit test can.
 COVER_TOP_TESTS  ?= top_quad_world top_limits_levels top_limits_wide top_limits_small
 COVER_TESTS      ?= $(filter-out top_%,$(TESTS)) $(COVER_TOP_TESTS)
+COVER_OPT_UNIT   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+COVER_OPT_TOP    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_COVER  := verilator --binary --timing --assert --coverage-line --quiet \
-                    -Wno-fatal -Wno-lint -Wno-style --prefix Vsim --build-jobs 2 \
-                    -MAKEFLAGS "OBJCACHE=ccache OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+                    -Wno-fatal -Wno-lint -Wno-style --prefix Vsim --build-jobs 2
 
 # test:build pairs
 COVER_BUILDS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { key = $$2 " " $$3; \
@@ -130,12 +137,15 @@ cover_build = $(patsubst $1:%,%,$(filter $1:%,$(COVER_BUILDS)))
 COVER_DIR   := $(BUILD)/coverage
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 
+# Top-level builds start first, as in make test
 coverage:
 	@rm -rf $(COVER_DIR)
-	@$(MAKE) --no-print-directory -k -j$(NPROC) $(COVER_TESTS:%=$(COVER_DIR)/run/%/coverage.dat) || true
+	@$(MAKE) --no-print-directory -k -j$(NPROC) \
+	  $(patsubst %,$(COVER_DIR)/run/%/coverage.dat,$(filter top_%,$(COVER_TESTS)) $(filter-out top_%,$(COVER_TESTS))) || true
 	@for step in build run; do \
-	  cat $(COVER_DIR)/$$step/*/seconds 2>/dev/null | awk -v step=$$step \
-	    '{ sum += $$1; if ($$1 > most) most = $$1 } END { printf "coverage: %d %ss, %d s in all, longest %d s\n", NR, step, sum, most }'; \
+	  paste $(COVER_DIR)/$$step/*/seconds $(COVER_DIR)/$$step/*/processor 2>/dev/null | awk -v step=$$step \
+	    '{ sum += $$1; cpu += $$2; if ($$1 > most) most = $$1 } \
+	     END { printf "coverage: %d %ss, %d s in all, longest %d s, processor time %d s\n", NR, step, sum, most, cpu }'; \
 	done
 	@dv/coverage.py $(COVER_TARGET) $(COVER_EXCLUSIONS) $(COVER_POINTS) $(COVER_DIR)/report.txt \
 	  $(COVER_TESTS:%=$(COVER_DIR)/run/%/coverage.dat) -- $(TESTS:%=$(BUILD)/test/%/sim.log)
@@ -145,20 +155,21 @@ coverage-full:
 
 $(COVER_DIR)/build/%/obj_dir/Vsim:
 	@mkdir -p $(COVER_DIR)/build/$*
-	@start=$$(date +%s); cd $(COVER_DIR)/build/$* && $(VERILATOR_COVER) \
+	@start=$$(date +%s); TIMEFORMAT='%U %S'; cd $(COVER_DIR)/build/$* && { time $(VERILATOR_COVER) \
+	  -MAKEFLAGS "OBJCACHE=ccache $(if $(filter top_%,$*),$(COVER_OPT_TOP),$(COVER_OPT_UNIT))" \
 	  $(foreach s,$(subst $(comma), ,$(call test_field,$*,3)),$(if $(filter %.f,$s),-F $(abspath $s),$(abspath $s))) \
 	  --top-module $(call test_field,$*,2) $(addprefix -G,$(filter-out +%,$(call test_field,$*,6,99))) \
-	  >build.log 2>&1 || { echo "coverage build $*: failed, log in $(COVER_DIR)/build/$*/build.log"; exit 1; }; \
-	  echo $$(( $$(date +%s) - start )) >$(CURDIR)/$(COVER_DIR)/build/$*/seconds
+	  >build.log 2>&1; } 2>times || { echo "coverage build $*: failed, log in $(COVER_DIR)/build/$*/build.log"; exit 1; }; \
+	  echo $$(( $$(date +%s) - start )) >seconds; awk '{ print $$1 + $$2 }' times >processor
 
 .SECONDEXPANSION:
 $(COVER_DIR)/run/%/coverage.dat: $(COVER_DIR)/build/$$(call cover_build,$$*)/obj_dir/Vsim
 	@mkdir -p $(@D)
-	@start=$$(date +%s); cd $(@D) && timeout $(TEST_TIMEOUT) $(CURDIR)/$< \
+	@start=$$(date +%s); TIMEFORMAT='%U %S'; cd $(@D) && { time timeout $(TEST_TIMEOUT) $(CURDIR)/$< \
 	  +verilator+seed+$(call test_field,$*,4) +verilator+coverage+file+coverage.dat \
 	  +verilator+error+limit+1000 \
-	  $(filter +%,$(call test_field,$*,6,99)) >sim.log 2>&1 </dev/null; status=$$?; \
-	  echo $$(( $$(date +%s) - start )) >seconds; \
+	  $(filter +%,$(call test_field,$*,6,99)) >sim.log 2>&1 </dev/null; } 2>times; status=$$?; \
+	  echo $$(( $$(date +%s) - start )) >seconds; awk '{ print $$1 + $$2 }' times >processor; \
 	  echo "coverage run $*: $$(grep -m1 -E '^(PASS|FAIL)' sim.log || echo "no result line, exit status $$status")"
 
 # -----------------------------------------------------------------------------
