@@ -103,7 +103,7 @@ Tests that run too long for every landing are registered in ``dv/tests_long.list
 4.2 Results
 -----------
 
-Each test runs in its own folder ``build/test/<name>/``, where its log is kept as ``sim.log``. The tests run in parallel, one per core. A test fails when the simulator exits with a non-zero status, when it runs longer than the wall-clock limit (``TEST_TIMEOUT``, 180 s by default, or ``KNOWN_TIMEOUT``, 30 s, for a known failure), when its log holds a line starting with ``FAIL``, or when its log holds no line starting with ``PASS``. The result of each test is one of the statuses in the following table.
+Each test runs in its own folder ``build/test/<name>/``, where its log is kept as ``sim.log`` and its processor time in seconds as ``processor``. The tests run in parallel, one per core, and each compiles on one thread (``SIM_BUILD_THREADS``). A test fails when the simulator exits with a non-zero status, when it runs longer than the wall-clock limit (``TEST_TIMEOUT``, 900 s by default, or ``KNOWN_TIMEOUT``, 30 s, for a known failure), when its log holds a line starting with ``FAIL``, or when its log holds no line starting with ``PASS``. The result of each test is one of the statuses in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -124,12 +124,12 @@ Each test runs in its own folder ``build/test/<name>/``, where its log is kept a
      - Passed, though listed as a known failure
      - passed, with a note to take it off the list
 
-``make test`` exits with a non-zero status when any test that is not a known failure fails. A testbench must print a ``PASS`` line only when all of its checks have passed, and must end through a cycle watchdog if it hangs.
+``make test`` prints the processor time of all tests and of the longest one, and exits with a non-zero status when any test that is not a known failure fails or leaves no result. A testbench must print a ``PASS`` line only when all of its checks have passed, and must end through a cycle watchdog if it hangs.
 
 4.3 Coverage
 ------------
 
-``make coverage`` runs every registered test again in Verilator with line and branch coverage points, with the same seed, arguments and parameters. Tests that share a top module, sources and parameters share one build, which is named after the first of them. C++ is compiled at ``-O1``, and at ``-O0`` for the code that runs once, to build faster than at Verilator's default. ccache keeps the compiled Verilator runtime between builds in ``build/ccache``. The target prints the number and time of the builds and runs.
+``make coverage`` runs every registered test again in Verilator with line and branch coverage points, with the same seed, arguments and parameters. Tests that share a top module, sources and parameters share one build, which is named after the first of them. A unit build is compiled at ``-O0``, because the C++ compiler takes most of its time and its run lasts seconds. A top-level build is compiled at ``-O1``, and at ``-O0`` for the code that runs once, because its run simulates a whole frame. ccache keeps the compiled Verilator runtime between builds in ``build/ccache``. The target prints the number, wall time and processor time of the builds and runs.
 
 Each top-level build takes far longer than a unit build, so ``make coverage`` runs every unit test and only the top-level tests named in ``COVER_TOP_TESTS``, and ``make coverage-full`` runs every registered test. The cover points are read from the logs of the last ``make test`` (``build/test/<name>/sim.log``), which must therefore run first.
 

@@ -585,142 +585,52 @@ The rows of the mutant table that are not expected to be caught are listed in th
 9. Run Time
 ===========
 
-A top-level test simulates one produced frame of 256 x 256 pixels per eye, or two to four frames where it changes something between them, at 349 core cycles per line. A one-frame test runs about 300 lines (105,000 core cycles): 24 lines of lead-in from the engine's enable, 256 active lines, and 20 lines of blanking and 4 lines of the next frame in which every slot must carry the background. The testbench's aim is under a minute per test.
+A top-level test simulates one produced frame of 256 x 256 pixels per eye, or two to four frames where it changes something between them, at 349 core cycles per line. A one-frame test runs about 300 lines (105,000 core cycles): 24 lines of lead-in from the engine's enable, 256 active lines, and 20 lines of blanking and 4 lines of the next frame in which every slot must carry the background. Unit tests take seconds, and the 52 top-level tests take nearly all of the processor time of ``make test``.
 
-The following measures were taken to shorten the tests without dropping a check.
+9.1 Where the Time Goes
+-----------------------
 
-- The display starts at line 250 rather than 236, which removes 14 lines of lead-in from every test that uses ``start()`` with its default.
-- The tag pipeline's checker tests its per-line pending counts as three vectors with one assertion each, rather than three assertions for each of its 64 lines (128 at 64 KiB). The lines, the conditions and the message naming the first failing line are unchanged.
-- The lane checker keeps the tags of pixels in flight in a ring indexed by a counter, rather than a shift register of LANE_LATENCY tags moved every cycle. It compares the same tag, the one that entered LANE_LATENCY cycles before.
-- The scoreboard counts lane samples by format and alpha mode in an array and names the cover points once at the end, rather than formatting a name for every sample.
-
-User processor time of ``top_quad_world`` fell from 130 s to 104 s, while that of ``top_uc1_cache64`` stayed at 165 s and 164 s, each measured once with the machine loaded by about 35 runnable jobs. Measured so, the gain is within the spread of the load. Wall-clock times depend far more on the load than on these changes. The first tests of the run before the changes took 35 s and 36 s on an idle machine, and the same tests took up to three times longer under load. The times per test from ``build/test/*/result`` are given in the following table, before the changes at ``make -j2`` and after them at one test at a time beside the gate-level run, both with 20 to 48 runnable jobs on the 8 cores. Tests that were added later were run after the changes only, at ``make -j2``.
+The simulator compiles the design while it simulates, and by default it compiles on many threads. The processor time of single runs is given in the following table. Every run was measured once on a machine shared with other users, whose load was 15 to 35 runnable jobs on the 8 cores, so only the processor times are comparable.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Before (s)
-     - After (s)
-   * - top_axi_errors
-     - 260
-     - 122
-   * - top_blend4
-     - 84
-     - 118
-   * - top_cylinders
-     - 147
-     - 82
-   * - top_formats
-     - 73
-     - 119
-   * - top_grid_change
-     - 306
-     - 102
-   * - top_grid_errors
-     - 235
-     - 213
-   * - top_late_pose
-     - 154
-     - 100
-   * - top_lod_clamp
-     - 166
-     - 99
-   * - top_quad_head
-     - 35
-     - 100
-   * - top_quad_world
-     - 36
-     - 88
-   * - top_quad_world_min_blank
-     - 194
-     - 118
-   * - top_regs
-     - 31
-     - 20
-   * - top_regs_layers4
-     - 23
-     - 14
-   * - top_reset_apb
-     - 276
-     - 149
-   * - top_reset_core
-     - 238
-     - 132
-   * - top_reset_from_x
-     - not yet written
-     - 7
-   * - top_uc1_cache64
-     - 147
-     - 135
-   * - top_uc1_lanes2
-     - 90
-     - 106
-   * - top_uc1_lanes3
-     - 93
-     - 122
-   * - top_uc1_smallest
-     - 41
-     - 75
-   * - top_uc1_world_panels
-     - 76
-     - 108
-   * - top_uc1_world_panels_s2
-     - 62
-     - 94
-   * - top_uc2_pose_latency
-     - 264
-     - 200
-   * - top_uc4_fifth_layer
-     - 155
-     - 81
-   * - top_uc4_full_load
-     - 108
-     - 136
-   * - top_underflow
-     - 194
-     - 85
-   * - top_commit_held
-     - not yet written
-     - 131
-   * - top_cylinder_rim
-     - not yet written
-     - 30 (known failure, stopped at its limit)
-   * - top_cylinders_beside_stack
-     - not yet written
-     - 47
-   * - top_enable_toggle
-     - not yet written
-     - 130
-   * - top_lanes2_overload
-     - not yet written
-     - 82
-   * - top_quad_edge_behind
-     - not yet written
-     - 41
-   * - top_take_discard
-     - not yet written
-     - 89
-   * - top_take_discard_early
-     - not yet written
-     - 30 (known failure, stopped at its limit)
-   * - top_uc3_random_cylinders
-     - not yet written
-     - 43
-   * - top_uc3_random_cylinders_s2
-     - not yet written
-     - 38
-   * - top_uc3_random_cylinders_s3
-     - not yet written
-     - 31
-   * - top_vtotal_switch
-     - not yet written
-     - 96
-   * - Sum of the 25 tests run both times
-     - 3,488
-     - 2,718
+   * - Run
+     - Compile threads
+     - Processor time
+   * - ``top_quad_world``, whole test
+     - Default
+     - 124 s and 137 s in two runs
+   * - ``top_quad_world``, whole test (``make test-top_quad_world``)
+     - 1
+     - 67 s
+   * - ``top_quad_world``, first 200,000 time units only
+     - Default, 2 and 1
+     - 66 s, 41 s and 35 s
+   * - ``top_full_width`` (``make test-top_full_width``)
+     - 1
+     - 265 s
+   * - ``binner_lanes4``
+     - Default and 1
+     - 9.4 s and 7.6 s
 
-The share of the design, the checkers and the reference model in the time was not measured again, because a profiling run of the simulator ran more than four times slower than a plain one and was stopped. Tests in ``dv/tb/tests/`` that run two to four frames were left as they are.
+The first 200,000 time units (20,000 core cycles) cost about half of the whole run, because most of the compile work falls early in the run. The sampling profile of ``top_quad_world`` at one compile thread puts 45% of the samples on the compile thread and 55% on the simulation thread. Of the samples that the profile ties to source, the design has 1.3%, the bound checkers 0.1%, the testbench's modules 0.2%, and the scoreboard and reference model functions about 0.8%. The rest of the simulation thread runs compiled code of the design and testbench that the profile does not split by source. The testbench is therefore not where the time goes, and it was left unchanged beyond the measures of section 9.2.
+
+9.2 Measures
+------------
+
+The following measures shorten the runs without dropping a check.
+
+- Each test compiles on one thread (``SIM_BUILD_THREADS`` in ``tools/tools.mk``), which nearly halves the processor time of a top-level test and stops ``make -j$(NPROC)`` from running several compile threads per core.
+- ``top_full_width`` and ``top_full_frame`` take their display timing, lead, layers, memory latency and head motion from one module, ``tb_full_frame_scene``. ``top_full_width`` gave the same timeline, counters and pixel results as before. ``top_full_frame`` was checked by slang only, because it runs for about half an hour.
+- ``make test`` and ``make coverage`` start the top-level tests and builds first, so that the short unit tests fill the cores at the end of the run.
+- ``dv/run_test.sh`` writes the processor time of each test to ``build/test/<name>/processor``, and ``make test`` prints their sum and the longest one.
+- A unit build for coverage is compiled at ``-O0``, while top-level builds stay at ``-O1`` (``doc/build.rst``, section 4.3).
+- Earlier, the display was made to start at line 250 rather than 236, the tag pipeline's checker was given one assertion per vector of line counts, the lane checker a ring of tags, and the scoreboard one array of counts by format and alpha mode.
+
+Two ways of sharing one compile among tests were tried and are not used. The simulator's batch mode runs many rows on one compile, but every row takes the same seed. The 52 top-level tests form 40 groups of the same top, sources and parameters, but 51 with the seed added, where only ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair`` share one. The simulator's compile cache kept work only for the smallest unit tests, and nothing for the binner's unit test or any top-level test.
+
+The wall and processor times of ``make test`` and ``make coverage`` are given in ``doc/build.rst``, section 6.
 
 10. Gate-Level Runs
 ===================
