@@ -112,10 +112,11 @@ comma := ,
 # writes its points and prints its own verdict. ccache keeps the Verilator
 # runtime, which every build compiles alike.
 #
-# A unit build is compiled at -O0, because the C++ compiler takes most of its
-# time and its run lasts seconds. A top-level build is compiled at -O1, and
-# at -O0 for the code that runs once, because its run simulates a whole
-# frame. Both build faster than at Verilator's default.
+# A unit build is compiled at -O0 on one job, because the C++ compiler takes
+# most of its time, its run lasts seconds and make runs one build per core.
+# A top-level build is compiled at -O1, and at -O0 for the code that runs
+# once, on two jobs, because its run simulates a whole frame and its build is
+# the longest of the target. Both build faster than at Verilator's default.
 COVER_TARGET     := 90
 COVER_EXCLUSIONS := dv/coverage_exclusions.tsv
 COVER_POINTS     := dv/cover_points.tsv
@@ -127,7 +128,7 @@ COVER_TESTS      ?= $(filter-out top_%,$(TESTS)) $(COVER_TOP_TESTS)
 COVER_OPT_UNIT   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 COVER_OPT_TOP    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_COVER  := verilator --binary --timing --assert --coverage-line --quiet \
-                    -Wno-fatal -Wno-lint -Wno-style --prefix Vsim --build-jobs 2
+                    -Wno-fatal -Wno-lint -Wno-style --prefix Vsim
 
 # test:build pairs
 COVER_BUILDS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { key = $$2 " " $$3; \
@@ -156,7 +157,7 @@ coverage-full:
 $(COVER_DIR)/build/%/obj_dir/Vsim:
 	@mkdir -p $(COVER_DIR)/build/$*
 	@start=$$(date +%s); TIMEFORMAT='%U %S'; cd $(COVER_DIR)/build/$* && { time $(VERILATOR_COVER) \
-	  -MAKEFLAGS "OBJCACHE=ccache $(if $(filter top_%,$*),$(COVER_OPT_TOP),$(COVER_OPT_UNIT))" \
+	  $(if $(filter top_%,$*),--build-jobs 2 -MAKEFLAGS "OBJCACHE=ccache $(COVER_OPT_TOP)",--build-jobs 1 -MAKEFLAGS "OBJCACHE=ccache $(COVER_OPT_UNIT)") \
 	  $(foreach s,$(subst $(comma), ,$(call test_field,$*,3)),$(if $(filter %.f,$s),-F $(abspath $s),$(abspath $s))) \
 	  --top-module $(call test_field,$*,2) $(addprefix -G,$(filter-out +%,$(call test_field,$*,6,99))) \
 	  >build.log 2>&1; } 2>times || { echo "coverage build $*: failed, log in $(COVER_DIR)/build/$*/build.log"; exit 1; }; \
