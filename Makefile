@@ -9,9 +9,11 @@ BUILD        := build
 NPROC        ?= $(shell nproc)
 TEST_LIST    := dv/tests.list
 LONG_LIST    := dv/tests_long.list
-# Wall-clock limit per test. Top-level tests take 40 to 130 s of processor
-# time each, and a full parallel run shares the cores among them.
-TEST_TIMEOUT  ?= 900
+# Wall-clock limit per test. Top-level tests take 12 to 330 s of processor
+# time each, and a full parallel run shares the cores among them. Under a
+# heavy load the simulator can start a run anew, which has taken a test past
+# 900 s, so the limit leaves room for that.
+TEST_TIMEOUT  ?= 1800
 # Known failures get a shorter limit, so that hung ones cannot stretch the run
 KNOWN_TIMEOUT ?= 30
 # Tests of the long list run one at a time, outside make test
