@@ -103,7 +103,7 @@ Tests that run too long for every landing are registered in ``dv/tests_long.list
 4.2 Results
 -----------
 
-Each test runs in its own folder ``build/test/<name>/``, where its log is kept as ``sim.log`` and its processor time in seconds as ``processor``. The tests run in parallel, one per core, and each compiles on one thread (``SIM_BUILD_THREADS``). A test fails when the simulator exits with a non-zero status, when it runs longer than the wall-clock limit (``TEST_TIMEOUT``, 900 s by default, or ``KNOWN_TIMEOUT``, 30 s, for a known failure), when its log holds a line starting with ``FAIL``, or when its log holds no line starting with ``PASS``. The result of each test is one of the statuses in the following table.
+Each test runs in its own folder ``build/test/<name>/``, where its log is kept as ``sim.log`` and its processor time in seconds as ``processor``. The tests run in parallel, one per core, and each compiles on one thread (``SIM_BUILD_THREADS``). A test fails when the simulator exits with a non-zero status, when it runs longer than the wall-clock limit (``TEST_TIMEOUT``, 1,800 s by default, or ``KNOWN_TIMEOUT``, 30 s, for a known failure), when its log holds a line starting with ``FAIL``, or when its log holds no line starting with ``PASS``. The result of each test is one of the statuses in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -195,7 +195,7 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
 
 ``.ci/run`` installs the Debian packages that it and the Makefile need (among them python3, ccache and git) if any of their commands is missing, stops with a clear message if one of the preinstalled design tools or of the open proof and coverage tools is absent, and runs ``make -k`` on ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in turn, so every step runs even after another one has failed. It prints the time of each step and of the whole run, works with an empty or unset ``HOME``, exits with a non-zero status on any failure and repeats the test totals (``N passed, M failed``) as its last line.
 
-The steps were timed one at a time with ``NPROC=2`` on a machine shared with seven other users, whose load averaged about 40 runnable jobs on its 8 cores, so the wall times in the following table are far above those of a quiet machine. The processor time is the better guide to the cost of a step.
+The figures of the following table were measured on a machine shared with seven other users, whose load was 20 to 30 runnable jobs on its 8 cores, so each run got well under a core. The wall times are therefore far above those of a quiet machine, and the processor time is the better guide to the cost of a step. A step needs at least its processor time divided by the number of cores.
 
 .. list-table::
    :header-rows: 1
@@ -204,27 +204,21 @@ The steps were timed one at a time with ``NPROC=2`` on a machine shared with sev
      - Command
      - Wall time
      - Processor time
-   * - lint, test, elab
-     - ``.ci/run`` before coverage, proofs and mutants joined it, 8 cores
-     - 668 s
-     - Not measured
+   * - test
+     - ``make test NPROC=4`` at revision df62b1c, 113 tests
+     - 3,430 s
+     - 5,777 s, of which 5,631 s in the 52 top-level tests and 1,498 s in the four runs that the simulator started anew
+   * - coverage, one unit build and its run
+     - Build and run of ``binner_lanes4`` with an empty ccache, at ``-O1`` before and at ``-O0`` now, giving the same coverage file
+     - 598 s and 204 s
+     - 440 s and 268 s
    * - coverage
-     - ``make coverage NPROC=2``, the 54 unit tests on 50 builds
-     - 4,661 s
-     - 2,670 s
-   * - coverage, one top-level test
-     - Build and run of ``top_quad_world`` with the same compiler settings
-     - 1,419 s and 246 s
-     - 431 s and 66 s
-   * - formal
-     - ``make formal NPROC=2``, 10 proofs
-     - 897 s, with ``slv_fetch_tag.lines8`` stopped at the former 600 s limit, and 141 s in a later run with about 15 runnable jobs, all proofs passing
-     - Not measured, and 249 s
-   * - formal, 8-line tag pipeline proof alone
-     - ``make build/formal/proofs/slv_fetch_tag.lines8/result``
-     - 1,060 s
-     - 183 s
-   * - mutants
-     - ``make mutants NPROC=2``, 30 rows
-     - 346 s, and 142 s in a later run with about 15 runnable jobs
-     - 181 s, and 175 s
+     - ``make coverage``
+     - Not measured again
+     - Not measured again
+   * - lint, elab, formal, mutants
+     - ``.ci/run`` at revision 480647d on 8 cores
+     - 63 s, 5 s, 159 s and 51 s
+     - Not measured
+
+From its processor time, ``make test`` needs at least about 12 minutes on 8 cores and 48 minutes on 2, a figure derived and not measured. In that run the simulator started four top-level runs anew (``top_full_width``, ``top_recovery_overload``, ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair``), and three of them ran past the former limit of 900 s, which is now 1,800 s. ``top_full_width`` took 265 s of processor time when run without a restart. ``make test`` was run at ``NPROC=4`` rather than 8, because the machine had only 0 to 8 GB of memory free, and ``make coverage`` and ``.ci/run`` were not run, for lack of memory and time.
