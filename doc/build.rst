@@ -221,4 +221,4 @@ The figures of the following table were measured on a machine shared with seven 
      - 63 s, 5 s, 159 s and 51 s
      - Not measured
 
-From its processor time, ``make test`` needs at least about 12 minutes on 8 cores and 48 minutes on 2, a figure derived and not measured. In that run the simulator started four top-level runs anew (``top_full_width``, ``top_recovery_overload``, ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair``), and three of them ran past the former limit of 900 s, which is now 1,800 s. Run again two at a time, ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair`` passed with 139 s and 127 s of processor time, and ``top_full_width`` had passed with 265 s before the suite was run. ``make test`` was run at ``NPROC=4`` rather than 8, because the machine had only 0 to 8 GB of memory free, and ``make coverage`` and ``.ci/run`` were not run, for lack of memory and time.
+From its processor time, ``make test`` needs at least about 12 minutes on 8 cores and 48 minutes on 2, a figure derived and not measured. In that run the simulator started four top-level runs anew (``top_full_width``, ``top_recovery_overload``, ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair``), and three of them ran past the former limit of 900 s, which is now 1,800 s. Run again two at a time, ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair`` passed with 139 s and 127 s of processor time, and ``top_full_width`` had passed with 265 s before the suite was run. ``make test`` was run at ``NPROC=4`` rather than 8, because the machine had only 0 to 8 GB of memory free. ``make coverage NPROC=4`` was started once and stopped after a minute, while Verilator was still reading the design, because free memory had fallen to 1 GB, so ``make coverage`` and ``.ci/run`` were not run to the end.
