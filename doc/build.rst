@@ -103,7 +103,7 @@ Tests that run too long for every landing are registered in ``dv/tests_long.list
 4.2 Results
 -----------
 
-Each test runs in its own folder ``build/test/<name>/``, where its log is kept as ``sim.log`` and its processor time in seconds as ``processor``. The tests run in parallel, one per core, and each compiles on one thread (``SIM_BUILD_THREADS``). A test fails when the simulator exits with a non-zero status, when it runs longer than the wall-clock limit (``TEST_TIMEOUT``, 1,800 s by default, or ``KNOWN_TIMEOUT``, 30 s, for a known failure), when its log holds a line starting with ``FAIL``, or when its log holds no line starting with ``PASS``. The result of each test is one of the statuses in the following table.
+Each test runs in its own folder ``build/test/<name>/``, where its log is kept as ``sim.log`` and its processor time in seconds as ``processor``. The tests run in parallel, one per core, and each compiles on two threads (``SIM_BUILD_THREADS``). A test fails when the simulator exits with a non-zero status, when it runs longer than the wall-clock limit (``TEST_TIMEOUT``, 1,800 s by default, or ``KNOWN_TIMEOUT``, 30 s, for a known failure), when its log holds a line starting with ``FAIL``, or when its log holds no line starting with ``PASS``. The result of each test is one of the statuses in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -221,4 +221,4 @@ The figures of the following table were measured on a machine shared with seven 
      - 63 s, 5 s, 159 s and 51 s
      - Not measured
 
-From its processor time, ``make test`` needs at least about 12 minutes on 8 cores and 48 minutes on 2, a figure derived and not measured. In that run the simulator started four top-level runs anew (``top_full_width``, ``top_recovery_overload``, ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair``), and three of them ran past the former limit of 900 s, which is now 1,800 s. Run again two at a time, ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair`` passed with 139 s and 127 s of processor time, and ``top_full_width`` had passed with 265 s before the suite was run. ``make test`` was run at ``NPROC=4`` rather than 8, because the machine had only 0 to 8 GB of memory free. ``make coverage NPROC=4`` was started once and stopped after a minute, while Verilator was still reading the design, because free memory had fallen to 1 GB, so ``make coverage`` and ``.ci/run`` were not run to the end.
+From its processor time, ``make test`` needs at least about 12 minutes on 8 cores and 48 minutes on 2, a figure derived and not measured. In that run the simulator started four top-level runs anew (``top_full_width``, ``top_recovery_overload``, ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair``), and three of them ran past the former limit of 900 s, which is now 1,800 s. The run was made with one compile thread per test. Two threads are now the default, because ``top_full_width`` started anew once more when run alone at one thread and not at two, where it took 264 s of processor time. Run again two at a time, ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair`` passed with 139 s and 127 s of processor time, and ``top_full_width`` had passed with 265 s before the suite was run. ``make test`` was run at ``NPROC=4`` rather than 8, because the machine had only 0 to 8 GB of memory free. ``make coverage NPROC=4`` was started once and stopped after a minute, while Verilator was still reading the design, because free memory had fallen to 1 GB, so ``make coverage`` and ``.ci/run`` were not run to the end.

@@ -50,7 +50,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
    * - CI's time on two cores is not yet measured (``.ci/run``)
-     - ``.ci/run`` passed at revision 480647d in 2,462 s on eight cores with 15,409 s of processor time, past two hours on two cores. Since then each test compiles on one thread, which cut ``top_quad_world`` from 124 to 137 s of processor time to 67 s, and unit coverage builds compile at ``-O0``, which cut the build and run of ``binner_lanes4`` from 440 s to 268 s. ``make test NPROC=4`` then used 5,777 s of processor time and took 3,430 s with 20 to 30 runnable jobs on the 8 cores, so the test step needs at least about 12 minutes on eight cores and 48 on two (derived, not measured). ``make coverage`` and ``.ci/run`` were not run to the end, because the shared machine lacked the memory, so the whole of CI on two cores is not known. Under that load the simulator started four top-level runs anew, and three of them ran past the former 900 s limit.
+     - ``.ci/run`` passed at revision 480647d in 2,462 s on eight cores with 15,409 s of processor time, past two hours on two cores. Since then each test compiles on one or two threads rather than many, which cut ``top_quad_world`` from 124 to 137 s of processor time to 67 s at one thread, and unit coverage builds compile at ``-O0``, which cut the build and run of ``binner_lanes4`` from 440 s to 268 s. ``make test NPROC=4`` then used 5,777 s of processor time and took 3,430 s with 20 to 30 runnable jobs on the 8 cores, so the test step needs at least about 12 minutes on eight cores and 48 on two (derived, not measured). ``make coverage`` and ``.ci/run`` were not run to the end, because the shared machine lacked the memory, so the whole of CI on two cores is not known. Under that load the simulator started four top-level runs anew, and three of them ran past the former 900 s limit, so the default is now two compile threads, which was not measured over the whole suite.
    * - A one-cycle pose window that starts in the line before its boundary never opens (``top_limits_window``, a known failure)
      - With POSE_WINDOW 1 and LEAD_CYCLES 0, ``pose_ready`` stayed low before all eight boundaries of the produced frame, where the specification raises it in cycle b - 1. The window is placed at an offset after an earlier line start, found from the measured line length. The test's display gives lines of 348 and 349 core cycles (its slots come at 351/425 of the core clock), so when the line before the boundary is one cycle shorter than the measured length, the offset of 348 is never reached. A window of two cycles from the same line start (``top_limits_levels``) and a window of one cycle inside the boundary's own line (POSE_WINDOW 1, LEAD_CYCLES 600) were opened as specified. The specification now states that a window which begins in an earlier line than its boundary must be longer than the number of line starts between them, so this case lies outside the specified use. The test stays a known failure, because the placement was not made exact.
    * - A quad 2^25 m wide or wider is missing from cells of the right eye (``top_limits_wide``, a known failure)

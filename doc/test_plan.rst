@@ -614,8 +614,8 @@ The simulator compiles the design while it simulates, and by default it compiles
      - Default, 2 and 1
      - 66 s, 41 s and 35 s
    * - ``top_full_width`` (``make test-top_full_width``)
-     - 1
-     - 265 s
+     - 1 and 2
+     - 265 s and 264 s
    * - ``binner_lanes4``
      - Default and 1
      - 9.4 s and 7.6 s
@@ -627,7 +627,7 @@ The first 200,000 time units (20,000 core cycles) cost about half of the whole r
 
 The following measures shorten the runs without dropping a check.
 
-- Each test compiles on one thread (``SIM_BUILD_THREADS`` in ``tools/tools.mk``), which nearly halves the processor time of a top-level test and stops ``make -j$(NPROC)`` from running several compile threads per core.
+- Each test compiles on two threads (``SIM_BUILD_THREADS`` in ``tools/tools.mk``) rather than the simulator's default of many, which nearly halves the processor time of a top-level test and keeps ``make -j$(NPROC)`` from oversubscribing the cores. One thread costs about the same, but long runs were started anew more often with it under load.
 - ``top_full_width`` and ``top_full_frame`` take their display timing, lead, layers, memory latency and head motion from one module, ``tb_full_frame_scene``. ``top_full_width`` gave the same timeline, counters and pixel results as before. ``top_full_frame`` was checked by slang only, because it runs for about half an hour.
 - ``make test`` and ``make coverage`` start the top-level tests and builds first, so that the short unit tests fill the cores at the end of the run.
 - ``dv/run_test.sh`` writes the processor time of each test to ``build/test/<name>/processor``, and ``make test`` prints their sum and the longest one.
