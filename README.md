@@ -102,7 +102,7 @@ The block is laid out unit by unit. Its 2.58 million cells and over 350 macros w
 
 The test command is `make -k lint test elab coverage formal mutants`, which `.ci/run` runs one step at a time to time each. The tools that run each step and their versions are listed in `tools/README.rst`.
 
-`make test` used 5,777 s of processor time (`make test NPROC=4` on a shared machine), so it needs at least about 12 minutes on eight cores and 48 on two. The step times and how they were measured are given in `doc/build.rst`, section 6.
+`make test` used 5,777 s of processor time with one compile thread per test (`make test NPROC=4` on a shared machine), so it needs at least about 12 minutes on eight cores and 48 on two. The step times and how they were measured are given in `doc/build.rst`, section 6.
 
 | Target | Step |
 | --- | --- |
