@@ -9,9 +9,11 @@ BUILD        := build
 NPROC        ?= $(shell nproc)
 TEST_LIST    := dv/tests.list
 LONG_LIST    := dv/tests_long.list
-# Wall-clock limit per test. Top-level tests take 40 to 130 s of processor
-# time each, and a full parallel run shares the cores among them.
-TEST_TIMEOUT  ?= 900
+# Wall-clock limit per test. Top-level tests take 12 to 330 s of processor
+# time each, and a full parallel run shares the cores among them. Under a
+# heavy load the simulator can start a run anew, which has taken a test past
+# 900 s, so the limit leaves room for that.
+TEST_TIMEOUT  ?= 1800
 # Known failures get a shorter limit, so that hung ones cannot stretch the run
 KNOWN_TIMEOUT ?= 30
 # Tests of the long list run one at a time, outside make test
@@ -81,9 +83,12 @@ test_field = $(shell awk -v name=$1 '$$1 == name { for (i = $2; i <= $(or $3,$2)
 # $(call test_timeout,name)
 test_timeout = $(if $(filter $1,$(LONG_TESTS)),$(LONG_TIMEOUT),$(if $(filter yes,$(call test_field,$1,5)),$(KNOWN_TIMEOUT),$(TEST_TIMEOUT)))
 
+# Top-level tests start first, so that the short unit tests fill the cores
+# at the end of the run
 test:
 	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -k -j$(NPROC) $(TESTS:%=$(BUILD)/test/%/result) || true
+	@$(MAKE) --no-print-directory -k -j$(NPROC) \
+	  $(patsubst %,$(BUILD)/test/%/result,$(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS))) || true
 	@dv/report_tests.sh $(BUILD)/test $(TESTS)
 
 test-%:
@@ -106,10 +111,14 @@ comma := ,
 # Tests with the same top, sources and parameters share one Verilator build,
 # named after the first of them, and each test runs on it with its own seed
 # and plusargs. Errors do not stop a run, so that a failing test still
-# writes its points and prints its own verdict. C++ is compiled at -O1, and
-# at -O0 for the code that runs once, to build faster than at Verilator's
-# default. ccache keeps the Verilator runtime, which every build compiles
-# alike.
+# writes its points and prints its own verdict. ccache keeps the Verilator
+# runtime, which every build compiles alike.
+#
+# A unit build is compiled at -O0 on one job, because the C++ compiler takes
+# most of its time, its run lasts seconds and make runs one build per core.
+# A top-level build is compiled at -O1, and at -O0 for the code that runs
+# once, on two jobs, because its run simulates a whole frame and its build is
+# the longest of the target. Both build faster than at Verilator's default.
 COVER_TARGET     := 90
 COVER_EXCLUSIONS := dv/coverage_exclusions.tsv
 COVER_POINTS     := dv/cover_points.tsv
@@ -118,9 +127,10 @@ COVER_POINTS     := dv/cover_points.tsv
 # The limits tests share one build and reach points that no unit test can.
 COVER_TOP_TESTS  ?= top_quad_world top_limits_levels top_limits_wide top_limits_small
 COVER_TESTS      ?= $(filter-out top_%,$(TESTS)) $(COVER_TOP_TESTS)
+COVER_OPT_UNIT   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+COVER_OPT_TOP    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_COVER  := verilator --binary --timing --assert --coverage-line --quiet \
-                    -Wno-fatal -Wno-lint -Wno-style --prefix Vsim --build-jobs 2 \
-                    -MAKEFLAGS "OBJCACHE=ccache OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+                    -Wno-fatal -Wno-lint -Wno-style --prefix Vsim
 
 # test:build pairs
 COVER_BUILDS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { key = $$2 " " $$3; \
@@ -130,12 +140,15 @@ cover_build = $(patsubst $1:%,%,$(filter $1:%,$(COVER_BUILDS)))
 COVER_DIR   := $(BUILD)/coverage
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 
+# Top-level builds start first, as in make test
 coverage:
 	@rm -rf $(COVER_DIR)
-	@$(MAKE) --no-print-directory -k -j$(NPROC) $(COVER_TESTS:%=$(COVER_DIR)/run/%/coverage.dat) || true
+	@$(MAKE) --no-print-directory -k -j$(NPROC) \
+	  $(patsubst %,$(COVER_DIR)/run/%/coverage.dat,$(filter top_%,$(COVER_TESTS)) $(filter-out top_%,$(COVER_TESTS))) || true
 	@for step in build run; do \
-	  cat $(COVER_DIR)/$$step/*/seconds 2>/dev/null | awk -v step=$$step \
-	    '{ sum += $$1; if ($$1 > most) most = $$1 } END { printf "coverage: %d %ss, %d s in all, longest %d s\n", NR, step, sum, most }'; \
+	  paste $(COVER_DIR)/$$step/*/seconds $(COVER_DIR)/$$step/*/processor 2>/dev/null | awk -v step=$$step \
+	    '{ sum += $$1; cpu += $$2; if ($$1 > most) most = $$1 } \
+	     END { printf "coverage: %d %ss, %d s in all, longest %d s, processor time %d s\n", NR, step, sum, most, cpu }'; \
 	done
 	@dv/coverage.py $(COVER_TARGET) $(COVER_EXCLUSIONS) $(COVER_POINTS) $(COVER_DIR)/report.txt \
 	  $(COVER_TESTS:%=$(COVER_DIR)/run/%/coverage.dat) -- $(TESTS:%=$(BUILD)/test/%/sim.log)
@@ -145,20 +158,21 @@ coverage-full:
 
 $(COVER_DIR)/build/%/obj_dir/Vsim:
 	@mkdir -p $(COVER_DIR)/build/$*
-	@start=$$(date +%s); cd $(COVER_DIR)/build/$* && $(VERILATOR_COVER) \
+	@start=$$(date +%s); TIMEFORMAT='%U %S'; cd $(COVER_DIR)/build/$* && { time $(VERILATOR_COVER) \
+	  $(if $(filter top_%,$*),--build-jobs 2 -MAKEFLAGS "OBJCACHE=ccache $(COVER_OPT_TOP)",--build-jobs 1 -MAKEFLAGS "OBJCACHE=ccache $(COVER_OPT_UNIT)") \
 	  $(foreach s,$(subst $(comma), ,$(call test_field,$*,3)),$(if $(filter %.f,$s),-F $(abspath $s),$(abspath $s))) \
 	  --top-module $(call test_field,$*,2) $(addprefix -G,$(filter-out +%,$(call test_field,$*,6,99))) \
-	  >build.log 2>&1 || { echo "coverage build $*: failed, log in $(COVER_DIR)/build/$*/build.log"; exit 1; }; \
-	  echo $$(( $$(date +%s) - start )) >$(CURDIR)/$(COVER_DIR)/build/$*/seconds
+	  >build.log 2>&1; } 2>times || { echo "coverage build $*: failed, log in $(COVER_DIR)/build/$*/build.log"; exit 1; }; \
+	  echo $$(( $$(date +%s) - start )) >seconds; awk '{ print $$1 + $$2 }' times >processor
 
 .SECONDEXPANSION:
 $(COVER_DIR)/run/%/coverage.dat: $(COVER_DIR)/build/$$(call cover_build,$$*)/obj_dir/Vsim
 	@mkdir -p $(@D)
-	@start=$$(date +%s); cd $(@D) && timeout $(TEST_TIMEOUT) $(CURDIR)/$< \
+	@start=$$(date +%s); TIMEFORMAT='%U %S'; cd $(@D) && { time timeout $(TEST_TIMEOUT) $(CURDIR)/$< \
 	  +verilator+seed+$(call test_field,$*,4) +verilator+coverage+file+coverage.dat \
 	  +verilator+error+limit+1000 \
-	  $(filter +%,$(call test_field,$*,6,99)) >sim.log 2>&1 </dev/null; status=$$?; \
-	  echo $$(( $$(date +%s) - start )) >seconds; \
+	  $(filter +%,$(call test_field,$*,6,99)) >sim.log 2>&1 </dev/null; } 2>times; status=$$?; \
+	  echo $$(( $$(date +%s) - start )) >seconds; awk '{ print $$1 + $$2 }' times >processor; \
 	  echo "coverage run $*: $$(grep -m1 -E '^(PASS|FAIL)' sim.log || echo "no result line, exit status $$status")"
 
 # -----------------------------------------------------------------------------
@@ -238,19 +252,31 @@ include tools/gates.mk
 
 GATES_BUILD   := $(BUILD)/gates
 GATES_TIMEOUT ?= 10800
+GATES_THREADS ?= 2
 GATES_CELLS   := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
                  $(PLATFORM_DIR)/verilog/stdcell/empty.v
 GATES_DUT     := rtl/slv_pkg.sv $(GATES_BUILD)/synth/netlist.v syn/models/macro_models.f $(GATES_CELLS)
 GATES_TB      := $(GATES_DUT) dv/tb/slv_tb.f
 GATES_TESTS   := gates_reset_from_x gates_world_panels
 
-.PHONY: gates gates-synth
+.PHONY: gates gates-synth gates-sim
 gates: gates-synth
-	@$(MAKE) --no-print-directory -k -j2 $(GATES_TESTS:%=$(GATES_BUILD)/%/result) || true
-	@dv/report_tests.sh $(GATES_BUILD) $(GATES_TESTS)
+	@$(MAKE) --no-print-directory gates-sim
 
+# Synthesis runs mostly on one thread, so two leave the cores to the tests.
+# The revision is kept with the netlist, marked when rtl/ or syn/ differ from it.
+gates-synth: SYN_THREADS = $(GATES_THREADS)
 gates-synth:
 	@$(call SYN_RUN,$(GATES_BUILD)/synth,$(TOP),syn/slv_top.sdc,$(BUILD_smallest))
+	@echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -- rtl syn | grep -q . && echo ', with changes in rtl/ or syn/')" \
+	  >$(GATES_BUILD)/synth/revision
+
+# Runs the tests again on the netlist in place, which must exist. They run one
+# after the other, because each one holds the whole netlist in several GB.
+gates-sim:
+	@[ -s $(GATES_BUILD)/synth/netlist.v ] || { echo "gates: no netlist in $(GATES_BUILD)/synth"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j1 $(GATES_TESTS:%=$(GATES_BUILD)/%/result) || true
+	@dv/report_gates.sh $(GATES_BUILD); record=$$?; dv/report_tests.sh $(GATES_BUILD) $(GATES_TESTS) && exit $$record
 
 $(GATES_BUILD)/gates_reset_from_x/result: FORCE
 	@dv/run_test.sh gates_reset_from_x $(@D) $(GATES_TIMEOUT) no \

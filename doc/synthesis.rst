@@ -122,12 +122,12 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - Wire slack, pclk (ps)
      - Pin slack (ps)
    * - ``slv_top``
-     - 2,582,195
-     - 492,263
-     - 55
-     - -403
-     - 3538
-     - 186
+     - 3,167,711
+     - 587,301
+     - 10
+     - -380
+     - 3594
+     - 119
    * - ``slv_setup``
      - 19,037
      - 5,685
@@ -220,9 +220,9 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 498
 
-The block holds 2,582,195 cells, of which 686,424 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 12 minutes on six threads and 9.3 GB of memory, and the lanes' floating-point units make up about a quarter of its gates.
+The block's row was measured by ``make synth-top`` at revision d680087, whose RTL is that of 147ab0e, and the unit rows are those of earlier runs. The block holds 3,167,711 cells, of which 843,754 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 18 minutes on four threads and 10.9 GB of memory, and by the rough count of synthesis the multiply-adds make up about a third of its gates. The previous run of the block had 2,582,195 cells, of which 686,424 were registers, +55 ps of estimated slack and -403 ps of wire slack. That growth of about 157,000 registers has not been traced to its units.
 
-Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. The growth since then (about 106,000 registers) has not been traced to its units. With wires from the die area, 23 unit instances of the block have negative slack. The worst of each kind are listed in the following table.
+Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. With wires from the die area, 27 unit instances of the block have negative slack. The worst of each kind are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -231,30 +231,42 @@ Every design meets the clock by the layout estimate, and every design has positi
      - Wire slack (ps)
      - Pin slack (ps)
      - Worst path
-   * - Filter (``g_filter[3]`` of the left eye)
-     - -403
-     - 186
-     - ``sum_s6``, the vertical weights
    * - Binner (left eye)
-     - -318
-     - 327
-     - The last stage of a multiply-add in ``u_prep``: fine shift, rounding and packing
-   * - Lane (``g_lane[3]`` of the left eye)
-     - -196
-     - 224
-     - A rotation step of the arctangent
+     - -380
+     - 278
+     - ``coarse_sig_s6`` to ``y`` of an arc hit in ``u_cylinder``
+   * - Filter (``g_filter[0]`` of the right eye)
+     - -371
+     - 119
+     - ``weight_top_s5`` to ``sum_s6``, the vertical weights
+   * - Lane (``g_lane[1]`` of the left eye)
+     - -238
+     - 206
+     - ``first_s3`` to ``product2_low_s4`` of the reciprocal
    * - Blend (left eye)
-     - -189
-     - 359
+     - -224
+     - 339
      - ``rest_add`` to ``product_multiply``
    * - Ray generator (right eye)
-     - -109
-     - 407
-     - The first partial products of a multiply-add in ``u_interp``
+     - -199
+     - 374
+     - A multiply-add result to the alignment of an add in ``u_interp``
+   * - Transform table (left eye)
+     - -105
+     - 401
+     - ``start_busy_q`` to the first partial products of the origin multiply-add
+   * - Texel fetch (right eye)
+     - -67
+     - more than 473
+     - ``valid_q`` to ``victim_lines_q`` of a tag pipeline
    * - Slice setup
-     - -38
-     - 406
-     - The last stage of the multiply-add
+     - -61
+     - 385
+     - The first partial products to the product of the multiply-add
+   * - Stream output (right eye)
+     - -40
+     - 339
+     - Ends at ``issue_row_ahead``
 
 The normalizing stage of ``slv_fp_fma`` is split in two. The first stage takes the leading-zero count from a tree of bit pairs and shifts by whole bytes, and the second makes the last shift of up to seven bits, rounds and packs, so the multiply-add keeps its latency of seven cycles. The rounding forms both roundings and both exponents before the round bit is known. The multiplier operands of the multiply-add and of the multiply leave out the zero test, whose result travels beside the product, and the multiply-add orders its operands and sets the alignment shift for both product ranges in the stage before the product is known. The add and the arctangent use the same leading-zero tree. In the lane, the seam-wrap addend is registered before its add (one more cycle in LANE_LEVEL_LATENCY), the level position is shifted before its single add, and the first step of the reciprocal is one product. The filter's premultiply and the blend's over products are registered as two partial products, which the next stage sums (in the blend together with the layer colour), so neither latency changes. The filter's bilinear weights are registered a stage early.
 
@@ -282,7 +294,7 @@ The worst remaining paths of these units built alone are listed in the following
      - -50
      - ``sum_s5`` of the multiply-add: the 52-bit add
 
-These paths meet the layout estimate, for which synthesis sizes the cells, and synthesis builds their final adders as ripple carries where the estimate allows (the lane's reciprocal step has 40 full adders in series). The wire timing charges such paths in several stages of a unit alike, as in the filter, whose premultiply and vertical-weight stages lie within 6 ps of each other. The routed figure is therefore the measure of margin. Four units were routed after these changes, with the results in the following table. All have no DRC error and positive slack at both corners. The proofs of the lane and the filter were stopped after the slack report, and that of the blend ended without an answer after 18 minutes, noting that the registers without reset start free. The proof of the ray generator finds its routed netlist unequal to the RTL at ``raygen_lane_tag[16]`` five clocks after reset, and it finds the same at the revision before these changes, so the cause lies outside them and has not been found. The slice setup has not been routed.
+These paths meet the layout estimate, for which synthesis sizes the cells, and synthesis builds their final adders as ripple carries where the estimate allows (the lane's reciprocal step has 40 full adders in series). The wire timing charges such paths in several stages of a unit alike, as in the filter, whose premultiply and vertical-weight stages lie within 6 ps of each other. The routed figure is therefore the measure of margin. Four units were routed after these changes, with the results in the following table. All have no DRC error and positive slack at both corners. The proofs of the lane and the filter were stopped after the slack report, and that of the blend ended without an answer after 18 minutes, noting that the registers without reset start free. The proof of the ray generator finds its routed netlist unequal to the RTL at ``raygen_lane_tag[16]`` five clocks after reset, and it finds the same at the revision before these changes, so the cause lies outside them. It was later found in the proof setup (section 8.2), and the ray generator is now proved from its RTL to its routed netlist (section 8.3). The slice setup has since been routed (section 7).
 
 .. list-table::
    :header-rows: 1
@@ -299,9 +311,9 @@ These paths meet the layout estimate, for which synthesis sizes the cells, and s
      - ``make pnr PNR_UNIT=slv_lane CORE_UTILIZATION=25``
    * - ``slv_filter``
      - -93
-     - 200 (252 before)
-     - 49
-     - ``make pnr PNR_UNIT=slv_filter``
+     - 198 (252 before)
+     - 66
+     - ``make pnr-slv_filter``
    * - ``slv_raygen``
      - -87
      - 332
@@ -309,14 +321,14 @@ These paths meet the layout estimate, for which synthesis sizes the cells, and s
      - ``make pnr PNR_UNIT=slv_raygen``
    * - ``slv_blend``
      - -98
-     - 282
-     - 46
-     - ``make pnr PNR_UNIT=slv_blend``
+     - 279
+     - 65
+     - ``make pnr-slv_blend``
 
 6. Layout
 =========
 
-The block holds 2.28 million cells and 356 macros, and it is laid out unit by unit. A unit takes minutes to lay out (section 7), a failing unit is found alone, and a unit that the block repeats (two eyes, four lanes and four filters in each eye) is laid out once. A unit is synthesized at its default parameters with the constraints of section 4 and is taken with its register file macros through floorplan, placement, clock tree, routing and fill in the open flow on the ASAP7 platform, from ``syn/config.mk`` and ``syn/slv_unit.sdc``. Its ports stand for the wires to its neighbours, with a quarter of the period on each side. The joined floorplan of the block is not built.
+The block holds 3.17 million cells and 356 macros, and it is laid out unit by unit. A unit takes minutes to lay out (section 7), a failing unit is found alone, and a unit that the block repeats (two eyes, four lanes and four filters in each eye) is laid out once. A unit is synthesized at its default parameters with the constraints of section 4 and is taken with its register file macros through floorplan, placement, clock tree, routing and fill in the open flow on the ASAP7 platform, from ``syn/config.mk`` and ``syn/slv_unit.sdc``. Its ports stand for the wires to its neighbours, with a quarter of the period on each side. The joined floorplan of the block is not built.
 
 The targets are listed in the following table. Every target runs outside CI, and each unit fails on its own.
 
@@ -376,11 +388,11 @@ Some units need a larger core than their cells, for their macros with halos or f
      - Utilization 25%
      - 12,183 ports
    * - ``slv_regs``
-     - Utilization 25%, pins on M4 to M7 one track apart
+     - Pins on M4 to M7 one track apart, at the default utilization
      - 7,165 ports, every configuration field
    * - ``slv_cfg_cdc``
-     - Utilization 30%, pins on M4 to M7 one track apart
-     - 18,278 ports, the committed and the active copy of every field
+     - Utilization 25%, pins on M4 to M7 one track apart
+     - 18,278 ports, the committed and the active copy of every field, and one short between a port wire and the next pin at 30%
    * - ``slv_stream_out``
      - Utilization 15%
      - 45 macros with their halos, and few cells
@@ -412,35 +424,35 @@ The routed units are listed in the following table, as measured by ``make layout
      - DRC
      - Layout (s)
    * - ``slv_frame_ctrl``
-     - 4,208
+     - 4,189
      - 0
-     - 631
-     - 498
-     - 35
-     - 841
-     - 20
+     - 628
+     - 425
+     - 64
+     - 825
+     - 19
      - 0
-     - 67
+     - 42
    * - ``slv_regs``
-     - 58,727
+     - 58,737
      - 0
-     - 9,157
-     - 4,654
+     - 9,158
+     - 4,629
      - 74
-     - 4,806
-     - 20
+     - 4,790
+     - 22
      - 0
-     - 287
+     - 107
    * - ``slv_cfg_cdc``
-     - 79,581
+     - 79,707
      - 0
-     - 11,386
-     - 910
-     - 55
-     - 1,376
-     - 18
+     - 11,396
+     - 886
+     - 58
+     - 1,423
+     - 19
      - 0
-     - 419
+     - 222
    * - ``slv_grid_fetch``
      - 116,213
      - 0
@@ -472,15 +484,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 46
    * - ``slv_stream_out``
-     - 9,145
+     - 9,325
      - 45
-     - 13,893
-     - 238
-     - 65
-     - 839
-     - 20
+     - 13,895
+     - 293
+     - 30
+     - 856
+     - 21
      - 0
-     - 242
+     - 75
    * - ``slv_setup``
      - 26,507
      - 12
@@ -492,15 +504,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 286
    * - ``slv_raygen``
-     - 32,283
+     - 32,049
      - 0
-     - 4,654
-     - 300
+     - 4,641
+     - 334
      - 59
-     - 944
+     - 945
      - 18
      - 0
-     - 265
+     - 177
    * - ``slv_lane``
      - 207,385
      - 0
@@ -512,25 +524,25 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 416
    * - ``slv_filter``
-     - 31,285
+     - 30,575
      - 0
-     - 4,100
-     - 200
-     - 49
-     - 1,286
+     - 4,037
+     - 198
+     - 66
+     - 1,284
+     - 20
+     - 0
+     - 154
+   * - ``slv_blend``
+     - 20,163
+     - 0
+     - 2,887
+     - 279
+     - 65
+     - 1,317
      - 19
      - 0
-     - 357
-   * - ``slv_blend``
-     - 20,992
-     - 0
-     - 2,967
-     - 282
-     - 46
-     - 1,318
-     - 18
-     - 0
-     - 268
+     - 105
    * - ``slv_xform_table``
      - 17,435
      - 45
@@ -552,13 +564,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 1,684
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the binner (190 ps), followed by the filter (200 ps), and the least hold margin is that of the binner at the fast corner (11 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, and the texel fetch, lane and grid fetch, laid out again at revision 147ab0e, the texel fetch with its new victim choice, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the binner (190 ps), followed by the filter (198 ps), and the least hold margin is that of the binner at the fast corner (11 ps). The binner was laid out with ``PNR_CORES=4`` and the transform table with ``PNR_CORES=1``. Every unit's ports were timed from the clock at one of its registers (section 4). The binner was laid out from the netlists of its parts at revision 847ec51, whose binner RTL is that of revision 54fbb8c, the slice setup and AXI read at revision e35d05c, the transform table at revision 480647d, the register file, crossing, filter, blend, texel fetch, lane and grid fetch at revision 147ab0e, the frame control at revision 147ab0e by ``make pnr-slv_frame_ctrl PNR_CORES=1``, and the ray generator and stream output at revision e0d4984. None of these units has changed since its layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
 
 The earlier layout of the texel fetch, with the previous victim rule and its ports timed from the ideal edge, had 277,770 cells, 55,630 um2 and 135 ps of setup slack at the slow corner, in 1,179 s. Timed from a register's clock pin, its inputs no longer need hold buffers worth the tree latency, and hold repair inserted 1,510 buffers in all (945 after the clock tree and 565 after global routing). The core is at 32% utilization after routing, from 30% at floorplan.
 
 The lane's earlier layout, with ports timed from the ideal edge, had 216,761 cells and 62 ps of setup slack at the slow corner. Its hold repair inserted 53,181 buffers (32,628 after the clock tree and 20,553 after global routing), and the paths of these endpoints were not broken down. The core is at 31% utilization after routing, from 25% at floorplan.
 
 The grid fetch's earlier layout, with ports timed from the ideal edge, had 140,273 cells and 19,086 um2. Its hold repair now inserted one buffer, and the core is at 48% utilization after routing, from 45% at floorplan.
+
+The ray generator and the stream output were laid out again at revision e0d4984, after the issue stage's wait for trusted record flags, the pixel buffer's run rule and the row pair flight rule after a stall (``make pnr-slv_raygen PNR_CORES=2`` and ``make pnr-slv_stream_out PNR_CORES=2``), and the table holds those figures. Both routed netlists were proved equal to their RTL, in 18 s and 4 s. At an earlier revision with the flight rule alone, the first proof of the stream output was stopped after 17 minutes without an answer, and the same proof run again passed. In synthesis the ray generator's wire slack was -129 ps at that revision, against -133 ps before, and the stream output's -295 ps, against -71 ps, on a path from ``disp_line_index`` through the line decode to the enable of the flight's sample registers, although the change adds only the flag that records whether the eye was behind. Routed, the stream output has 293 ps of setup slack at the slow corner.
 
 The binner is laid out from the netlists of its twelve proved parts joined into one design (section 8.4), not from a synthesis of the whole unit, so that every cell of the layout lies inside a border that the proofs keep. The joined netlist holds 673,686 cells and the 12 register file macros, with every floating-point unit counted at each of its instances. Its layout took 28 minutes on four threads, with a peak of 8.6 GB in detailed routing. The figures are given in the following table next to those of the earlier layout of the binner synthesized whole, which had 512,858 cells before layout. Both come from the binner's RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module, and the layout from the parts was run at revision 847ec51.
 
@@ -699,6 +713,87 @@ The cell record flags of the ray generator's walk (``read_has_cell_q``, ``read_e
 
 8.3 Results
 -----------
+
+The routed netlist of every layout in section 7 was proved equal to its RTL by the chain of section 8.1 at the revision of its layout, as listed in the following table (``make pnr-<unit>``, or ``make equiv-<unit>`` on the same layout). The time is that of both proofs. The binner's synthesis proof is run in parts, and its time includes their synthesis (section 8.4). The tables after this one record earlier runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Revision
+     - Synthesis proof
+     - Layout proof
+     - Time (s)
+   * - ``slv_frame_ctrl``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 2
+   * - ``slv_regs``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 25
+   * - ``slv_cfg_cdc``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 36
+   * - ``slv_setup``
+     - e35d05c
+     - Equivalent
+     - Equivalent
+     - 104
+   * - ``slv_xform_table``
+     - 480647d
+     - Equivalent
+     - Equivalent
+     - 11
+   * - ``slv_grid_fetch``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 68
+   * - ``slv_raygen``
+     - e0d4984
+     - Equivalent
+     - Equivalent
+     - 18
+   * - ``slv_lane``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 171
+   * - ``slv_texel_fetch``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 86
+   * - ``slv_axi_read``
+     - e35d05c
+     - Equivalent
+     - Equivalent
+     - 2
+   * - ``slv_filter``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 48
+   * - ``slv_blend``
+     - 147ab0e
+     - Equivalent
+     - Equivalent
+     - 22
+   * - ``slv_stream_out``
+     - e0d4984
+     - Equivalent
+     - Equivalent
+     - 4
+   * - ``slv_binner``
+     - 5120d70
+     - Equivalent in twelve parts (section 8.4)
+     - Equivalent
+     - 161
 
 The synthesis proof was run from the RTL at the default parameters for the units in the following table (``make equiv-rtl-<unit>``, budget 900 s and 1,200 s for the lane, two threads, on a machine shared with other jobs). The slice setup, stream output and crossing were proved in the routed chain further below, and the binner is proved in parts (section 8.4). The RTL is that of revision 7fadb83, and for the ray generator that of revision e807efd, which adds the reset of section 8.2. The time is that of the proof, without synthesis. The netlists of the blend, filter and lane were compared with the ones given to their layouts and are the same file.
 
@@ -957,7 +1052,7 @@ The routed chain of section 8.1 was run again for the units in the following tab
      - 48
 
 
-At revision e35d05c the AXI read, stream output, ray generator and slice setup, and at revision 480647d the transform table, were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. The time is that of both proofs.
+At revision e35d05c the AXI read, stream output, ray generator and slice setup, at revision 480647d the transform table, and at revision 147ab0e the register file, crossing, filter and blend were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. The time is that of both proofs.
 
 .. list-table::
    :header-rows: 1
@@ -986,6 +1081,22 @@ At revision e35d05c the AXI read, stream output, ray generator and slice setup, 
      - Equivalent
      - Equivalent
      - 11
+   * - ``slv_regs``
+     - Equivalent
+     - Equivalent
+     - 25
+   * - ``slv_cfg_cdc``
+     - Equivalent
+     - Equivalent
+     - 36
+   * - ``slv_filter``
+     - Equivalent
+     - Equivalent
+     - 48
+   * - ``slv_blend``
+     - Equivalent
+     - Equivalent
+     - 22
 
 At revision 147ab0e the texel fetch, grid fetch and lane were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. These proofs are of the layouts in section 7 and take the place of the earlier ones above. The time is that of both proofs.
 

@@ -328,7 +328,7 @@ The stream output's unit testbench has a restart mode, selected by the plusarg `
 
 The recovery tests run ``tb_top_recovery``, whose scene has three random panels per seed, as in use case 1, in front of an opaque backdrop that fills the view at about one level-0 texel per pixel. Every pixel therefore shows a layer, so a slot filled with the background is told apart from a produced pixel, and the scoreboard records these slots per frame, eye and row. In the blanking after each produced frame, each UNDERFLOW counter must equal the slots that its stream filled, and each UNDERFLOW event must be set exactly when its counter moved. Every other slot is compared with the model to the use case 1 tolerance.
 
-A stall must fill slots in at least two row pairs (one for the short stalls), none above the line where it began, and must leave a later row pair of the same frame whole, unless it outlasts the first slot of the frame's last row pair. The frame after it must fill no slot. The skip rule of the specification (section 14) fixes no row from which the engine is in time again, because its skip slot follows the measured flight of a row pair. The test prints that row next to the row by which a ray generator that skips every row pair whose first slot has passed would be back, and checks only the recovery within the frame. For each row pair begun after the stall, it prints the first lane sample's time from the row pair's first slot, and a first lane sample more than the 700-cycle pipeline allowance after that slot is an error, because such a row pair must have been skipped. It also names the row pairs that had no lane sample at all. Under overload, every overloaded frame must fill slots and still produce a whole row pair after its first filled one, and the test checks that the scene's demand, read in the frame after the load drops, exceeds what the withheld bus carries. The tests are listed in the following table.
+A stall must fill slots in at least two row pairs (one for the short stalls), none above the line where it began, and must leave a later row pair of the same frame whole, unless it outlasts the first slot of the frame's last row pair. The frame after it must fill no slot. The skip rule of the specification (section 14) bounds how far ahead the flight measured before a stall can skip (5 W + 768 slots past the next slot), but fixes no row from which the engine is in time again, because later flights are measured while the eye is behind. The test does not check that bound. It prints the row from which the eye is in time again next to the row by which a ray generator that skips every row pair whose first slot has passed would be back, and checks only the recovery within the frame. For each row pair begun after the stall, it prints the first lane sample's time from the row pair's first slot, and a first lane sample more than the 700-cycle pipeline allowance after that slot is an error, because such a row pair must have been skipped. It also names the row pairs that had no lane sample at all. Under overload, every overloaded frame must fill slots and still produce a whole row pair after its first filled one, and the test checks that the scene's demand, read in the frame after the load drops, exceeds what the withheld bus carries. The tests are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -591,151 +591,52 @@ The rows of the mutant table that are not expected to be caught are listed in th
 9. Run Time
 ===========
 
-A top-level test simulates one produced frame of 256 x 256 pixels per eye, or two to four frames where it changes something between them, at 349 core cycles per line. A one-frame test runs about 300 lines (105,000 core cycles): 24 lines of lead-in from the engine's enable, 256 active lines, and 20 lines of blanking and 4 lines of the next frame in which every slot must carry the background. The testbench's aim is under a minute per test.
+A top-level test simulates one produced frame of 256 x 256 pixels per eye, or two to four frames where it changes something between them, at 349 core cycles per line. A one-frame test runs about 300 lines (105,000 core cycles): 24 lines of lead-in from the engine's enable, 256 active lines, and 20 lines of blanking and 4 lines of the next frame in which every slot must carry the background. Unit tests take seconds, and the 55 top-level tests take nearly all of the processor time of ``make test``.
 
-The following measures were taken to shorten the tests without dropping a check.
+9.1 Where the Time Goes
+-----------------------
 
-- The display starts at line 250 rather than 236, which removes 14 lines of lead-in from every test that uses ``start()`` with its default.
-- The tag pipeline's checker tests its per-line pending counts as three vectors with one assertion each, rather than three assertions for each of its 64 lines (128 at 64 KiB). The lines, the conditions and the message naming the first failing line are unchanged.
-- The lane checker keeps the tags of pixels in flight in a ring indexed by a counter, rather than a shift register of LANE_LATENCY tags moved every cycle. It compares the same tag, the one that entered LANE_LATENCY cycles before.
-- The scoreboard counts lane samples by format and alpha mode in an array and names the cover points once at the end, rather than formatting a name for every sample.
-
-User processor time of ``top_quad_world`` fell from 130 s to 104 s, while that of ``top_uc1_cache64`` stayed at 165 s and 164 s, each measured once with the machine loaded by about 35 runnable jobs. Measured so, the gain is within the spread of the load. Wall-clock times depend far more on the load than on these changes. The first tests of the run before the changes took 35 s and 36 s on an idle machine, and the same tests took up to three times longer under load. The times per test from ``build/test/*/result`` are given in the following table, before the changes at ``make -j2`` and after them at one test at a time beside the gate-level run, both with 20 to 48 runnable jobs on the 8 cores. Tests that were added later were run after the changes only, at ``make -j2``.
+The simulator compiles the design while it simulates, and by default it compiles on many threads. The processor time of single runs is given in the following table. Every run was measured once on a machine shared with other users, whose load was 15 to 35 runnable jobs on the 8 cores, so only the processor times are comparable.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Before (s)
-     - After (s)
-   * - top_axi_errors
-     - 260
-     - 122
-   * - top_blend4
-     - 84
-     - 118
-   * - top_cylinders
-     - 147
-     - 82
-   * - top_formats
-     - 73
-     - 119
-   * - top_grid_change
-     - 306
-     - 102
-   * - top_grid_errors
-     - 235
-     - 213
-   * - top_late_pose
-     - 154
-     - 100
-   * - top_lod_clamp
-     - 166
-     - 99
-   * - top_quad_head
-     - 35
-     - 100
-   * - top_quad_world
-     - 36
-     - 88
-   * - top_quad_world_min_blank
-     - 194
-     - 118
-   * - top_regs
-     - 31
-     - 20
-   * - top_regs_layers4
-     - 23
-     - 14
-   * - top_reset_apb
-     - 276
-     - 149
-   * - top_reset_core
-     - 238
-     - 132
-   * - top_reset_from_x
-     - not yet written
-     - 7
-   * - top_uc1_cache64
-     - 147
-     - 135
-   * - top_uc1_lanes2
-     - 90
-     - 106
-   * - top_uc1_lanes3
-     - 93
-     - 122
-   * - top_uc1_smallest
-     - 41
-     - 75
-   * - top_uc1_world_panels
-     - 76
-     - 108
-   * - top_uc1_world_panels_s2
-     - 62
-     - 94
-   * - top_uc2_pose_latency
-     - 264
-     - 200
-   * - top_uc4_fifth_layer
-     - 155
-     - 81
-   * - top_uc4_full_load
-     - 108
-     - 136
-   * - top_underflow
-     - 194
-     - 85
-   * - top_commit_held
-     - not yet written
-     - 131
-   * - top_cylinder_rim
-     - not yet written
-     - 30 (known failure, stopped at its limit)
-   * - top_cylinders_beside_stack
-     - not yet written
-     - 47
-   * - top_enable_toggle
-     - not yet written
-     - 130
-   * - top_lanes2_overload
-     - not yet written
-     - 82
-   * - top_mixed_random
-     - not yet written
-     - 135
-   * - top_mixed_random_lanes2
-     - not yet written
-     - 30 (known failure, stopped at its limit)
-   * - top_mixed_random_lanes3
-     - not yet written
-     - 88
-   * - top_quad_edge_behind
-     - not yet written
-     - 41
-   * - top_take_discard
-     - not yet written
-     - 89
-   * - top_take_discard_early
-     - not yet written
-     - 30 (known failure, stopped at its limit)
-   * - top_uc3_random_cylinders
-     - not yet written
-     - 43
-   * - top_uc3_random_cylinders_s2
-     - not yet written
-     - 38
-   * - top_uc3_random_cylinders_s3
-     - not yet written
-     - 31
-   * - top_vtotal_switch
-     - not yet written
-     - 96
-   * - Sum of the 25 tests run both times
-     - 3,488
-     - 2,718
+   * - Run
+     - Compile threads
+     - Processor time
+   * - ``top_quad_world``, whole test
+     - Default
+     - 124 s and 137 s in two runs
+   * - ``top_quad_world``, whole test (``make test-top_quad_world``)
+     - 1
+     - 67 s
+   * - ``top_quad_world``, first 200,000 time units only
+     - Default, 2 and 1
+     - 66 s, 41 s and 35 s
+   * - ``top_full_width`` (``make test-top_full_width``)
+     - 1 and 2
+     - 265 s and 264 s
+   * - ``binner_lanes4``
+     - Default and 1
+     - 9.4 s and 7.6 s
 
-The share of the design, the checkers and the reference model in the time was not measured again, because a profiling run of the simulator ran more than four times slower than a plain one and was stopped. Tests in ``dv/tb/tests/`` that run two to four frames were left as they are.
+The first 200,000 time units (20,000 core cycles) cost about half of the whole run, because most of the compile work falls early in the run. The sampling profile of ``top_quad_world`` at one compile thread puts 45% of the samples on the compile thread and 55% on the simulation thread. Of the samples that the profile ties to source, the design has 1.3%, the bound checkers 0.1%, the testbench's modules 0.2%, and the scoreboard and reference model functions about 0.8%. The rest of the simulation thread runs compiled code of the design and testbench that the profile does not split by source. The testbench is therefore not where the time goes, and it was left unchanged beyond the measures of section 9.2.
+
+9.2 Measures
+------------
+
+The following measures shorten the runs without dropping a check.
+
+- Each test compiles on two threads (``SIM_BUILD_THREADS`` in ``tools/tools.mk``) rather than the simulator's default of many, which nearly halves the processor time of a top-level test and keeps ``make -j$(NPROC)`` from oversubscribing the cores. One thread costs about the same, but long runs were started anew more often with it under load.
+- ``top_full_width`` and ``top_full_frame`` take their display timing, lead, layers, memory latency and head motion from one module, ``tb_full_frame_scene``. ``top_full_width`` gave the same timeline, counters and pixel results as before. ``top_full_frame`` was checked by slang only, because it runs for about half an hour.
+- ``make test`` and ``make coverage`` start the top-level tests and builds first, so that the short unit tests fill the cores at the end of the run.
+- ``dv/run_test.sh`` writes the processor time of each test to ``build/test/<name>/processor``, and ``make test`` prints their sum and the longest one.
+- A unit build for coverage is compiled at ``-O0``, while top-level builds stay at ``-O1`` (``doc/build.rst``, section 4.3).
+- Earlier, the display was made to start at line 250 rather than 236, the tag pipeline's checker was given one assertion per vector of line counts, the lane checker a ring of tags, and the scoreboard one array of counts by format and alpha mode.
+
+Two ways of sharing one compile among tests were tried and are not used. The simulator's batch mode runs many rows on one compile, but every row takes the same seed. The 55 top-level tests form 43 groups of the same top, sources and parameters, but 54 with the seed added, where only ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair`` share one. The simulator's compile cache kept work only for the smallest unit tests, and nothing for the binner's unit test or any top-level test.
+
+The wall and processor times of ``make test`` and ``make coverage`` are given in ``doc/build.rst``, section 6.
 
 10. Gate-Level Runs
 ===================
@@ -743,6 +644,8 @@ The share of the design, the checkers and the reference model in the time was no
 ``make gates`` synthesizes the smallest build (MAX_LAYERS 4, LANES_PER_EYE 2, CACHE_KIB 8, MAX_WIDTH 256) with the block's constraints, then runs the netlist in place of ``rtl/`` with the regular-threshold cell models of the layout flow's ASAP7 platform, its file of empty physical cells and the macro models of ``syn/models``. The cells run without timing, and every flop and macro word starts unknown. The target runs outside CI.
 
 For the netlist the testbench is compiled with the macro ``SLV_TB_NETLIST``. The block is then instantiated without parameters, and the lane probes are left out because their signals do not survive synthesis. The pixel stream, the counters and every port check are compared with the reference model as in the RTL run.
+
+``make gates-sim`` runs the two tests again on the netlist left in ``build/gates/synth/`` and fails at once when there is none. The tests run one after the other, because each holds the whole netlist (4.7 GB at the peak for the top-level run). ``dv/report_gates.sh`` then prints the netlist, the revision that ``make gates`` wrote beside it, the cell count, each result line and the figure lines checked (the twelve control outputs of the reset run, and the pixel and underflow figures of the top-level run). The target fails when the netlist, a result or one of those figure lines is missing, or when a test fails or runs past ``GATES_TIMEOUT`` (10,800 s). A revision marked as having changes in ``rtl/`` or ``syn/`` was synthesized from an uncommitted tree.
 
 The runs of the target are listed in the following table.
 
@@ -754,9 +657,45 @@ The runs of the target are listed in the following table.
      - Result
    * - gates_reset_from_x
      - ``tb_reset_from_x``, as ``top_reset_from_x``
-     - Passed on the netlist of the current design in 23 s: all twelve control outputs known from the first sampled cycle of reset on. An earlier netlist, synthesized before the stream output reset TUSER and TLAST, left those four unknown.
+     - Passed on the netlist of revision 147ab0e in 51 s. Every control output was known from the first sampled cycle of reset on, with the values of the next table. An earlier netlist, synthesized before the stream output reset TUSER and TLAST, left those four unknown.
    * - gates_world_panels
      - ``tb_top_uc1_world_panels`` at seed 6 with the parameters of ``top_uc1_smallest``
-     - Passed on the netlist of the current design in 1,580 s on the shared machine: 131,072 pixels compared, all within 1 LSB, no underflow, every counter as expected
+     - Passed on the netlist of revision 147ab0e in 3,216 s (3,090 s of processor time, 4.7 GB at the peak): 131,072 pixels compared, all within 1 LSB with the largest error 1 LSB, no underflow, every counter as expected. Three earlier runs on this netlist were ended by the kernel, out of memory on the shared machine, after 354 s, 527 s and 258 s, so the passing run was started alone through its result target once 10 GB were free.
 
-The current netlist was synthesized by ``make gates`` after the binner took its delay lines from the library module (revision 54fbb8c, whose RTL is unchanged since). It holds 2,076,387 cells, 568,497 of them registers, in 361,655 um\ :sup:`2`, from 1,066 s of synthesis on four threads (556 s of processor time, 7.4 GB at the peak). The two runs then started together, and the whole target took 2,646 s in one call. An earlier netlist of 1,529,069 cells, synthesized before the binner grew to its present size, passed the same two runs.
+The control outputs of the reset run on the netlist are given in the following table, sampled on the falling clock edge in the last cycle of reset and 2,000 cycles after its release, with the display model giving line strobes and every other port idle. The RTL run ``top_reset_from_x`` gives the same values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - In reset
+     - 2,000 cycles after
+   * - pose_ready
+     - 0
+     - 0
+   * - axi_arvalid
+     - 0
+     - 0
+   * - axi_rready
+     - 0
+     - 1
+   * - left_tvalid, right_tvalid
+     - 0
+     - 0
+   * - left_tuser, right_tuser
+     - 0
+     - 0
+   * - left_tlast, right_tlast
+     - 0
+     - 0
+   * - apb_pready
+     - 1
+     - 1
+   * - apb_pslverr
+     - 0
+     - 0
+   * - irq
+     - 0
+     - 0
+
+The current netlist was synthesized by ``make gates`` at revision 147ab0e, after the texel cache victim, the overload recovery and the read master's eye priority had changed the RTL. It holds 2,093,928 cells, 572,321 of them registers, in 364,199 um\ :sup:`2`, from 671 s of synthesis on two threads (418 s of processor time and 6.5 GB at the peak, as synthesis reports them). ``dv/report_gates.sh build/gates`` found the netlist, both results and every figure line, and passed. The previous netlist, of revision 54fbb8c, held 2,076,387 cells and passed both runs (the top-level one in 1,580 s), and an earlier one of 1,529,069 cells, synthesized before the binner grew to its present size, passed them too.
