@@ -118,6 +118,7 @@ $(PNR_PARTS_UNITS:%=layout-%): layout-%: $(PNR_MACROS:%=$(PNR_MACRO_LEF_DIR)/%.l
 # The parts are proved again from the current RTL, their joined netlist must
 # be the one that was laid out, and the routed netlist is proved equal to it
 $(PNR_PARTS_UNITS:%=equiv-%): equiv-%:
+	@rm -f $(PNR_BUILD)/$*/equiv.txt
 	@$(MAKE) --no-print-directory equiv-rtl-$* EQUIV_PARAMS=
 	@cmp -s $(EQUIV_BUILD)/$*_parts.v $(PNR_BUILD)/$*/synth/netlist.v || \
 	  { echo "equiv $*: FAILED (the parts' netlist is not the one in $(PNR_BUILD)/$*/synth)"; exit 1; }
