@@ -790,7 +790,7 @@ The routed netlist of every layout in section 7 was proved equal to its RTL by t
      - Equivalent
      - 4
    * - ``slv_binner``
-     - 5120d70
+     - 847ec51
      - Equivalent in twelve parts (section 8.4)
      - Equivalent
      - 161
