@@ -966,7 +966,35 @@ module tb_binner #(
     listed_before <= bank_listed;
   end
 
-  task automatic run_frame();
+  // Slice jobs offered while the binner still lists the slice before
+  int unsigned queued_offers = 0;
+  int unsigned queued_frames;
+
+  task automatic offer_slice(int unsigned slice);
+    ready = 1'b1;
+    ready_slice = SLICE_W'(slice);
+    ready_bank = 1'(slice % 2);
+    @(negedge clk);
+    ready = 1'b0;
+  endtask
+
+  // With a gap, the next slice's setup ends that many cycles after this one's,
+  // as when the binner takes longer than the setup program. Its bank is free,
+  // because the slice before this one has been released.
+  task automatic offer_next_slice(int unsigned slice, int unsigned gap);
+    fork
+      begin
+        repeat (gap) @(negedge clk);
+        if (!(bank_valid[slice%2] && bank_slice[slice%2] == slice &&
+              bank_listed[slice%2] == (CELL_W + 1)'(width / 32))) begin
+          queued_offers++;
+        end
+        offer_slice(slice + 1);
+      end
+    join_none
+  endtask
+
+  task automatic run_frame(int unsigned queue_gap = 0);
     int unsigned slices;
     int unsigned cells;
     slices = height / 32;
@@ -993,12 +1021,9 @@ module tb_binner #(
           set_eye(layer, e);
         end
       end
-      ready = 1'b1;
-      ready_slice = SLICE_W'(slice);
-      ready_bank = 1'(bank);
       start = cycle;
-      @(negedge clk);
-      ready = 1'b0;
+      if (queue_gap == 0 || slice == 0) offer_slice(slice);
+      if (queue_gap != 0 && slice + 1 < slices) offer_next_slice(slice, queue_gap);
       last_listed_cycle = 0;
       for (int unsigned cell_index = 0; cell_index < cells; cell_index++) begin
         int unsigned guard;
@@ -1013,7 +1038,9 @@ module tb_binner #(
             return;
           end
         end
-        if (cell_index == 0) begin
+        if (queue_gap != 0) begin
+          // Latencies are not measured behind a queued job
+        end else if (cell_index == 0) begin
           first_cell_latency = cycle - start;
           if (first_cell_latency > worst_first_cell) worst_first_cell = first_cell_latency;
         end else if (cycle - last_listed_cycle > worst_cell_cycles) begin
@@ -1113,25 +1140,139 @@ module tb_binner #(
     end
   endtask
 
-  initial begin
-    cfg = '0;
-    frame_start = 1'b0;
-    ready = 1'b0;
-    ready_slice = '0;
-    ready_bank = 1'b0;
-    rows_loaded = '0;
-    grid_corner = '0;
-    table_entry = '0;
-    release_pulse = 1'b0;
-    release_bank = 1'b0;
-    list_read = 1'b0;
-    list_bank = 1'b0;
-    list_cell = '0;
-    clear_layers();
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (5) @(negedge clk);
+  // ---------------------------------------------------------------------------
+  // Queued slice jobs
+  // ---------------------------------------------------------------------------
+  // A display 1,920 pixels wide, whose 60 cells can take the binner longer
+  // than the setup program between two slices of one eye. The first frame
+  // offers its slices at that program's length, the others up to 500 cycles
+  // later.
+  task automatic queued_scenes(int unsigned frames);
+    int unsigned setup_cycles;
+    if (!$value$plusargs("setup_cycles=%d", setup_cycles)) setup_cycles = 1675;
+    width  = 1920;
+    height = 128;
+    make_grid(0.1);
+    for (int unsigned frame = 0; frame < frames; frame++) begin
+      random_scene(BUILD_LAYERS, 20, 30);
+      run_frame(setup_cycles + ((frame == 0) ? 0 : $urandom_range(500)));
+    end
+    $display("queued slice jobs: %0d offered while the slice before was listed, %0d frames",
+             queued_offers, frames);
+    if (queued_offers == 0) begin
+      $error("no slice job was offered while the binner listed the slice before");
+      errors++;
+    end
+  endtask
 
+  // ---------------------------------------------------------------------------
+  // Extreme layers and grid
+  // ---------------------------------------------------------------------------
+  // Axes and origin written exactly, with no rounding of a rotation
+  task automatic set_axes(int layer, real x_axis[3], real y_axis[3], real z_axis[3], real origin[3],
+                          real w, real h);
+    for (int k = 0; k < 3; k++) begin
+      axis[layer][0][k] = x_axis[k];
+      axis[layer][1][k] = y_axis[k];
+      axis[layer][2][k] = z_axis[k];
+      axis[layer][3][k] = round_fp(origin[k]);
+    end
+    size_w[layer]   = round_fp(w);
+    size_h[layer]   = round_fp(h);
+    enabled[layer]  = 1'b1;
+    opaque[layer]   = 1'b0;
+    cylinder[layer] = 1'b0;
+  endtask
+
+  // Tangents spaced evenly up to just inside the fixed-point range, so that
+  // the outer cells' bounds grown by the margin pass +-128
+  task automatic make_edge_grid(real limit);
+    for (int j = 0; j <= height / 32; j++) begin
+      for (int i = 0; i <= width / 32; i++) begin
+        grid_x[j][i] = round_fp(limit * (2.0 * real'(i) / real'(width / 32) - 1.0));
+        grid_y[j][i] = round_fp(limit * (1.0 - 2.0 * real'(j) / real'(height / 32)));
+      end
+    end
+  endtask
+
+  task automatic extreme_scenes();
+    real tiny;
+    real far;
+    real along_x[3];
+    real along_y[3];
+    real back_z [3];
+    real origin [3];
+    tiny = 1.0;
+    for (int step = 0; step < 126; step++) tiny = tiny / 2.0;
+    far = 1.0;
+    for (int step = 0; step < 119; step++) far = far * 2.0;
+    along_x = '{1.0, 0.0, 0.0};
+    along_y = '{0.0, 1.0, 0.0};
+    back_z  = '{0.0, 0.0, -1.0};
+    make_grid(0.15);
+
+    // Sizes of 2^-126 m halve to zero, so every edge of the last quad has
+    // zero length. Behind them a quad over every cell and a wide cylinder.
+    clear_layers();
+    place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, -3.0, 8.0, 8.0, 1'b0);
+    place_layer(1, 0.2, 0.0, 0.0, 0.3, 0.1, -0.1, 1.5, 5.0, 1'b0);
+    cylinder[1] = 1'b1;
+    aspect[1]   = 3.0;
+    place_layer(2, 0.0, 0.0, 0.0, -0.4, 0.0, -2.0, tiny, 1.0, 1'b0);
+    place_layer(3, 0.0, 0.3, 0.0, 0.5, 0.2, -1.5, 1.0, tiny, 1'b0);
+    place_layer(4, 0.1, 0.0, 0.2, 0.0, -0.3, -1.0, tiny, tiny, 1'b0);
+    place_layer(5, 0.0, 0.0, 0.0, 0.0, 0.0, -2.0, 1.0, tiny, 1'b0);
+    cylinder[5] = 1'b1;
+    run_frame();
+
+    // Quads through the near plane. The first two contain the eye, so
+    // their near-plane crossings lie exactly at x = 0 and at y = 0. The
+    // others lie 2^119 m to the side, where the crossings scaled by 2^10
+    // pass the FP32 range; they are apart from every cell.
+    clear_layers();
+    place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, -3.0, 8.0, 8.0, 1'b0);
+    origin = '{0.0, 0.2, -1.0};
+    set_axes(1, back_z, along_y, along_x, origin, 4.0, 1.0);
+    origin = '{0.1, 0.0, -1.0};
+    set_axes(2, along_x, back_z, along_y, origin, 1.0, 4.0);
+    origin = '{far, 0.0, -0.5};
+    set_axes(3, back_z, along_y, along_x, origin, 2.0, 1.0);
+    origin = '{-far, 0.3, -0.5};
+    set_axes(4, back_z, along_y, along_x, origin, 2.0, 1.0);
+    origin = '{0.2, far, -0.5};
+    set_axes(5, along_x, back_z, along_y, origin, 1.0, 2.0);
+    origin = '{0.0, -far, -0.5};
+    set_axes(6, along_x, back_z, along_y, origin, 1.0, 2.0);
+    run_frame();
+
+    // Cylinders of more than 2 radians, around the eye and seen from outside
+    clear_layers();
+    place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 2.0, 5.0, 1'b0);
+    cylinder[0] = 1'b1;
+    aspect[0]   = 4.0;
+    place_cylinder(1, 0.5, 2.5, 2.0, 0.0, 0.0, -1.5, 0.3, 0.1);
+    place_cylinder(2, 0.8, 6.2, 6.0, 0.3, 0.1, -2.5, 0.3, 0.1);
+    run_frame();
+
+    // Grid corners at +-(128 - 2^-11), each cell 32 to 64 wide in tangent,
+    // with layers that stay within +-128
+    make_edge_grid(128.0 - 1.0 / 2048.0);
+    clear_layers();
+    place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 2.0, 6.0, 1'b0);
+    cylinder[0] = 1'b1;
+    aspect[0]   = 1.0;
+    place_layer(1, 0.0, 0.0, 0.0, 0.0, 0.0, -1.0, 8.0, 8.0, 1'b0);
+    place_layer(2, 0.0, 0.0, 0.0, 110.0, 0.0, -1.0, 30.0, 10.0, 1'b0);
+    place_layer(3, 0.0, 0.0, 0.0, -110.0, 100.0, -1.0, 30.0, 40.0, 1'b0);
+    place_layer(4, 0.0, 0.0, 0.0, 0.0, -110.0, -1.0, 60.0, 30.0, 1'b0);
+    run_frame();
+    make_grid(0.15);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Regular scenes
+  // ---------------------------------------------------------------------------
+  task automatic regular_scenes();
     // One large facing quad covers every cell
     make_grid(0.15);
     clear_layers();
@@ -1336,6 +1477,30 @@ module tb_binner #(
     place_layer(2, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 2.0, 3.0, 1'b0);
     cylinder[2] = 1'b1;
     run_frame();
+  endtask
+
+  initial begin
+    cfg = '0;
+    frame_start = 1'b0;
+    ready = 1'b0;
+    ready_slice = '0;
+    ready_bank = 1'b0;
+    rows_loaded = '0;
+    grid_corner = '0;
+    table_entry = '0;
+    release_pulse = 1'b0;
+    release_bank = 1'b0;
+    list_read = 1'b0;
+    list_bank = 1'b0;
+    list_cell = '0;
+    clear_layers();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    if ($test$plusargs("extremes")) extreme_scenes();
+    else if ($value$plusargs("queued_frames=%d", queued_frames)) queued_scenes(queued_frames);
+    else regular_scenes();
 
     $display("cells %0d, hit layers %0d, apart layers %0d, drops %0d", cells_checked, must_total,
              mustnot_total, drops_total);
