@@ -969,29 +969,18 @@ module tb_binner #(
   // Slice jobs offered while the binner still lists the slice before
   int unsigned queued_offers = 0;
   int unsigned queued_frames;
+  bit          special_scenes;
+  int          pending_slice = -1;
+  int unsigned pending_cycle = 0;
+  int unsigned offer_cycle = 0;
 
   task automatic offer_slice(int unsigned slice);
     ready = 1'b1;
     ready_slice = SLICE_W'(slice);
     ready_bank = 1'(slice % 2);
+    offer_cycle = cycle;
     @(negedge clk);
     ready = 1'b0;
-  endtask
-
-  // With a gap, the next slice's setup ends that many cycles after this one's,
-  // as when the binner takes longer than the setup program. Its bank is free,
-  // because the slice before this one has been released.
-  task automatic offer_next_slice(int unsigned slice, int unsigned gap);
-    fork
-      begin
-        repeat (gap) @(negedge clk);
-        if (!(bank_valid[slice%2] && bank_slice[slice%2] == slice &&
-              bank_listed[slice%2] == (CELL_W + 1)'(width / 32))) begin
-          queued_offers++;
-        end
-        offer_slice(slice + 1);
-      end
-    join_none
   endtask
 
   task automatic run_frame(int unsigned queue_gap = 0);
@@ -1023,7 +1012,11 @@ module tb_binner #(
       end
       start = cycle;
       if (queue_gap == 0 || slice == 0) offer_slice(slice);
-      if (queue_gap != 0 && slice + 1 < slices) offer_next_slice(slice, queue_gap);
+      if (queue_gap != 0 && slice + 1 < slices) begin
+        while (pending_slice >= 0) @(negedge clk);
+        pending_cycle = offer_cycle + queue_gap;
+        pending_slice = slice + 1;
+      end
       last_listed_cycle = 0;
       for (int unsigned cell_index = 0; cell_index < cells; cell_index++) begin
         int unsigned guard;
@@ -1147,22 +1140,16 @@ module tb_binner #(
   // than the setup program between two slices of one eye. The first frame
   // offers its slices at that program's length, the others up to 500 cycles
   // later.
-  task automatic queued_scenes(int unsigned frames);
+  task automatic queued_scene(int unsigned frame, output int unsigned gap);
     int unsigned setup_cycles;
     if (!$value$plusargs("setup_cycles=%d", setup_cycles)) setup_cycles = 1675;
-    width  = 1920;
-    height = 128;
-    make_grid(0.1);
-    for (int unsigned frame = 0; frame < frames; frame++) begin
-      random_scene(BUILD_LAYERS, 20, 30);
-      run_frame(setup_cycles + ((frame == 0) ? 0 : $urandom_range(500)));
+    if (frame == 0) begin
+      width  = 1920;
+      height = 128;
+      make_grid(0.1);
     end
-    $display("queued slice jobs: %0d offered while the slice before was listed, %0d frames",
-             queued_offers, frames);
-    if (queued_offers == 0) begin
-      $error("no slice job was offered while the binner listed the slice before");
-      errors++;
-    end
+    random_scene(BUILD_LAYERS, 20, 30);
+    gap = setup_cycles + ((frame == 0) ? 0 : $urandom_range(500));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1195,7 +1182,9 @@ module tb_binner #(
     end
   endtask
 
-  task automatic extreme_scenes();
+  localparam int unsigned EXTREME_SCENES = 4;
+
+  task automatic extreme_scene(int unsigned scene);
     real tiny;
     real far;
     real along_x[3];
@@ -1210,69 +1199,89 @@ module tb_binner #(
     along_y = '{0.0, 1.0, 0.0};
     back_z  = '{0.0, 0.0, -1.0};
     make_grid(0.15);
-
-    // Sizes of 2^-126 m halve to zero, so every edge of the last quad has
-    // zero length. Behind them a quad over every cell and a wide cylinder.
-    clear_layers();
-    place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, -3.0, 8.0, 8.0, 1'b0);
-    place_layer(1, 0.2, 0.0, 0.0, 0.3, 0.1, -0.1, 1.5, 5.0, 1'b0);
-    cylinder[1] = 1'b1;
-    aspect[1]   = 3.0;
-    place_layer(2, 0.0, 0.0, 0.0, -0.4, 0.0, -2.0, tiny, 1.0, 1'b0);
-    place_layer(3, 0.0, 0.3, 0.0, 0.5, 0.2, -1.5, 1.0, tiny, 1'b0);
-    place_layer(4, 0.1, 0.0, 0.2, 0.0, -0.3, -1.0, tiny, tiny, 1'b0);
-    place_layer(5, 0.0, 0.0, 0.0, 0.0, 0.0, -2.0, 1.0, tiny, 1'b0);
-    cylinder[5] = 1'b1;
-    run_frame();
-
-    // Quads through the near plane. The first two contain the eye, so
-    // their near-plane crossings lie exactly at x = 0 and at y = 0. The
-    // others lie 2^119 m to the side, where the crossings scaled by 2^10
-    // pass the FP32 range; they are apart from every cell.
-    clear_layers();
-    place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, -3.0, 8.0, 8.0, 1'b0);
-    origin = '{0.0, 0.2, -1.0};
-    set_axes(1, back_z, along_y, along_x, origin, 4.0, 1.0);
-    origin = '{0.1, 0.0, -1.0};
-    set_axes(2, along_x, back_z, along_y, origin, 1.0, 4.0);
-    origin = '{far, 0.0, -0.5};
-    set_axes(3, back_z, along_y, along_x, origin, 2.0, 1.0);
-    origin = '{-far, 0.3, -0.5};
-    set_axes(4, back_z, along_y, along_x, origin, 2.0, 1.0);
-    origin = '{0.2, far, -0.5};
-    set_axes(5, along_x, back_z, along_y, origin, 1.0, 2.0);
-    origin = '{0.0, -far, -0.5};
-    set_axes(6, along_x, back_z, along_y, origin, 1.0, 2.0);
-    run_frame();
-
-    // Cylinders of more than 2 radians, around the eye and seen from outside
-    clear_layers();
-    place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 2.0, 5.0, 1'b0);
-    cylinder[0] = 1'b1;
-    aspect[0]   = 4.0;
-    place_cylinder(1, 0.5, 2.5, 2.0, 0.0, 0.0, -1.5, 0.3, 0.1);
-    place_cylinder(2, 0.8, 6.2, 6.0, 0.3, 0.1, -2.5, 0.3, 0.1);
-    run_frame();
-
-    // Grid corners at +-(128 - 2^-11), each cell 32 to 64 wide in tangent,
-    // with layers that stay within +-128
-    make_edge_grid(128.0 - 1.0 / 2048.0);
-    clear_layers();
-    place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 2.0, 6.0, 1'b0);
-    cylinder[0] = 1'b1;
-    aspect[0]   = 1.0;
-    place_layer(1, 0.0, 0.0, 0.0, 0.0, 0.0, -1.0, 8.0, 8.0, 1'b0);
-    place_layer(2, 0.0, 0.0, 0.0, 110.0, 0.0, -1.0, 30.0, 10.0, 1'b0);
-    place_layer(3, 0.0, 0.0, 0.0, -110.0, 100.0, -1.0, 30.0, 40.0, 1'b0);
-    place_layer(4, 0.0, 0.0, 0.0, 0.0, -110.0, -1.0, 60.0, 30.0, 1'b0);
-    run_frame();
-    make_grid(0.15);
+    case (scene)
+      0: begin
+        // Sizes of 2^-126 m halve to zero, so every edge of the last quad has
+        // zero length. Behind them a quad over every cell and a wide cylinder.
+        clear_layers();
+        place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, -3.0, 8.0, 8.0, 1'b0);
+        place_layer(1, 0.2, 0.0, 0.0, 0.3, 0.1, -0.1, 1.5, 5.0, 1'b0);
+        cylinder[1] = 1'b1;
+        aspect[1]   = 3.0;
+        place_layer(2, 0.0, 0.0, 0.0, -0.4, 0.0, -2.0, tiny, 1.0, 1'b0);
+        place_layer(3, 0.0, 0.3, 0.0, 0.5, 0.2, -1.5, 1.0, tiny, 1'b0);
+        place_layer(4, 0.1, 0.0, 0.2, 0.0, -0.3, -1.0, tiny, tiny, 1'b0);
+        place_layer(5, 0.0, 0.0, 0.0, 0.0, 0.0, -2.0, 1.0, tiny, 1'b0);
+        cylinder[5] = 1'b1;
+      end
+      1: begin
+        // Quads through the near plane. The first two contain the eye, so
+        // their near-plane crossings lie exactly at x = 0 and at y = 0. The
+        // others lie 2^119 m to the side, where the crossings scaled by 2^10
+        // pass the FP32 range; they are apart from every cell.
+        clear_layers();
+        place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, -3.0, 8.0, 8.0, 1'b0);
+        origin = '{0.0, 0.2, -1.0};
+        set_axes(1, back_z, along_y, along_x, origin, 4.0, 1.0);
+        origin = '{0.1, 0.0, -1.0};
+        set_axes(2, along_x, back_z, along_y, origin, 1.0, 4.0);
+        origin = '{far, 0.0, -0.5};
+        set_axes(3, back_z, along_y, along_x, origin, 2.0, 1.0);
+        origin = '{-far, 0.3, -0.5};
+        set_axes(4, back_z, along_y, along_x, origin, 2.0, 1.0);
+        origin = '{0.2, far, -0.5};
+        set_axes(5, along_x, back_z, along_y, origin, 1.0, 2.0);
+        origin = '{0.0, -far, -0.5};
+        set_axes(6, along_x, back_z, along_y, origin, 1.0, 2.0);
+      end
+      2: begin
+        // Cylinders of more than 2 radians, around the eye and seen from outside
+        clear_layers();
+        place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 2.0, 5.0, 1'b0);
+        cylinder[0] = 1'b1;
+        aspect[0]   = 4.0;
+        place_cylinder(1, 0.5, 2.5, 2.0, 0.0, 0.0, -1.5, 0.3, 0.1);
+        place_cylinder(2, 0.8, 6.2, 6.0, 0.3, 0.1, -2.5, 0.3, 0.1);
+      end
+      3: begin
+        // Grid corners at +-(128 - 2^-11), each cell 32 to 64 wide in tangent,
+        // with layers that stay within +-128
+        make_edge_grid(128.0 - 1.0 / 2048.0);
+        clear_layers();
+        place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 2.0, 6.0, 1'b0);
+        cylinder[0] = 1'b1;
+        aspect[0]   = 1.0;
+        place_layer(1, 0.0, 0.0, 0.0, 0.0, 0.0, -1.0, 8.0, 8.0, 1'b0);
+        place_layer(2, 0.0, 0.0, 0.0, 110.0, 0.0, -1.0, 30.0, 10.0, 1'b0);
+        place_layer(3, 0.0, 0.0, 0.0, -110.0, 100.0, -1.0, 30.0, 40.0, 1'b0);
+        place_layer(4, 0.0, 0.0, 0.0, 0.0, -110.0, -1.0, 60.0, 30.0, 1'b0);
+      end
+      default: ;
+    endcase
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Regular scenes
-  // ---------------------------------------------------------------------------
-  task automatic regular_scenes();
+  initial begin
+    cfg = '0;
+    frame_start = 1'b0;
+    ready = 1'b0;
+    ready_slice = '0;
+    ready_bank = 1'b0;
+    rows_loaded = '0;
+    grid_corner = '0;
+    table_entry = '0;
+    release_pulse = 1'b0;
+    release_bank = 1'b0;
+    list_read = 1'b0;
+    list_bank = 1'b0;
+    list_cell = '0;
+    clear_layers();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    // The extreme and queued scenes run in a process of their own
+    if (special_scenes) wait (1'b0);
+
     // One large facing quad covers every cell
     make_grid(0.15);
     clear_layers();
@@ -1477,31 +1486,11 @@ module tb_binner #(
     place_layer(2, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 2.0, 3.0, 1'b0);
     cylinder[2] = 1'b1;
     run_frame();
-  endtask
 
-  initial begin
-    cfg = '0;
-    frame_start = 1'b0;
-    ready = 1'b0;
-    ready_slice = '0;
-    ready_bank = 1'b0;
-    rows_loaded = '0;
-    grid_corner = '0;
-    table_entry = '0;
-    release_pulse = 1'b0;
-    release_bank = 1'b0;
-    list_read = 1'b0;
-    list_bank = 1'b0;
-    list_cell = '0;
-    clear_layers();
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (5) @(negedge clk);
+    finish_test();
+  end
 
-    if ($test$plusargs("extremes")) extreme_scenes();
-    else if ($value$plusargs("queued_frames=%d", queued_frames)) queued_scenes(queued_frames);
-    else regular_scenes();
-
+  task automatic finish_test();
     $display("cells %0d, hit layers %0d, apart layers %0d, drops %0d", cells_checked, must_total,
              mustnot_total, drops_total);
     $display("first cell listed %0d cycles after the transforms (worst), worst cell %0d cycles",
@@ -1522,13 +1511,65 @@ module tb_binner #(
     if (errors == 0) $display("PASS tb_binner lanes %0d", LANES);
     else $display("FAIL tb_binner lanes %0d: %0d errors", LANES, errors);
     $finish;
-  end
+  endtask
 
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $error("watchdog expired");
     $display("FAIL tb_binner: watchdog");
     $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Extreme and queued scenes
+  // ---------------------------------------------------------------------------
+  // One frame task call for all of them, because Verilator's coverage build
+  // inlines the frame task at every call and cannot split a call inside a
+  // branch of the scene program. These processes come last in the module, so
+  // that the regular scenes keep their random draws.
+  initial begin
+    int unsigned frames;
+    int unsigned gap;
+    bit          extremes;
+    extremes = $test$plusargs("extremes");
+    if (!$value$plusargs("queued_frames=%d", queued_frames)) queued_frames = 0;
+    special_scenes = extremes || queued_frames != 0;
+    if (special_scenes) begin
+      frames = extremes ? EXTREME_SCENES : queued_frames;
+      wait (rst_n);
+      repeat (5) @(negedge clk);
+      for (int unsigned frame = 0; frame < frames; frame++) begin
+        gap = 0;
+        if (extremes) extreme_scene(frame);
+        else queued_scene(frame, gap);
+        run_frame(gap);
+      end
+      make_grid(0.15);
+      if (queued_frames != 0) begin
+        $display("queued slice jobs: %0d offered while the slice before was listed, %0d frames",
+                 queued_offers, queued_frames);
+        if (queued_offers == 0) begin
+          $error("no slice job was offered while the binner listed the slice before");
+          errors++;
+        end
+      end
+      finish_test();
+    end
+  end
+
+  // The next slice is offered a gap after this one, as when the binner takes
+  // longer than the setup program between two slices
+  always @(negedge clk) begin
+    if (pending_slice >= 0 && cycle >= pending_cycle) begin
+      int unsigned slice;
+      slice = pending_slice - 1;
+      if (!(bank_valid[slice%2] && bank_slice[slice%2] == slice &&
+            bank_listed[slice%2] == (CELL_W + 1)'(width / 32))) begin
+        queued_offers++;
+      end
+      pending_slice = -1;
+      offer_slice(slice + 1);
+    end
   end
 
 endmodule
