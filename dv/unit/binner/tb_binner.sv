@@ -970,6 +970,7 @@ module tb_binner #(
   int unsigned queued_offers = 0;
   int unsigned queued_frames;
   bit          special_scenes;
+  int unsigned hold_rows = 0;
   int          pending_slice = -1;
   int unsigned pending_cycle = 0;
   int unsigned offer_cycle = 0;
@@ -993,7 +994,7 @@ module tb_binner #(
     frame_start = 1'b1;
     @(negedge clk);
     frame_start = 1'b0;
-    rows_loaded = SLICE_W'(height / 32 + 1);
+    rows_loaded = (hold_rows != 0) ? 1 : (SLICE_W + 1)'(height / 32 + 1);
     // The setup program takes far longer than this after a frame start
     repeat (100) @(negedge clk);
     for (int unsigned slice = 0; slice < slices; slice++) begin
@@ -1016,6 +1017,12 @@ module tb_binner #(
         while (pending_slice >= 0) @(negedge clk);
         pending_cycle = offer_cycle + queue_gap;
         pending_slice = slice + 1;
+      end
+      // Held grid rows keep this slice's job waiting until the next one is offered
+      if (hold_rows != 0) begin
+        while (pending_slice >= 0) @(negedge clk);
+        repeat (hold_rows) @(negedge clk);
+        rows_loaded = (SLICE_W + 1)'(slice + 2);
       end
       last_listed_cycle = 0;
       for (int unsigned cell_index = 0; cell_index < cells; cell_index++) begin
@@ -1533,6 +1540,7 @@ module tb_binner #(
     bit          extremes;
     extremes = $test$plusargs("extremes");
     if (!$value$plusargs("queued_frames=%d", queued_frames)) queued_frames = 0;
+    void'($value$plusargs("hold_rows=%d", hold_rows));
     special_scenes = extremes || queued_frames != 0;
     if (special_scenes) begin
       frames = extremes ? EXTREME_SCENES : queued_frames;
