@@ -971,7 +971,9 @@ module tb_binner #(
   int unsigned queued_frames;
   bit          special_scenes;
   int unsigned hold_rows = 0;
+  int unsigned hold_index = 0;
   int          pending_slice = -1;
+  int          released_slice = -1;
   int unsigned pending_cycle = 0;
   int unsigned offer_cycle = 0;
 
@@ -992,6 +994,7 @@ module tb_binner #(
     load_cfg();
     @(negedge clk);
     frame_start = 1'b1;
+    released_slice = -1;
     @(negedge clk);
     frame_start = 1'b0;
     rows_loaded = (hold_rows != 0) ? 1 : (SLICE_W + 1)'(height / 32 + 1);
@@ -1018,10 +1021,21 @@ module tb_binner #(
         pending_cycle = offer_cycle + queue_gap;
         pending_slice = slice + 1;
       end
-      // Held grid rows keep this slice's job waiting until the next one is offered
+      // Held grid rows keep this slice's job waiting until about the time the
+      // next one is offered, from 5 cycles before it to 4 after it in turn, or
+      // until hold_rows cycles after it
       if (hold_rows != 0) begin
-        while (pending_slice >= 0) @(negedge clk);
-        repeat (hold_rows) @(negedge clk);
+        if (pending_slice >= 0) begin
+          if (hold_index % 11 == 10) begin
+            while (pending_slice >= 0) @(negedge clk);
+            repeat (hold_rows) @(negedge clk);
+          end else begin
+            while (cycle + 5 < pending_cycle + hold_index % 11) @(negedge clk);
+          end
+          hold_index++;
+        end else begin
+          repeat (hold_rows) @(negedge clk);
+        end
         rows_loaded = (SLICE_W + 1)'(slice + 2);
       end
       last_listed_cycle = 0;
@@ -1055,8 +1069,9 @@ module tb_binner #(
         dropped   = cell_drops[bank][cell_index];
         check_cell(slice, cell_index, cell_list, dropped);
       end
-      release_pulse = 1'b1;
-      release_bank  = 1'(bank);
+      release_pulse  = 1'b1;
+      release_bank   = 1'(bank);
+      released_slice = slice;
       @(negedge clk);
       release_pulse = 1'b0;
     end
@@ -1571,7 +1586,8 @@ module tb_binner #(
     if (pending_slice >= 0 && cycle >= pending_cycle) begin
       int unsigned slice;
       slice = pending_slice - 1;
-      if (!(bank_valid[slice%2] && bank_slice[slice%2] == slice &&
+      if (int'(slice) > released_slice &&
+          !(bank_valid[slice%2] && bank_slice[slice%2] == slice &&
             bank_listed[slice%2] == (CELL_W + 1)'(width / 32))) begin
         queued_offers++;
       end
