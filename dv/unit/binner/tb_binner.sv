@@ -851,9 +851,11 @@ module tb_binner #(
       bit culled_sure;
       culled = 1'b0;
       culled_sure = 1'b0;
+      // A listed opaque quad culls whether it is kept or dropped. A layer
+      // that may be listed may cull, and one that is kept or hit does.
       for (int above = layer + 1; above < LAYERS; above++) begin
-        if (kept[above] && covers[above]) culled = 1'b1;
-        if (kept[above] && covers_sure[above]) culled_sure = 1'b1;
+        if ((kept[above] || !mustnot[above]) && covers[above]) culled = 1'b1;
+        if ((kept[above] || must[above]) && covers_sure[above]) culled_sure = 1'b1;
       end
       if (must[layer]) must_total++;
       if (mustnot[layer] && enabled[layer]) mustnot_total++;
