@@ -521,9 +521,25 @@ The tests in the following table were written for the missed points. Each checks
    * - top_limits_small
      - A 32 x 32 display of one slice, 36 slots a line and V_TOTAL 200, with LEAD_LINES 2, LEAD_CYCLES 0 and POSE_WINDOW 20, three frames
      - Every slot filled with the background and counted as underflow, three frames taken, no late slice and no timing error
-     - The take waiting for the slice setup before the frame starts, the walk past a slice whose row pairs have all gone by
+     - The take waiting for the slice setup before the frame starts, the walk past a slice whose row pairs have all gone by (neither reached)
+   * - binner_queued
+     - ``tb_binner`` at four lanes with ``+queued_frames=3``. A display 1,920 pixels wide with 16 random layers, 30% of them cylinders, whose slices are offered 1,675 cycles apart, the length of the setup program at 16 layers, in the first frame and up to 500 cycles later in the others.
+     - Every cell list against the listing model, as in ``binner_lanes4``, and at least one slice offered while the binner still lists the slice before
+     - A second slice job queued behind the first (not reached)
+   * - binner_queued_layers4
+     - As binner_queued at two lanes and a build of four layers, with slices offered 523 cycles apart, the length of the setup program at four layers
+     - As binner_queued
+     - A second slice job queued behind the first, at four layers (not reached)
+   * - binner_extremes
+     - ``tb_binner`` at four lanes with ``+extremes``, four frames. Quads 2^-126 m wide, high or both, and a cylinder of 2^-126 radians, in front of a large quad and a cylinder of 5 radians. Quads through the near plane that contain the eye, so that they cross it at x = 0 and at y = 0, and quads 2^119 m to the side of the eye that cross it beyond the FP32 range once scaled by 2^10. Cylinders of 2.5 to 6.2 radians seen from inside and outside. A grid whose corner tangents reach 128 - 2^-11, with layers that stay within 128.
+     - Every cell list against the listing model. Layers that no pixel centre hits, or that lie 2^119 m to the side, are not listed where the model finds them apart from the cell, and the layers behind them are listed.
+     - The zero result of the extent's halving, the clamp of the half angle at one, zero and overflow results of the scaling by 2^10, an edge of zero length, both tangent clamps of a grown cell bound
+   * - binner_queued_rows
+     - As binner_queued with ``+hold_rows=50``, four frames. Each slice's last grid row is reported loaded at an offset from the next slice's offer, from 5 cycles before it to 4 cycles after it in turn or 50 cycles after it, so that each slice job waits until about the time the next one arrives.
+     - As binner_queued
+     - A second slice job queued behind the first (lines 123 and 141 reached)
 
-Gaps in coverage are closed with tests. The points still missed in the measured set lie in the files and lines of the following table, each with its reason. None of them is excluded.
+Gaps in coverage are closed with tests. The binner tests of the table above were measured together with ``make coverage COVER_TESTS="binner_queued binner_queued_rows binner_extremes"``, and ``top_limits_small`` alone with ``make coverage COVER_TESTS=top_limits_small``. Both runs stop at the merge of cover points, which needs the log of every registered test from ``make test``, so their line and branch points were read from the runs' point files with ``dv/coverage.py``. The binner tests reach three of the missed points, lines 123 and 141 of ``slv_binner.sv`` (a slice job offered while another waits) and line 530 of ``slv_binner_prep.sv`` (an edge of zero length). ``top_limits_small`` reaches none of the two it was aimed at. The points still missed lie in the files and lines of the following table, each with its reason. None of them is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -551,27 +567,27 @@ Gaps in coverage are closed with tests. The points still missed in the measured 
    * - slv_frame_ctrl.sv
      - 483
      - The take waiting for the frame start
-     - Reachable only at the top level, with a take point that comes while the slice setup runs. ``top_limits_small`` is aimed at it, and its coverage was not measured.
+     - Reachable only at the top level, with a take point that comes while the slice setup runs. ``top_limits_small`` was aimed at it and does not reach it (``make coverage COVER_TESTS=top_limits_small``). Its frame of one slice is produced only after that slice's setup, and the take point waits for the frame, so it never falls inside a setup. No test yet.
    * - slv_binner.sv
-     - 123, 130, 141, 148, 151
-     - A second slice job queued behind the first
-     - No test yet. It needs the setup of a slice to finish while the binner still holds the job of the slice before.
+     - 130, 148, 151
+     - A slice job offered in the cycle that another one starts, with and without a job queued behind it
+     - No test yet. ``binner_queued_rows`` releases the grid rows of a waiting job from 5 cycles before to 4 cycles after the next offer and did not reach them. Lines 123 and 141, a job offered while another waits, are now reached by it.
    * - slv_binner.sv
      - 502, 503
      - Both tangent clamps of a grown cell bound
-     - No test yet. It needs a cell whose grown corner tangents pass the binner's tangent range.
+     - Not countable. Each is an if arm that returns from a function, which Verilator counts at zero even when it runs, as a small test case of the same form showed under the same Verilator. ``binner_extremes`` gives them grid corners at 128 - 2^-11 on both sides, whose cell bounds grown by the margin pass 128, and its cell lists match the model.
    * - slv_binner_extent.sv
      - 29, 35
      - The zero result of the halving function, and the clamp of the half angle at one
-     - No test yet. They need a size below 2^-125 m, and a cylinder of more than 2 radians in a binner unit test.
+     - Not countable, for the same reason. ``binner_extremes`` gives them sizes and a central angle of 2^-126, which halve to zero, and cylinders of 2.5 to 6.2 radians, and its cell lists match the model.
    * - slv_binner_prep.sv
-     - 47, 48, 530
-     - Zero and overflow results of the scaling by 2^10, and an edge of zero length
-     - No test yet. ``top_limits_wide`` did not reach them.
+     - 47, 48
+     - Zero and overflow results of the scaling by 2^10
+     - Not countable, for the same reason. ``binner_extremes`` gives them near-plane crossings at exactly x = 0 and y = 0 and 2^119 m to the side, and its cell lists match the model.
    * - slv_raygen_walk.sv
      - 190, 191
      - The walk at the end of a slice whose last row pair has gone by, waiting for room and at the last slice
-     - Reachable only at the top level. ``top_limits_small`` is aimed at it, and its coverage was not measured.
+     - Reachable only at the top level. ``top_limits_small`` was aimed at it and does not reach it, in the same run. No test yet.
 
 The rows of the mutant table that are not expected to be caught are listed in the following table. Their reasons are given in full in ``dv/mutants_known.tsv``.
 
