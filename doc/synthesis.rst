@@ -282,7 +282,7 @@ The worst remaining paths of these units built alone are listed in the following
      - -50
      - ``sum_s5`` of the multiply-add: the 52-bit add
 
-These paths meet the layout estimate, for which synthesis sizes the cells, and synthesis builds their final adders as ripple carries where the estimate allows (the lane's reciprocal step has 40 full adders in series). The wire timing charges such paths in several stages of a unit alike, as in the filter, whose premultiply and vertical-weight stages lie within 6 ps of each other. The routed figure is therefore the measure of margin. Four units were routed after these changes, with the results in the following table. All have no DRC error and positive slack at both corners. The proofs of the lane and the filter were stopped after the slack report, and that of the blend ended without an answer after 18 minutes, noting that the registers without reset start free. The proof of the ray generator finds its routed netlist unequal to the RTL at ``raygen_lane_tag[16]`` five clocks after reset, and it finds the same at the revision before these changes, so the cause lies outside them and has not been found. The slice setup has not been routed.
+These paths meet the layout estimate, for which synthesis sizes the cells, and synthesis builds their final adders as ripple carries where the estimate allows (the lane's reciprocal step has 40 full adders in series). The wire timing charges such paths in several stages of a unit alike, as in the filter, whose premultiply and vertical-weight stages lie within 6 ps of each other. The routed figure is therefore the measure of margin. Four units were routed after these changes, with the results in the following table. All have no DRC error and positive slack at both corners. The proofs of the lane and the filter were stopped after the slack report, and that of the blend ended without an answer after 18 minutes, noting that the registers without reset start free. The proof of the ray generator finds its routed netlist unequal to the RTL at ``raygen_lane_tag[16]`` five clocks after reset, and it finds the same at the revision before these changes, so the cause lies outside them. It was later found in the proof setup (section 8.2), and the ray generator is now proved from its RTL to its routed netlist (section 8.3). The slice setup has since been routed (section 7).
 
 .. list-table::
    :header-rows: 1
@@ -472,15 +472,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 46
    * - ``slv_stream_out``
-     - 9,145
+     - 9,340
      - 45
-     - 13,893
-     - 238
-     - 65
-     - 839
+     - 13,943
+     - 262
+     - 66
+     - 790
      - 20
      - 0
-     - 242
+     - 136
    * - ``slv_setup``
      - 26,507
      - 12
@@ -492,15 +492,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 286
    * - ``slv_raygen``
-     - 32,283
+     - 32,553
      - 0
-     - 4,654
-     - 300
+     - 4,669
+     - 330
      - 59
-     - 944
-     - 18
+     - 954
+     - 19
      - 0
-     - 265
+     - 198
    * - ``slv_lane``
      - 207,385
      - 0
@@ -552,13 +552,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 3,620
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the filter (200 ps), and the least hold margin that of the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, and the texel fetch, lane and grid fetch, laid out again at revision 147ab0e, the texel fetch with its new victim choice, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the filter (200 ps), and the least hold margin that of the binner at the fast corner (8 ps). The binner was laid out with ``PNR_CORES=4``. The binner, the transform table, and the AXI read, stream output, slice setup and ray generator, which were laid out again at revision e35d05c after the read master's eye priority, the overload recovery and the new setup program, and the texel fetch, lane and grid fetch, laid out again at revision 147ab0e, the texel fetch with its new victim choice, are the units whose ports were timed from the clock at one of their registers (section 4). The other units were laid out before that change, with port delays counted from the ideal edge, and have not been laid out again. The transform table is a unit of its own since it holds the multiply-add that forms the binner's layer origin, and was laid out at revision 480647d with ``PNR_CORES=1``. The ray generator, slice setup, filter, blend, stream output and crossing were laid out again after the pipelining of the multiply-add, filter and blend and the fixes to the stream output and the take, and the table holds those figures. The stream output and ray generator were laid out once more from the RTL of revision fd18c14, after the pixel buffer's run rule and the issue stage's wait for trusted record flags, by ``make pnr-slv_stream_out`` and ``make pnr-slv_raygen``, whose proofs found both routed netlists equivalent to the RTL. The other units are unchanged since their layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
 
 The earlier layout of the texel fetch, with the previous victim rule and its ports timed from the ideal edge, had 277,770 cells, 55,630 um2 and 135 ps of setup slack at the slow corner, in 1,179 s. Timed from a register's clock pin, its inputs no longer need hold buffers worth the tree latency, and hold repair inserted 1,510 buffers in all (945 after the clock tree and 565 after global routing). The core is at 32% utilization after routing, from 30% at floorplan.
 
 The lane's earlier layout, with ports timed from the ideal edge, had 216,761 cells and 62 ps of setup slack at the slow corner. Its hold repair inserted 53,181 buffers (32,628 after the clock tree and 20,553 after global routing), and the paths of these endpoints were not broken down. The core is at 31% utilization after routing, from 25% at floorplan.
 
 The grid fetch's earlier layout, with ports timed from the ideal edge, had 140,273 cells and 19,086 um2. Its hold repair now inserted one buffer, and the core is at 48% utilization after routing, from 45% at floorplan.
+
+The ray generator and the stream output were laid out again at revision 8578a92, after the change of the row pair flight rule and of the ray generator's first-cell flag (``make pnr-slv_raygen PNR_CORES=2`` and ``make pnr-slv_stream_out PNR_CORES=2``), and the table holds those figures. The proofs of both routed netlists against their RTL passed, in 27 s and 7 s. The first proof of the stream output was stopped after 17 minutes without an answer, and the same proof run again passed. In synthesis the ray generator's wire slack is -129 ps, against -133 ps before the change. The stream output's is -295 ps, against -71 ps, on a path from ``disp_line_index`` through the line decode to the enable of the flight's sample registers, although the change adds only the flag that records whether the eye was behind. Its routed setup slack rose from 238 ps to 252 ps.
 
 The binner is laid out whole. It synthesizes to 512,858 cells, of which 139,749 are registers, in 518 s of wall time, and its layout took 60 minutes on four threads, with a peak of 5.3 GB in detailed routing. Its figures are given in the following table, from the RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module.
 

@@ -278,6 +278,12 @@ module tb_slv_stream_out;
           if ((display_line == missing_col_row) && (display_col == missing_col)) begin
             fail($sformatf("held-back pixel (%0d, %0d) shown", display_col, display_line));
           end
+          if ((display_line / 2 == gap_pair) && (display_col >= 2 * gap_quad_from)
+              && (display_col < 2 * gap_quad_to)) begin
+            fail($sformatf(
+                 "slot (%0d, %0d) of a cell never produced shows a pixel", display_col, display_line
+                 ));
+          end
         end
       end
       last_transfer = longint'(cycle);
@@ -405,6 +411,9 @@ module tb_slv_stream_out;
   int          produce_quad = 0;
   int          produce_pixel = 0;
   int          skip_pair = -1;
+  int          gap_pair = -1;
+  int          gap_quad_from = -1;
+  int          gap_quad_to = -1;
   int          hold_row = -1;
   int          hold_col = -1;
   bit          hold_released = 1'b0;
@@ -414,6 +423,7 @@ module tb_slv_stream_out;
   bit          catch_released = 1'b0;
   int          stall_row = -1;
   int          stall_col = -1;
+  int          stall_next_row = -1;
   int unsigned stall_cycles = 0;
 
 
@@ -434,6 +444,9 @@ module tb_slv_stream_out;
     if (produce_pixel == 4) begin
       produce_pixel = 0;
       produce_quad++;
+      if ((produce_pair == gap_pair) && (produce_quad == gap_quad_from)) begin
+        produce_quad = gap_quad_to;
+      end
       if (produce_quad == WIDTH / 2) begin
         produce_quad = 0;
         produce_pair++;
@@ -485,8 +498,9 @@ module tb_slv_stream_out;
               && !catch_released);
       if (producing && (int'(producer_tag().row) == stall_row)
           && (int'(producer_tag().col) == stall_col)) begin
-        stall_until = cycle + stall_cycles;
-        stall_row   = -1;
+        stall_until    = cycle + stall_cycles;
+        stall_row      = stall_next_row;
+        stall_next_row = -1;
       end
       fetch_out_head_valid <= producing && !held && (cycle >= stall_until);
       fetch_out_head_tag   <= producer_tag();
@@ -739,14 +753,32 @@ module tb_slv_stream_out;
     run_frame(1'b1);
     check_counts("frame after the missing rows", 0, 0);
 
-    // A memory stall of two lines in mid-line, which the skip slot projects
-    // ahead while the stream is behind
+    // Columns in mid-row of one row pair never produced, while the producer
+    // runs ahead of the stream. Their buffer locations still hold the pixels
+    // of the rows three above, which must not be sent. The pixels before the
+    // gap may be given up as well, but never replaced by another row's.
+    gap_pair = 5;
+    gap_quad_from = WIDTH / 8;
+    gap_quad_to = 3 * WIDTH / 8;
+    run_frame(1'b1);
+    check_counts("columns missing in mid-row", 2 * (WIDTH / 2), 2 * (3 * WIDTH / 4));
+    gap_pair = -1;
+    gap_quad_from = -1;
+    gap_quad_to = -1;
+    run_frame(1'b1);
+    check_counts("frame after the missing columns", 0, 0);
+
+    // Two memory stalls of two lines in mid-line, in consecutive row pairs.
+    // The flight of the first row pair began in time and is not projected.
+    // The second row pair leaves while the stream is still behind, so its
+    // flight moves the skip slot ahead.
     stall_row = HEIGHT / 2;
+    stall_next_row = HEIGHT / 2 + 2;
     stall_col = WIDTH / 2;
     stall_cycles = 2 * LINE_CYCLES;
     projected_cycles = 0;
     run_frame(1'b1);
-    check_counts("stall in mid-line", 1, 3 * WIDTH);
+    check_counts("two stalls in mid-line", 1, 8 * WIDTH);
     $display("tb_slv_stream_out: skip slot ahead in %0d cycles", projected_cycles);
     if (projected_cycles == 0) begin
       fail("skip slot never ahead of the stream behind a stall");
