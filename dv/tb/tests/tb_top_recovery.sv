@@ -134,6 +134,95 @@ module tb_top_recovery #(
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Skip rule after a stall
+  // ---------------------------------------------------------------------------
+  // Slots count W to a row from row 0, and a row's first slot comes at its
+  // line's strobe, placed from the stall's line
+  localparam int SLOT_TOLERANCE = 4;
+  localparam int QUEUED_PIXELS = 768;
+
+  function automatic longint slot_at(input longint at, input longint stall_start);
+    real    since;
+    longint lines;
+    real    into_line;
+    since = real'(at - stall_start);
+    lines = longint'($floor(since / line_time()));
+    into_line = $floor((since - real'(lines) * line_time()) / slot_time());
+    if (into_line > real'(u_env.width)) into_line = real'(u_env.width);
+    return (stall_line + lines) * u_env.width + longint'(into_line);
+  endfunction
+
+  // First lane sample of the first row pair after a row pair, or the end of
+  // the frame's active lines
+  function automatic longint next_sample(input int eye, input int pair, input longint stall_start);
+    for (int later = pair + 1; later < u_env.height / 2; later++)
+    if (pair_sample[eye].exists(later)) return pair_sample[eye][later];
+    return stall_start + longint'((u_env.height - stall_line) * line_time());
+  endfunction
+
+  // A row pair is judged before the first lane sample of the next row pair
+  // begun. Until a row pair issued after the stall has been sampled, the
+  // flight in use was measured in time, so a skipped row pair's first slot
+  // came less than 5 W + 768 slots after the next slot. Once a row with no
+  // filled slot has ended, only row pairs whose first slot had passed are
+  // skipped. A row pair judged after that is one whose previous two row
+  // pairs began after the row ended.
+  function automatic void check_skip_rule(input int eye, input int frame, input longint stall_start,
+                                          input longint stall_end);
+    longint behind_sample;
+    longint clean_end;
+    longint judged_by;
+    longint first_slot;
+    longint next_slot;
+    longint begun         [$];
+    bit     filled_seen;
+    behind_sample = -1;
+    foreach (pair_sample[eye][pair]) begin
+      if (pair_sample[eye][pair] >= stall_end &&
+          (behind_sample < 0 || pair_sample[eye][pair] < behind_sample))
+        behind_sample = pair_sample[eye][pair];
+    end
+    clean_end   = -1;
+    filled_seen = 1'b0;
+    for (int row = stall_line; row < u_env.height && clean_end < 0; row++) begin
+      if (sb.filled_in_row(eye, frame, row) != 0) filled_seen = 1'b1;
+      else if (filled_seen)
+        clean_end = stall_start + longint'((row + 1 - stall_line) * line_time());
+    end
+    for (int pair = stall_line / 2; pair < u_env.height / 2; pair++) begin
+      if (pair_sample[eye].exists(pair)) begin
+        begun.push_back(pair_sample[eye][pair]);
+        continue;
+      end
+      judged_by  = next_sample(eye, pair, stall_start);
+      first_slot = longint'(2 * pair) * u_env.width;
+      next_slot  = slot_at(judged_by, stall_start);
+      if (behind_sample < 0 || judged_by <= behind_sample) begin
+        if (first_slot >= next_slot + 5 * u_env.width + QUEUED_PIXELS + SLOT_TOLERANCE)
+          sb.error($sformatf(
+                   "eye %0d rows %0d and %0d skipped on the flight measured in time, first slot %0d slots after the next slot at the latest",
+                   eye,
+                   2 * pair,
+                   2 * pair + 1,
+                   first_slot - next_slot
+                   ));
+      end
+      if (clean_end >= 0 && begun.size() >= 2 && begun[begun.size()-2] >= clean_end &&
+          first_slot > next_slot + SLOT_TOLERANCE)
+        sb.error($sformatf(
+                 "eye %0d rows %0d and %0d skipped after the eye was in time again, %0d slots before their first slot",
+                 eye,
+                 2 * pair,
+                 2 * pair + 1,
+                 first_slot - next_slot
+                 ));
+    end
+    $display(
+        "FIGURE eye %0d: first row pair begun after the stall at cycle %0d, in time again from cycle %0d",
+        eye, behind_sample, clean_end);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Underflow counters and events at the end of each frame
   // ---------------------------------------------------------------------------
   logic [31:0] counted[EYES] = '{default: 32'h0};
@@ -290,6 +379,7 @@ module tb_top_recovery #(
                  ));
       report_first_filled(e, frame);
       report_pairs(e, stall_start, stall_end, (recovered < 0) ? last : recovered + 4);
+      check_skip_rule(e, frame, stall_start, stall_end);
       if (recovered >= u_env.height && !outlasts)
         sb.error($sformatf(
                  "frame %0d eye %0d: slots filled up to row %0d, no row pair after the stall came in time",
