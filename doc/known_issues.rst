@@ -17,8 +17,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. Full rate is measured at 32 and 64 KiB and with three lanes.
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
      - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0, 15, 30 and 45 degrees, with slow memory and read backpressure, give 99 underflow cycles and 87,208 background slots (48,510 left, 38,698 right) against a target of 0, and keep 43,765 of the frame's 131,072 pixels. The scene reads 18.46 bytes per slot with 128 reads outstanding, at 78.6% bus occupancy over the frame and 90.3% over rows 0 to 31. The layers rolled 30 and 45 degrees exceed the reuse limit of a 64-line slice (section 12.2 of the specification), so their lines are read 3 to 4 times, and the lines that the queued pixels pin fill the slice, so misses wait on memory latency. The texel fetch then delivers a row pair of 512 pixels in well over the 697 cycles of its display. Read once, the scene's texels alone would take two thirds of the bus. The engine skips the row pairs that would end late and keeps the others, every kept pixel within 1 LSB. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
-   * - The stall tests do not check the skip bound of the specification (``top_recovery_stall_data`` and the other stall tests)
-     - The tests check only that a whole row pair follows the stall within the same frame. The bound of section 14 of the specification, by which a row pair is skipped on the flight measured before a stall only if its first slot comes less than 5 W + 768 slots after the next slot, is not among their checks. In ``make test-top_recovery_stall_data`` both eyes are in time again from row 128 or earlier (3,513 slots filled left, 3,033 right), in ``make test-top_recovery_end_before_pair`` from row 128 (1,221 and 103 slots), and in ``make test-top_recovery_end_after_pair`` from row 128 (1,245 and 111 slots), against row 140 for a ray generator that skips only the row pairs whose first slot has passed.
+   * - The overload test does not check the skip rule (``top_recovery_overload``)
+     - The stall tests check the bound of section 14 of the specification on the flight measured before a stall, and that once a row without a background slot has ended only row pairs whose first slot has passed are skipped. Under overload each eye falls behind and recovers many times in a frame, and the stream shows neither when a row pair was judged nor whether the eye was behind then, so the overload test checks only that whole row pairs follow each late one. In ``make test-top_recovery_stall_data`` both eyes are in time again from row 128 or earlier (3,513 slots filled left, 3,033 right), against row 140 for a ray generator that skips only the row pairs whose first slot has passed.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
      - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses a few slots at the end of the first row of some slices that meet the panel, between rows 704 and 1,120 (the first near pixel (1868, 704)). That gives 8 underflow cycles and 499 background slots (507 counted by the block, with the slots of the runs) against a target of 0. The left eye has none, and every one of the 7,372,293 produced pixels is within 1 LSB of the model. The origin formed by the transform table and the read master's eye priority cut the figures from 32 underflow cycles and 5,095 background slots, and cleared them in ``make test-top_full_width`` (rows 576 to 703 of the same scene), but the eye written last still has too little head start on some slices. The run took 31 minutes and 1.5 GB.
    * - The eye written last keeps little margin at full width (``make test-top_full_width``)

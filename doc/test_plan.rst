@@ -328,7 +328,7 @@ The stream output's unit testbench has a restart mode, selected by the plusarg `
 
 The recovery tests run ``tb_top_recovery``, whose scene has three random panels per seed, as in use case 1, in front of an opaque backdrop that fills the view at about one level-0 texel per pixel. Every pixel therefore shows a layer, so a slot filled with the background is told apart from a produced pixel, and the scoreboard records these slots per frame, eye and row. In the blanking after each produced frame, each UNDERFLOW counter must equal the slots that its stream filled, and each UNDERFLOW event must be set exactly when its counter moved. Every other slot is compared with the model to the use case 1 tolerance.
 
-A stall must fill slots in at least two row pairs (one for the short stalls), none above the line where it began, and must leave a later row pair of the same frame whole, unless it outlasts the first slot of the frame's last row pair. The frame after it must fill no slot. The skip rule of the specification (section 14) bounds how far ahead the flight measured before a stall can skip (5 W + 768 slots past the next slot), but fixes no row from which the engine is in time again, because later flights are measured while the eye is behind. The test does not check that bound. It prints the row from which the eye is in time again next to the row by which a ray generator that skips every row pair whose first slot has passed would be back, and checks only the recovery within the frame. For each row pair begun after the stall, it prints the first lane sample's time from the row pair's first slot, and a first lane sample more than the 700-cycle pipeline allowance after that slot is an error, because such a row pair must have been skipped. It also names the row pairs that had no lane sample at all. Under overload, every overloaded frame must fill slots and still produce a whole row pair after its first filled one, and the test checks that the scene's demand, read in the frame after the load drops, exceeds what the withheld bus carries. The tests are listed in the following table.
+A stall must fill slots in at least two row pairs (one for the short stalls), none above the line where it began, and must leave a later row pair of the same frame whole, unless it outlasts the first slot of the frame's last row pair. The frame after it must fill no slot. The skip rule of the specification (section 14) bounds how far ahead the flight measured before a stall can skip (5 W + 768 slots past the next slot), and once a row without a background slot has ended it allows only row pairs whose first slot has passed to be skipped. The stall tests check both from the stream. A row pair with no lane sample was skipped, and it was judged no later than the first lane sample of the next row pair begun, so the stream's next slot at that sample bounds the next slot at the judgement. Up to the first lane sample of a row pair begun after the stall ended, a skipped row pair's first slot must come less than 5 W + 768 slots (plus 4 slots for the placement of the line strobes) after that next slot. After the first row with no filled slot that follows a filled one has ended, a skipped row pair whose two previous row pairs began after that row ended must have had its first slot passed by that next slot. The test also prints the row from which the eye is in time again next to the row by which a ray generator that skips every row pair whose first slot has passed would be back. The overload test does not check the skip rule, because its eyes fall behind and recover many times in a frame, and the times of the judgements cannot be told from the stream. For each row pair begun after the stall, it prints the first lane sample's time from the row pair's first slot, and a first lane sample more than the 700-cycle pipeline allowance after that slot is an error, because such a row pair must have been skipped. It also names the row pairs that had no lane sample at all. Under overload, every overloaded frame must fill slots and still produce a whole row pair after its first filled one, and the test checks that the scene's demand, read in the frame after the load drops, exceeds what the withheld bus carries. The tests are listed in the following table.
 
 .. list-table::
    :header-rows: 1
