@@ -851,9 +851,11 @@ module tb_binner #(
       bit culled_sure;
       culled = 1'b0;
       culled_sure = 1'b0;
+      // A listed opaque quad culls whether it is kept or dropped. A layer
+      // that may be listed may cull, and one that is kept or hit does.
       for (int above = layer + 1; above < LAYERS; above++) begin
-        if (kept[above] && covers[above]) culled = 1'b1;
-        if (kept[above] && covers_sure[above]) culled_sure = 1'b1;
+        if ((kept[above] || !mustnot[above]) && covers[above]) culled = 1'b1;
+        if ((kept[above] || must[above]) && covers_sure[above]) culled_sure = 1'b1;
       end
       if (must[layer]) must_total++;
       if (mustnot[layer] && enabled[layer]) mustnot_total++;
@@ -966,7 +968,27 @@ module tb_binner #(
     listed_before <= bank_listed;
   end
 
-  task automatic run_frame();
+  // Slice jobs offered while the binner still lists the slice before
+  int unsigned queued_offers = 0;
+  int unsigned queued_frames;
+  bit          special_scenes;
+  int unsigned hold_rows = 0;
+  int unsigned hold_index = 0;
+  int          pending_slice = -1;
+  int          released_slice = -1;
+  int unsigned pending_cycle = 0;
+  int unsigned offer_cycle = 0;
+
+  task automatic offer_slice(int unsigned slice);
+    ready = 1'b1;
+    ready_slice = SLICE_W'(slice);
+    ready_bank = 1'(slice % 2);
+    offer_cycle = cycle;
+    @(negedge clk);
+    ready = 1'b0;
+  endtask
+
+  task automatic run_frame(int unsigned queue_gap = 0);
     int unsigned slices;
     int unsigned cells;
     slices = height / 32;
@@ -974,9 +996,10 @@ module tb_binner #(
     load_cfg();
     @(negedge clk);
     frame_start = 1'b1;
+    released_slice = -1;
     @(negedge clk);
     frame_start = 1'b0;
-    rows_loaded = SLICE_W'(height / 32 + 1);
+    rows_loaded = (hold_rows != 0) ? 1 : (SLICE_W + 1)'(height / 32 + 1);
     // The setup program takes far longer than this after a frame start
     repeat (100) @(negedge clk);
     for (int unsigned slice = 0; slice < slices; slice++) begin
@@ -993,12 +1016,30 @@ module tb_binner #(
           set_eye(layer, e);
         end
       end
-      ready = 1'b1;
-      ready_slice = SLICE_W'(slice);
-      ready_bank = 1'(bank);
       start = cycle;
-      @(negedge clk);
-      ready = 1'b0;
+      if (queue_gap == 0 || slice == 0) offer_slice(slice);
+      if (queue_gap != 0 && slice + 1 < slices) begin
+        while (pending_slice >= 0) @(negedge clk);
+        pending_cycle = offer_cycle + queue_gap;
+        pending_slice = slice + 1;
+      end
+      // Held grid rows keep this slice's job waiting until about the time the
+      // next one is offered, from 5 cycles before it to 4 after it in turn, or
+      // until hold_rows cycles after it
+      if (hold_rows != 0) begin
+        if (pending_slice >= 0) begin
+          if (hold_index % 11 == 10) begin
+            while (pending_slice >= 0) @(negedge clk);
+            repeat (hold_rows) @(negedge clk);
+          end else begin
+            while (cycle + 5 < pending_cycle + hold_index % 11) @(negedge clk);
+          end
+          hold_index++;
+        end else begin
+          repeat (hold_rows) @(negedge clk);
+        end
+        rows_loaded = (SLICE_W + 1)'(slice + 2);
+      end
       last_listed_cycle = 0;
       for (int unsigned cell_index = 0; cell_index < cells; cell_index++) begin
         int unsigned guard;
@@ -1013,7 +1054,9 @@ module tb_binner #(
             return;
           end
         end
-        if (cell_index == 0) begin
+        if (queue_gap != 0) begin
+          // Latencies are not measured behind a queued job
+        end else if (cell_index == 0) begin
           first_cell_latency = cycle - start;
           if (first_cell_latency > worst_first_cell) worst_first_cell = first_cell_latency;
         end else if (cycle - last_listed_cycle > worst_cell_cycles) begin
@@ -1028,8 +1071,9 @@ module tb_binner #(
         dropped   = cell_drops[bank][cell_index];
         check_cell(slice, cell_index, cell_list, dropped);
       end
-      release_pulse = 1'b1;
-      release_bank  = 1'(bank);
+      release_pulse  = 1'b1;
+      release_bank   = 1'(bank);
+      released_slice = slice;
       @(negedge clk);
       release_pulse = 1'b0;
     end
@@ -1113,6 +1157,133 @@ module tb_binner #(
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Queued slice jobs
+  // ---------------------------------------------------------------------------
+  // A display 1,920 pixels wide, whose 60 cells can take the binner longer
+  // than the setup program between two slices of one eye. The first frame
+  // offers its slices at that program's length, the others up to 500 cycles
+  // later.
+  task automatic queued_scene(int unsigned frame, output int unsigned gap);
+    int unsigned setup_cycles;
+    if (!$value$plusargs("setup_cycles=%d", setup_cycles)) setup_cycles = 1675;
+    if (frame == 0) begin
+      width  = 1920;
+      height = 128;
+      make_grid(0.1);
+    end
+    random_scene(BUILD_LAYERS, 20, 30);
+    gap = setup_cycles + ((frame == 0) ? 0 : $urandom_range(500));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Extreme layers and grid
+  // ---------------------------------------------------------------------------
+  // Axes and origin written exactly, with no rounding of a rotation
+  task automatic set_axes(int layer, real x_axis[3], real y_axis[3], real z_axis[3], real origin[3],
+                          real w, real h);
+    for (int k = 0; k < 3; k++) begin
+      axis[layer][0][k] = x_axis[k];
+      axis[layer][1][k] = y_axis[k];
+      axis[layer][2][k] = z_axis[k];
+      axis[layer][3][k] = round_fp(origin[k]);
+    end
+    size_w[layer]   = round_fp(w);
+    size_h[layer]   = round_fp(h);
+    enabled[layer]  = 1'b1;
+    opaque[layer]   = 1'b0;
+    cylinder[layer] = 1'b0;
+  endtask
+
+  // Tangents spaced evenly up to just inside the fixed-point range, so that
+  // the outer cells' bounds grown by the margin pass +-128
+  task automatic make_edge_grid(real limit);
+    for (int j = 0; j <= height / 32; j++) begin
+      for (int i = 0; i <= width / 32; i++) begin
+        grid_x[j][i] = round_fp(limit * (2.0 * real'(i) / real'(width / 32) - 1.0));
+        grid_y[j][i] = round_fp(limit * (1.0 - 2.0 * real'(j) / real'(height / 32)));
+      end
+    end
+  endtask
+
+  localparam int unsigned EXTREME_SCENES = 4;
+
+  task automatic extreme_scene(int unsigned scene);
+    real tiny;
+    real far;
+    real along_x[3];
+    real along_y[3];
+    real back_z [3];
+    real origin [3];
+    tiny = 1.0;
+    for (int step = 0; step < 126; step++) tiny = tiny / 2.0;
+    far = 1.0;
+    for (int step = 0; step < 119; step++) far = far * 2.0;
+    along_x = '{1.0, 0.0, 0.0};
+    along_y = '{0.0, 1.0, 0.0};
+    back_z  = '{0.0, 0.0, -1.0};
+    make_grid(0.15);
+    case (scene)
+      0: begin
+        // Sizes of 2^-126 m halve to zero, so every edge of the last quad has
+        // zero length. Behind them a quad over every cell and a wide cylinder.
+        clear_layers();
+        place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, -3.0, 8.0, 8.0, 1'b0);
+        place_layer(1, 0.2, 0.0, 0.0, 0.3, 0.1, -0.1, 1.5, 5.0, 1'b0);
+        cylinder[1] = 1'b1;
+        aspect[1]   = 3.0;
+        place_layer(2, 0.0, 0.0, 0.0, -0.4, 0.0, -2.0, tiny, 1.0, 1'b0);
+        place_layer(3, 0.0, 0.3, 0.0, 0.5, 0.2, -1.5, 1.0, tiny, 1'b0);
+        place_layer(4, 0.1, 0.0, 0.2, 0.0, -0.3, -1.0, tiny, tiny, 1'b0);
+        place_layer(5, 0.0, 0.0, 0.0, 0.0, 0.0, -2.0, 1.0, tiny, 1'b0);
+        cylinder[5] = 1'b1;
+      end
+      1: begin
+        // Quads through the near plane. The first two contain the eye, so
+        // their near-plane crossings lie exactly at x = 0 and at y = 0. The
+        // others lie 2^119 m to the side, where the crossings scaled by 2^10
+        // pass the FP32 range; they are apart from every cell.
+        clear_layers();
+        place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, -3.0, 8.0, 8.0, 1'b0);
+        origin = '{0.0, 0.2, -1.0};
+        set_axes(1, back_z, along_y, along_x, origin, 4.0, 1.0);
+        origin = '{0.1, 0.0, -1.0};
+        set_axes(2, along_x, back_z, along_y, origin, 1.0, 4.0);
+        origin = '{far, 0.0, -0.5};
+        set_axes(3, back_z, along_y, along_x, origin, 2.0, 1.0);
+        origin = '{-far, 0.3, -0.5};
+        set_axes(4, back_z, along_y, along_x, origin, 2.0, 1.0);
+        origin = '{0.2, far, -0.5};
+        set_axes(5, along_x, back_z, along_y, origin, 1.0, 2.0);
+        origin = '{0.0, -far, -0.5};
+        set_axes(6, along_x, back_z, along_y, origin, 1.0, 2.0);
+      end
+      2: begin
+        // Cylinders of more than 2 radians, around the eye and seen from outside
+        clear_layers();
+        place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 2.0, 5.0, 1'b0);
+        cylinder[0] = 1'b1;
+        aspect[0]   = 4.0;
+        place_cylinder(1, 0.5, 2.5, 2.0, 0.0, 0.0, -1.5, 0.3, 0.1);
+        place_cylinder(2, 0.8, 6.2, 6.0, 0.3, 0.1, -2.5, 0.3, 0.1);
+      end
+      3: begin
+        // Grid corners at +-(128 - 2^-11), each cell 32 to 64 wide in tangent,
+        // with layers that stay within +-128
+        make_edge_grid(128.0 - 1.0 / 2048.0);
+        clear_layers();
+        place_layer(0, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 2.0, 6.0, 1'b0);
+        cylinder[0] = 1'b1;
+        aspect[0]   = 1.0;
+        place_layer(1, 0.0, 0.0, 0.0, 0.0, 0.0, -1.0, 8.0, 8.0, 1'b0);
+        place_layer(2, 0.0, 0.0, 0.0, 110.0, 0.0, -1.0, 30.0, 10.0, 1'b0);
+        place_layer(3, 0.0, 0.0, 0.0, -110.0, 100.0, -1.0, 30.0, 40.0, 1'b0);
+        place_layer(4, 0.0, 0.0, 0.0, 0.0, -110.0, -1.0, 60.0, 30.0, 1'b0);
+      end
+      default: ;
+    endcase
+  endtask
+
   initial begin
     cfg = '0;
     frame_start = 1'b0;
@@ -1131,6 +1302,9 @@ module tb_binner #(
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
+
+    // The extreme and queued scenes run in a process of their own
+    if (special_scenes) wait (1'b0);
 
     // One large facing quad covers every cell
     make_grid(0.15);
@@ -1337,6 +1511,10 @@ module tb_binner #(
     cylinder[2] = 1'b1;
     run_frame();
 
+    finish_test();
+  end
+
+  task automatic finish_test();
     $display("cells %0d, hit layers %0d, apart layers %0d, drops %0d", cells_checked, must_total,
              mustnot_total, drops_total);
     $display("first cell listed %0d cycles after the transforms (worst), worst cell %0d cycles",
@@ -1357,13 +1535,67 @@ module tb_binner #(
     if (errors == 0) $display("PASS tb_binner lanes %0d", LANES);
     else $display("FAIL tb_binner lanes %0d: %0d errors", LANES, errors);
     $finish;
-  end
+  endtask
 
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $error("watchdog expired");
     $display("FAIL tb_binner: watchdog");
     $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Extreme and queued scenes
+  // ---------------------------------------------------------------------------
+  // One frame task call for all of them, because Verilator's coverage build
+  // inlines the frame task at every call and cannot split a call inside a
+  // branch of the scene program. These processes come last in the module, so
+  // that the regular scenes keep their random draws.
+  initial begin
+    int unsigned frames;
+    int unsigned gap;
+    bit          extremes;
+    extremes = $test$plusargs("extremes");
+    if (!$value$plusargs("queued_frames=%d", queued_frames)) queued_frames = 0;
+    void'($value$plusargs("hold_rows=%d", hold_rows));
+    special_scenes = extremes || queued_frames != 0;
+    if (special_scenes) begin
+      frames = extremes ? EXTREME_SCENES : queued_frames;
+      wait (rst_n);
+      repeat (5) @(negedge clk);
+      for (int unsigned frame = 0; frame < frames; frame++) begin
+        gap = 0;
+        if (extremes) extreme_scene(frame);
+        else queued_scene(frame, gap);
+        run_frame(gap);
+      end
+      make_grid(0.15);
+      if (queued_frames != 0) begin
+        $display("queued slice jobs: %0d offered while the slice before was listed, %0d frames",
+                 queued_offers, queued_frames);
+        if (queued_offers == 0) begin
+          $error("no slice job was offered while the binner listed the slice before");
+          errors++;
+        end
+      end
+      finish_test();
+    end
+  end
+
+  // The next slice is offered a gap after this one, as when the binner takes
+  // longer than the setup program between two slices
+  always @(negedge clk) begin
+    if (pending_slice >= 0 && cycle >= pending_cycle) begin
+      int unsigned slice;
+      slice = pending_slice - 1;
+      if (int'(slice) > released_slice &&
+          !(bank_valid[slice%2] && bank_slice[slice%2] == slice &&
+            bank_listed[slice%2] == (CELL_W + 1)'(width / 32))) begin
+        queued_offers++;
+      end
+      pending_slice = -1;
+      offer_slice(slice + 1);
+    end
   end
 
 endmodule
