@@ -37,12 +37,18 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The testbench's aim is under a minute per test. After a shorter lead-in and cheaper checkers and scoreboard, user processor time of ``top_quad_world`` fell from 130 s to 104 s but that of ``top_uc1_cache64`` did not change (165 s and 164 s), so no gain beyond the spread of the load is shown. A one-frame test still simulates about 105,000 core cycles with eight FP32 lanes. Wall-clock times were measured only with 20 to 48 runnable jobs on the 8 cores, where they vary by a factor of up to three; on an idle machine the fastest one-frame tests took 35 s before the changes. The share of the design, the checkers and the model was not measured again. Tests that run two to four frames (``top_grid_change``, ``top_reset_apb``, ``top_reset_core``, ``top_uc2_pose_latency``, ``top_axi_errors``, ``top_grid_errors``) take the longest and were not shortened.
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built.
+   * - The binner's layout from its proved parts was resumed by hand (``make layout-slv_binner``)
+     - The detailed router was killed for lack of memory on the shared machine, and the flow was resumed from its saved global route with the same settings. A run of ``make pnr-slv_binner`` straight through was not made. The layout proof of the routed netlist against the joined netlist of the parts then passed (``doc/synthesis.rst``, section 8.4).
+   * - The binner laid out from its parts is 46% larger than when synthesized whole
+     - Synthesis cannot simplify across the borders of the twelve proved parts, so the joined netlist keeps 158,647 tie cells and 16,198 registers more than the binner synthesized whole, and the layout holds 965,309 cells and 122,097 um2 against 659,275 and 97,347 um2 (``doc/synthesis.rst``, section 7). The flat netlist is not proved from the RTL.
+   * - The block grew by 0.59 million cells, not traced to its units (``make synth-top``)
+     - At revision d680087 the block synthesizes to 3,167,711 cells with 843,754 registers, against 2,582,195 cells and 686,424 registers at an earlier revision. The growth was not broken down by unit (``doc/synthesis.rst``, section 5).
    * - Lane proof without an answer at the default budget on a loaded machine (``make pnr-slv_lane``)
      - The lane's synthesis proof gave no answer within the default budget of 1,800 s under ``make pnr-slv_lane`` on a machine with about 2 GB free and a load of about 25, although it took 159 s with a peak of 5.9 GB when run again on the same layout (``make equiv-slv_lane EQUIV_BUDGET=3000``). Under load the target can therefore fail with no difference found, and ``equiv.txt`` of the unit tells which proof gave no answer (``doc/synthesis.rst``, section 8.3).
    * - Register file macros read with a changed abstract
      - The platform's LEFs of the register file macros leave M4 open for 0.1 um inside the side edges beside the signal pins, and routing there left thousands of violations (5,662 in the stream output). The layout reads copies whose M4 obstruction covers the whole macro, as the platform's RAM macros do. The real macros' abstracts decide whether this holds.
-   * - Simulator restarts under heavy load
-     - With the machine loaded far beyond its core count, some top-level runs printed a note of the simulator starting anew and then ran past 20 minutes. Runs on a machine with free cores did not show it.
+   * - Simulator restarts under load
+     - Some top-level runs print a note of the simulator starting anew after an internal fault and then take twice their processor time or more. It was seen with the machine loaded far beyond its core count, and once with a load of about 12 and one compile thread, where ``top_full_width`` ran past 19 minutes. Tests therefore compile on two threads and have a limit of 1,800 s. No run of ``make test`` in ``.ci/run`` at revision e1fe61b started anew. The cause lies in the simulator and is not known.
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
    * - CI's time on two cores is not yet measured (``.ci/run``)
