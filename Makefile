@@ -146,7 +146,9 @@ coverage:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) \
 	  $(patsubst %,$(COVER_DIR)/run/%/coverage.dat,$(filter top_%,$(COVER_TESTS)) $(filter-out top_%,$(COVER_TESTS))) || true
 	@for step in build run; do \
-	  paste $(COVER_DIR)/$$step/*/seconds $(COVER_DIR)/$$step/*/processor 2>/dev/null | awk -v step=$$step \
+	  for folder in $(COVER_DIR)/$$step/*; do \
+	    [ -f $$folder/seconds ] && echo "$$(cat $$folder/seconds) $$(cat $$folder/processor 2>/dev/null)"; \
+	  done | awk -v step=$$step \
 	    '{ sum += $$1; cpu += $$2; if ($$1 > most) most = $$1 } \
 	     END { printf "coverage: %d %ss, %d s in all, longest %d s, processor time %d s\n", NR, step, sum, most, cpu }'; \
 	done
