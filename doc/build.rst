@@ -195,30 +195,34 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
 
 ``.ci/run`` installs the Debian packages that it and the Makefile need (among them python3, ccache and git) if any of their commands is missing, stops with a clear message if one of the preinstalled design tools or of the open proof and coverage tools is absent, and runs ``make -k`` on ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in turn, so every step runs even after another one has failed. It prints the time of each step and of the whole run, works with an empty or unset ``HOME``, exits with a non-zero status on any failure and repeats the test totals (``N passed, M failed``) as its last line.
 
-The figures of the following table were measured on a machine shared with seven other users, whose load was 20 to 30 runnable jobs on its 8 cores, so each run got well under a core. The wall times are therefore far above those of a quiet machine, and the processor time is the better guide to the cost of a step. A step needs at least its processor time divided by the number of cores.
+``.ci/run`` passed on a clean clone with an empty ``HOME`` at revision e1fe61b, with ``NPROC=6`` and a gate-level run and the full-size frame beside it on the 8 cores, with the figures of the following table. The processor time is that of the whole run, measured by ``/usr/bin/time``, and the test and coverage figures are the sums that their steps print.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Command
      - Wall time
      - Processor time
-   * - test
-     - ``make test NPROC=4`` at revision df62b1c, 113 tests
-     - 3,430 s
-     - 5,777 s, of which 5,631 s in the 52 top-level tests and 1,498 s in the four runs that the simulator started anew
-   * - coverage, one unit build and its run
-     - Build and run of ``binner_lanes4`` with an empty ccache, at ``-O1`` before and at ``-O0`` now, giving the same coverage file
-     - 598 s and 204 s
-     - 440 s and 268 s
-   * - coverage
-     - ``make coverage``
-     - Not measured again
-     - Not measured again
-   * - lint, elab, formal, mutants
-     - ``.ci/run`` at revision 480647d on 8 cores
-     - 63 s, 5 s, 159 s and 51 s
-     - Not measured
+   * - lint
+     - 67 s
+     - Not measured alone
+   * - test (117 passed, 3 known failures)
+     - 1,041 s
+     - 7,455 s, of which 7,242 s in the 55 top-level tests (10 to 298 s each, 132 s at the median)
+   * - elab
+     - 6 s
+     - Not measured alone
+   * - coverage (55 builds and 69 runs)
+     - 1,277 s
+     - 4,807 s of builds and 1,231 s of runs
+   * - formal
+     - 121 s
+     - Not measured alone
+   * - mutants
+     - 48 s
+     - Not measured alone
+   * - Whole run
+     - 2,560 s
+     - 14,200 s (12,531 s user and 1,670 s system)
 
-From its processor time, ``make test`` needs at least about 12 minutes on 8 cores and 48 minutes on 2, a figure derived and not measured. In that run the simulator started four top-level runs anew (``top_full_width``, ``top_recovery_overload``, ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair``), and three of them ran past the former limit of 900 s, which is now 1,800 s. The run was made with one compile thread per test. Two threads are now the default, because ``top_full_width`` started anew once more when run alone at one thread and not at two, where it took 264 s of processor time. Run again two at a time, ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair`` passed with 139 s and 127 s of processor time, and ``top_full_width`` had passed with 265 s before the suite was run. ``make test`` was run at ``NPROC=4`` rather than 8, because the machine had only 0 to 8 GB of memory free. ``make coverage NPROC=4`` was started once and stopped after a minute, while Verilator was still reading the design, because free memory had fallen to 1 GB, so ``make coverage`` and ``.ci/run`` were not run to the end.
+From its processor time, the run needs at least about 7,100 s on 2 cores, close to the two-hour limit of CI, a figure derived and not measured. The simulator started no run anew. Each test compiles on two threads, which cut ``top_quad_world`` from 124 to 137 s of processor time with the simulator's default to 104 s, and unit coverage builds compile at ``-O0``, which cut the build and run of ``binner_lanes4`` from 440 s to 268 s. An earlier ``make test NPROC=4`` with one compile thread used 5,777 s of processor time, and 1,498 s of it in four top-level runs that the simulator started anew after an internal fault, so two threads are the default.

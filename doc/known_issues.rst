@@ -33,8 +33,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -380 ps, worst in an arc hit of the binner's cylinder test and then in the filters' vertical weights (``make synth-top`` at revision d680087, +10 ps estimated). Routed, the lane has 213 ps, the filter 198 ps, the ray generator 334 ps, the blend 279 ps and the slice setup 528 ps of setup slack at the slow corner (``make pnr``).
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
      - At 16 lines the fill unit's order queue moves to RAM storage. The proof at 16 lines, with invariants on the head queue and the RAM, ran its induction step for 20 minutes on a loaded machine without an answer and was stopped (``doc/formal.rst``, section 2). 8 lines is the largest size proved.
-   * - Top-level tests take 5 to 139 s each, 68 s at the median (``make test``, eight cores)
-     - The testbench's aim is under a minute per test. After a shorter lead-in and cheaper checkers and scoreboard, user processor time of ``top_quad_world`` fell from 130 s to 104 s but that of ``top_uc1_cache64`` did not change (165 s and 164 s), so no gain beyond the spread of the load is shown. A one-frame test still simulates about 105,000 core cycles with eight FP32 lanes. Wall-clock times were measured only with 20 to 48 runnable jobs on the 8 cores, where they vary by a factor of up to three; on an idle machine the fastest one-frame tests took 35 s before the changes. The share of the design, the checkers and the model was not measured again. Tests that run two to four frames (``top_grid_change``, ``top_reset_apb``, ``top_reset_core``, ``top_uc2_pose_latency``, ``top_axi_errors``, ``top_grid_errors``) take the longest and were not shortened.
+   * - Top-level tests take 10 to 298 s of processor time each, 132 s at the median (``make test``)
+     - The testbench's aim is under a minute per test. In ``.ci/run`` at revision e1fe61b the 55 top-level tests used 7,242 s of processor time, and their wall times were 13 to 322 s with six tests at a time and other jobs beside them. A one-frame test simulates about 105,000 core cycles with eight FP32 lanes, and the simulator's compile takes most of its processor time (45% of the samples of ``top_quad_world``, with the design, checkers, testbench and model at about 2.5% of the samples tied to source). Tests that run two to four frames take the longest, and lead-ins were not shortened. The simulator's batch mode and compile cache were tried for sharing a compile among tests and did not serve (``doc/build.rst``).
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built.
    * - The binner's layout from its proved parts was resumed by hand (``make layout-slv_binner``)
@@ -51,8 +51,10 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Some top-level runs print a note of the simulator starting anew after an internal fault and then take twice their processor time or more. It was seen with the machine loaded far beyond its core count, and once with a load of about 12 and one compile thread, where ``top_full_width`` ran past 19 minutes. Tests therefore compile on two threads and have a limit of 1,800 s. No run of ``make test`` in ``.ci/run`` at revision e1fe61b started anew. The cause lies in the simulator and is not known.
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
-   * - CI's time on two cores is not yet measured (``.ci/run``)
-     - ``.ci/run`` passed at revision 480647d in 2,462 s on eight cores with 15,409 s of processor time, past two hours on two cores. Since then each test compiles on one or two threads rather than many, which cut ``top_quad_world`` from 124 to 137 s of processor time to 67 s at one thread, and unit coverage builds compile at ``-O0``, which cut the build and run of ``binner_lanes4`` from 440 s to 268 s. ``make test NPROC=4`` then used 5,777 s of processor time and took 3,430 s with 20 to 30 runnable jobs on the 8 cores, so the test step needs at least about 12 minutes on eight cores and 48 on two (derived, not measured). ``make coverage`` and ``.ci/run`` were not run to the end, because the shared machine lacked the memory, so the whole of CI on two cores is not known. Under that load the simulator started four top-level runs anew, and three of them ran past the former 900 s limit, so the default is now two compile threads, which was not measured over the whole suite.
+   * - CI needs about two hours on two cores (``.ci/run``)
+     - ``.ci/run`` passed at revision e1fe61b in 2,560 s with ``NPROC=6`` and other jobs beside it on the 8 cores, against an aim of about 30 minutes, and used 14,200 s of processor time. Two cores therefore need at least about 7,100 s, at the two-hour limit of CI rather than well within it. The figure is derived and not measured on two cores. The test step used 7,455 s and coverage 6,038 s (``doc/build.rst``).
+   * - The texel fetch's reread check fails under the coverage build (``fetch_default`` in ``make coverage``)
+     - Under Verilator the layer at 0 degrees of the rolled-layer phase was read 1.07 times per line against the test's own limit of 1.05, where the simulator's run of the same test measures 1.04 and passes. The two simulators draw different random texel footprints. The coverage step reports the failing run and does not fail on it. The limit was not changed.
    * - A one-cycle pose window that starts in the line before its boundary never opens (``top_limits_window``, a known failure)
      - With POSE_WINDOW 1 and LEAD_CYCLES 0, ``pose_ready`` stayed low before all eight boundaries of the produced frame, where the specification raises it in cycle b - 1. The window is placed at an offset after an earlier line start, found from the measured line length. The test's display gives lines of 348 and 349 core cycles (its slots come at 351/425 of the core clock), so when the line before the boundary is one cycle shorter than the measured length, the offset of 348 is never reached. A window of two cycles from the same line start (``top_limits_levels``) and a window of one cycle inside the boundary's own line (POSE_WINDOW 1, LEAD_CYCLES 600) were opened as specified. The specification now states that a window which begins in an earlier line than its boundary must be longer than the number of line starts between them, so this case lies outside the specified use. The test stays a known failure, because the placement was not made exact.
    * - A quad 2^25 m wide or wider is missing from cells of the right eye (``top_limits_wide``, a known failure)

@@ -472,7 +472,7 @@ Three further measures of the tests run in continuous integration. Their mechani
      - ``make mutants``
      - Every row caught or proved equivalent, except the rows of ``dv/mutants_known.tsv``
 
-The figures in the following table were measured by ``make coverage`` in continuous integration at revision 480647d, over every unit test of ``COVER_TESTS`` and the top-level tests ``top_quad_world``, ``top_limits_levels``, ``top_limits_wide`` and ``top_limits_small`` of ``COVER_TOP_TESTS``, with the cover points merged over the suite. 21 line and branch points remain missed, listed in ``build/coverage/report.txt`` and, by behaviour, in the table further below.
+The figures in the following table were measured by ``make coverage`` in continuous integration at revision e1fe61b, over every unit test of ``COVER_TESTS`` and the top-level tests ``top_quad_world``, ``top_limits_levels``, ``top_limits_wide`` and ``top_limits_small`` of ``COVER_TOP_TESTS``, with the cover points merged over the suite. 18 line and branch points remain missed, listed in ``build/coverage/report.txt`` and, by behaviour, in the table further below.
 
 .. list-table::
    :header-rows: 1
@@ -485,7 +485,7 @@ The figures in the following table were measured by ``make coverage`` in continu
      - 99.7% (1,063 of 1,066 points)
    * - Branch coverage of ``rtl/``
      - 90%
-     - 98.6% (1,258 of 1,276 points)
+     - 98.8% (1,261 of 1,276 points)
 
 The case arms that return from the eye pose word function of ``slv_regs.sv`` and the constant operand function of ``slv_setup_operand.sv`` are excluded. Verilator counts such an arm's line after the return statement, so the point stays at zero whichever arm runs, as a small test case run under the same Verilator showed. The arms are exercised by ``regs_cdc``, which reads back every eye pose word, and by ``setup_layers16``, whose transforms use every constant.
 
@@ -584,10 +584,8 @@ Gaps in coverage are closed with tests. The binner tests of the table above were
      - 47, 48
      - Zero and overflow results of the scaling by 2^10
      - Not countable, for the same reason. ``binner_extremes`` gives them near-plane crossings at exactly x = 0 and y = 0 and 2^119 m to the side, and its cell lists match the model.
-   * - slv_raygen_walk.sv
-     - 190, 191
-     - The walk at the end of a slice whose last row pair has gone by, waiting for room and at the last slice
-     - Reachable only at the top level. ``top_limits_small`` was aimed at it and does not reach it, in the same run. No test yet.
+
+The walk at the end of a slice whose last row pair has gone by (``slv_raygen_walk.sv`` lines 190 and 191) was reached in ``make coverage`` at revision e1fe61b, although ``top_limits_small`` alone had not reached it in an earlier run.
 
 The rows of the mutant table that are not expected to be caught are listed in the following table. Their reasons are given in full in ``dv/mutants_known.tsv``.
 

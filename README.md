@@ -68,7 +68,7 @@ The results in the following table were measured by the make target named in eac
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +10 ps estimated slack, -380 ps with wires, 3.17 million cells, at revision d680087 | `make synth-top` |
 | Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation, every port timed from a register's clock, least slack 190 ps setup (binner, slow) and 11 ps hold (binner, fast), the binner at 965,309 cells from the netlists of its 12 proved parts; every unit proved equal from its RTL to its routed netlist at the revisions of doc/synthesis.rst section 8.3, the binner through its 12 parts of at most 1.8 GB each and a layout proof of 3.0 GB | `make pnr`, `make pnr-slv_binner` |
-| Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.7% of lines, 98.6% of branches | `make coverage` |
+| Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.7% of lines, 98.8% of branches | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught, 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
 | Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | pass on the netlist of revision 147ab0e (2.09 million cells), after the victim, recovery and eye priority changes: every control output known after reset, test passed with 100.0% of pixels within 1 LSB and no underflow | `make gates` |
