@@ -30,7 +30,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, although they have 298 ps of slack with pin loads alone and the layout estimate of the unit meets the clock with 25 ps to spare. The unit's worst paths, at -534 ps, are the normalizing stages of its multiply-adds.
    * - Negative wire slack in the datapath units
-     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -380 ps, worst in an arc hit of the binner's cylinder test and then in the filters' vertical weights (``make synth-top`` at revision d680087, +10 ps estimated). Routed, the lane has 213 ps, the filter 198 ps, the ray generator 334 ps, the blend 279 ps and the slice setup 528 ps of setup slack at the slow corner (``make pnr``).
+     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -347 ps, worst in the filters' vertical weights (``make synth-top`` at revision 49acba6, +25 ps estimated, 26 unit instances below zero). Routed, the lane has 213 ps, the filter 198 ps, the ray generator 334 ps, the blend 279 ps and the slice setup 528 ps of setup slack at the slow corner (``make pnr``).
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
      - At 16 lines the fill unit's order queue moves to RAM storage. The proof at 16 lines, with invariants on the head queue and the RAM, ran its induction step for 20 minutes on a loaded machine without an answer and was stopped (``doc/formal.rst``, section 2). 8 lines is the largest size proved.
    * - Top-level tests take 10 to 298 s of processor time each, 132 s at the median (``make test``)
@@ -42,7 +42,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - The binner laid out from its parts is 46% larger than when synthesized whole
      - Synthesis cannot simplify across the borders of the twelve proved parts, so the joined netlist keeps 158,647 tie cells and 16,198 registers more than the binner synthesized whole, and the layout holds 965,309 cells and 122,097 um2 against 659,275 and 97,347 um2 (``doc/synthesis.rst``, section 7). The flat netlist is not proved from the RTL.
    * - The block grew by 0.59 million cells, not traced to its units (``make synth-top``)
-     - At revision d680087 the block synthesizes to 3,167,711 cells with 843,754 registers, against 2,582,195 cells and 686,424 registers at an earlier revision. The growth was not broken down by unit (``doc/synthesis.rst``, section 5).
+     - At revision 49acba6 the block synthesizes to 3,171,808 cells with 843,749 registers, against 2,582,195 cells and 686,424 registers at an earlier revision. The growth was not broken down by unit (``doc/synthesis.rst``, section 5).
    * - Lane proof without an answer at the default budget on a loaded machine (``make pnr-slv_lane``)
      - The lane's synthesis proof gave no answer within the default budget of 1,800 s under ``make pnr-slv_lane`` on a machine with about 2 GB free and a load of about 25, although it took 159 s with a peak of 5.9 GB when run again on the same layout (``make equiv-slv_lane EQUIV_BUDGET=3000``). Under load the target can therefore fail with no difference found, and ``equiv.txt`` of the unit tells which proof gave no answer (``doc/synthesis.rst``, section 8.3).
    * - Register file macros read with a changed abstract

@@ -122,12 +122,12 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - Wire slack, pclk (ps)
      - Pin slack (ps)
    * - ``slv_top``
-     - 3,167,711
-     - 587,301
-     - 10
-     - -380
-     - 3594
-     - 119
+     - 3,171,808
+     - 587,575
+     - 25
+     - -347
+     - 3630
+     - 170
    * - ``slv_setup``
      - 19,037
      - 5,685
@@ -220,9 +220,9 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 498
 
-The block's row was measured by ``make synth-top`` at revision d680087, whose RTL is that of 147ab0e, and the unit rows are those of earlier runs. The block holds 3,167,711 cells, of which 843,754 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 18 minutes on four threads and 10.9 GB of memory, and by the rough count of synthesis the multiply-adds make up about a third of its gates. The previous run of the block had 2,582,195 cells, of which 686,424 were registers, +55 ps of estimated slack and -403 ps of wire slack. That growth of about 157,000 registers has not been traced to its units.
+The block's row was measured by ``make synth-top`` at revision 49acba6, whose RTL is that of e1fe61b, and the unit rows are those of earlier runs. The block holds 3,171,808 cells, of which 843,749 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 832 s on four threads and 11.0 GB of memory, and by the rough count of synthesis the multiply-adds make up about a third of its gates. At revision d680087 (RTL of 147ab0e) the block had 3,167,711 cells, +10 ps of estimated slack and -380 ps of wire slack. An earlier run had 2,582,195 cells, of which 686,424 were registers, +55 ps of estimated slack and -403 ps of wire slack. That growth of about 157,000 registers has not been traced to its units.
 
-Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. With wires from the die area, 27 unit instances of the block have negative slack. The worst of each kind are listed in the following table.
+Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. With wires from the die area, 26 unit instances of the block have negative slack at revision 49acba6, the worst the vertical weights of a filter at -347 ps (169 ps with pin loads alone). At revision d680087 there were 27, and the worst of each kind at that revision are listed in the following table.
 
 .. list-table::
    :header-rows: 1

@@ -66,7 +66,7 @@ The results in the following table were measured by the make target named in eac
 | Full-width slices, the full-size frame's scene on rows 576 to 703, same lead and memory | 0 underflow cycles | 0 in both eyes, 100.0% of pixels within 1 LSB, the first row pair done 164 to 235 cycles before its first row's last slot in the right eye and 86 to 765 in the left | `make test-top_full_width` |
 | Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | left eye written at 871 cycles, both at 1,675 | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
-| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +10 ps estimated slack, -380 ps with wires, 3.17 million cells, at revision d680087 | `make synth-top` |
+| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +25 ps estimated slack, -347 ps with wires, 170 ps with pin loads alone, 3.17 million cells, at revision 49acba6 | `make synth-top` |
 | Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation, every port timed from a register's clock, least slack 190 ps setup (binner, slow) and 11 ps hold (binner, fast), the binner at 965,309 cells from the netlists of its 12 proved parts; every unit proved equal from its RTL to its routed netlist at the revisions of doc/synthesis.rst section 8.3, the binner through its 12 parts of at most 1.8 GB each and a layout proof of 3.0 GB | `make pnr`, `make pnr-slv_binner` |
 | Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.7% of lines, 98.8% of branches | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught, 1 proved equivalent, 1 waived | `make mutants` |
