@@ -22,7 +22,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
      - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses a few slots at the end of the first row of some slices that meet the panel, between rows 704 and 1,120 (the first near pixel (1868, 704)). That gives 8 underflow cycles and 499 background slots (507 counted by the block, with the slots of the runs) against a target of 0. The left eye has none, and every one of the 7,372,293 produced pixels is within 1 LSB of the model. The origin formed by the transform table and the read master's eye priority cut the figures from 32 underflow cycles and 5,095 background slots, and cleared them in ``make test-top_full_width`` (rows 576 to 703 of the same scene), but the eye written last still has too little head start on some slices. The run took 31 minutes and 1.5 GB.
    * - The eye written last keeps little margin at full width (``make test-top_full_width``)
-     - The test passes, but the right eye's first row pair ends 164 to 235 cycles before the slot of its first row's last pixel, and the left eye's, which gives up bus share to the right, 86 to 765 cycles before it. The first row pair of a slice misses on most lines and is produced at 0.80 to 0.88 pixels per clock, so the lead's head start of 1,515 cycles (interface specification, section 8.4) holds only with the read master's priority for the eye written last.
+     - The test passes, but at revision 147ab0e the right eye's first row pair ended 164 to 235 cycles before the slot of its first row's last pixel, and the left eye's, which gives up bus share to the right, 86 to 765 cycles before it. The first row pair of a slice misses on most lines and is produced at 0.80 to 0.88 pixels per clock, so the lead's head start of 1,515 cycles (interface specification, section 8.4) holds only with the read master's priority for the eye written last.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
      - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because one top-level build under coverage generates about 330 MB of C++ and took 431 s of processor time (``top_quad_world``, whose run then took 66 s). The 37 top-level tests need 33 builds, about four hours of processor time in all. ``make coverage-full`` runs the whole suite, and it was not run. The figures of the CI set are given in ``doc/test_plan.rst``.
    * - One mutant is waived (``make mutants``)
