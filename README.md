@@ -71,7 +71,7 @@ The results in the following table were measured by the make target named in eac
 | Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.7% of lines, 98.8% of branches | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught, 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
-| Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | pass on the netlist of revision 147ab0e (2.09 million cells), after the victim, recovery and eye priority changes: every control output known after reset, test passed with 100.0% of pixels within 1 LSB and no underflow | `make gates` |
+| Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | pass on the netlist of revision e1fe61b (2.10 million cells): every control output known in and after reset, test passed with 100.0% of 131,072 pixels within 1 LSB and no underflow | `make gates` |
 
 The block is laid out unit by unit. Its 3.17 million cells and over 350 macros would make every layout run of a change a long one, while a unit takes minutes, and most of the block is made of repeated units (two eyes, each with four lanes and four filters). Each distinct unit is therefore placed, routed and checked for equivalence with its RTL alone, with its ports timed as wires to its neighbours. `make pnr-<unit>` runs one unit and `make pnr` runs all of them.
 
