@@ -2,6 +2,8 @@
 
 Silvester-LCE is a dual-eye VR layer compositor in SystemVerilog. It intersects up to 16 quad and cylinder layers per eye along lens-distorted view rays, picks a mip level per 2 x 2 pixel quad, filters bilinearly and blends the layers back to front in linear light into two AXI4-Stream outputs of up to 1920 x 1920 pixels. A new head pose is taken for every slice of 32 rows, a fixed time before the slice is scanned out. The target clock is 425 MHz in ASAP7.
 
+Version 1.0. Every unit is built and runs at the top level, each unit is routed and proved equal to its RTL, and the gate-level runs pass on the netlist of the release's RTL. Missed targets and failing tests are listed in `doc/known_issues.rst`.
+
 ## Block Diagram
 
 ```
