@@ -20,7 +20,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - The overload test does not check the skip rule (``top_recovery_overload``)
      - The stall tests check the bound of section 14 of the specification on the flight measured before a stall, and that once a row without a background slot has ended only row pairs whose first slot has passed are skipped. Under overload each eye falls behind and recovers many times in a frame, and the stream shows neither when a row pair was judged nor whether the eye was behind then, so the overload test checks only that whole row pairs follow each late one. In ``make test-top_recovery_stall_data`` both eyes are in time again from row 128 or earlier (3,513 slots filled left, 3,033 right), against row 140 for a ray generator that skips only the row pairs whose first slot has passed.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
-     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses a few slots at the end of the first row of some slices that meet the panel, between rows 704 and 1,120 (the first near pixel (1868, 704)). That gives 8 underflow cycles and 499 background slots (507 counted by the block, with the slots of the runs) against a target of 0. The left eye has none, and every one of the 7,372,293 produced pixels is within 1 LSB of the model. The origin formed by the transform table and the read master's eye priority cut the figures from 32 underflow cycles and 5,095 background slots, and cleared them in ``make test-top_full_width`` (rows 576 to 703 of the same scene), but the eye written last still has too little head start on some slices. The run took 31 minutes and 1.5 GB.
+     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses a few slots at the end of the first row of some slices that meet the panel, between rows 800 and 1,120 at revision e1fe61b (the first near pixel (1723, 800)). That gives 5 underflow cycles and 463 background slots (468 counted by the block, with the slots of the runs) against a target of 0, where revision 147ab0e gave 8 and 499. The left eye has none, and every one of the 7,372,332 produced pixels is within 1 LSB of the model. The origin formed by the transform table and the read master's eye priority cut the figures from 32 underflow cycles and 5,095 background slots, and cleared them in ``make test-top_full_width`` (rows 576 to 703 of the same scene), but the eye written last still has too little head start on some slices. The run used 2,556 s of processor time and about 1.5 GB.
    * - The eye written last keeps little margin at full width (``make test-top_full_width``)
      - The test passes, but at revision 147ab0e the right eye's first row pair ended 164 to 235 cycles before the slot of its first row's last pixel, and the left eye's, which gives up bus share to the right, 86 to 765 cycles before it. The first row pair of a slice misses on most lines and is produced at 0.80 to 0.88 pixels per clock, so the lead's head start of 1,515 cycles (interface specification, section 8.4) holds only with the read master's priority for the eye written last.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
