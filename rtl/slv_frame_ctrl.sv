@@ -82,7 +82,8 @@ module slv_frame_ctrl
   // Line length and V_TOTAL
   // ---------------------------------------------------------------------------
   logic [CYCLE_W-1:0] line_cycles_q;
-  logic [CYCLE_W-1:0] line_length_q;
+  logic [CYCLE_W-1:0] line_short_q;
+  logic               line_short_load;
   logic               line_seen_q;
   logic               line_length_valid_q;
   logic [COORD_W-1:0] v_total_q;
@@ -93,23 +94,22 @@ module slv_frame_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_cycles_q       <= '0;
-      line_length_q       <= '0;
+      line_short_q        <= '0;
       line_seen_q         <= 1'b0;
       line_length_valid_q <= 1'b0;
     end else if (disp_line_start) begin
       line_cycles_q       <= CYCLE_W'(1);
       line_seen_q         <= 1'b1;
       line_length_valid_q <= line_seen_q;
-      if (line_seen_q) begin
-        line_length_q <= line_cycles_q;
+      if (line_seen_q && line_short_load) begin
+        line_short_q <= line_cycles_q;
       end
     end else if (line_cycles_q != '1) begin
       line_cycles_q <= line_cycles_q + 1'b1;
     end
   end
 
-  // A running engine keeps the old V_TOTAL until the next line 0, because the
-  // lines before it still belong to the old timing.
+  // A running engine keeps the old V_TOTAL, whose lines last until line 0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v_total_q         <= '0;
@@ -126,24 +126,36 @@ module slv_frame_ctrl
   end
 
   // ---------------------------------------------------------------------------
+  // Shortest line
+  // ---------------------------------------------------------------------------
+  // Lines last N_S or N_S + 1 cycles. A line more than one cycle longer than
+  // N_S is taken as new display timing and restarts the shortest length.
+  assign line_short_load = !line_length_valid_q || (line_cycles_q < line_short_q) ||
+      ({1'b0, line_cycles_q} > {1'b0, line_short_q} + 1'b1);
+
+  // ---------------------------------------------------------------------------
   // Pose window placement
   // ---------------------------------------------------------------------------
-  // The window opens POSE_WINDOW cycles before a boundary, which can lie lines
-  // before the boundary's own line start. It is placed at an offset after the
-  // start of an earlier line, found by adding whole measured lines. Fewer than
-  // 32 lines back keeps the sum with LEAD_LINES below V_TOTAL.
+  // A window that begins before its boundary's own line start is counted from
+  // the start of the line it begins in, as if each line from there lasted N_S
+  // cycles. A longer line then moves the opening one cycle early, never late.
+  // The search stops at 31 lines back, which keeps the sum with LEAD_LINES
+  // below V_TOTAL.
   window_state_e                    window_state_q;
   offset_t                          window_search_q;
   logic          [BACK_LINES_W-1:0] window_back_q;
   logic          [     CYCLE_W-1:0] window_offset_q;
   logic          [     COORD_W-1:0] window_lines_q;
+  logic                             window_search_short;
+
+  assign window_search_short = window_search_q[OFFSET_W-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_state_q  <= WINDOW_IDLE;
       window_search_q <= '0;
       window_back_q   <= '0;
-      window_offset_q <= CYCLE_W'(1);
+      window_offset_q <= '0;
       window_lines_q  <= '0;
     end else begin
       unique case (window_state_q)
@@ -156,14 +168,13 @@ module slv_frame_ctrl
           end
         end
         default: begin
-          if ((window_search_q < offset_t'(1)) && (32'(window_back_q) < BACK_LINES_LIMIT)) begin
-            window_search_q <= window_search_q + offset_t'(line_length_q);
+          if (window_search_short && (32'(window_back_q) < BACK_LINES_LIMIT)) begin
+            window_search_q <= window_search_q + offset_t'(line_short_q);
             window_back_q   <= window_back_q + 1'b1;
           end else begin
-            window_state_q <= WINDOW_IDLE;
-            window_lines_q <= COORD_W'(window_back_q) + COORD_W'(cdc_frame_global.lead_lines);
-            window_offset_q <= (window_search_q < offset_t'(1)) ? CYCLE_W'(1) :
-                CYCLE_W'(window_search_q);
+            window_state_q  <= WINDOW_IDLE;
+            window_lines_q  <= COORD_W'(window_back_q) + COORD_W'(cdc_frame_global.lead_lines);
+            window_offset_q <= window_search_short ? '0 : CYCLE_W'(window_search_q);
           end
         end
       endcase
@@ -184,6 +195,7 @@ module slv_frame_ctrl
   logic [SLICE_W-1:0] next_boundary_slice_q;
   logic               next_window_q;
   logic [SLICE_W-1:0] next_window_slice_q;
+  logic [CYCLE_W-1:0] next_window_offset_q;
   logic               line_predicted;
   logic [SLICE_W-1:0] frame_slices;
 
@@ -214,14 +226,16 @@ module slv_frame_ctrl
       next_boundary_slice_q <= '0;
       next_window_q         <= 1'b0;
       next_window_slice_q   <= '0;
+      next_window_offset_q  <= '0;
     end else if (disp_line_start) begin
       next_line_q   <= (32'(disp_line_index) + 1 >= 32'(v_total_q)) ? '0 : disp_line_index + 1'b1;
       decode_step_q <= 2'd1;
       next_valid_q  <= 1'b0;
     end else if (decode_step_q == 2'd1) begin
-      boundary_sum_q <= SUM_W'(next_line_q) + SUM_W'(cdc_frame_global.lead_lines);
-      window_sum_q   <= SUM_W'(next_line_q) + SUM_W'(window_lines_q);
-      decode_step_q  <= 2'd2;
+      boundary_sum_q       <= SUM_W'(next_line_q) + SUM_W'(cdc_frame_global.lead_lines);
+      window_sum_q         <= SUM_W'(next_line_q) + SUM_W'(window_lines_q);
+      next_window_offset_q <= window_offset_q;
+      decode_step_q        <= 2'd2;
     end else if (decode_step_q == 2'd2) begin
       logic [SUM_W-1:0] boundary_row;
       logic [SUM_W-1:0] window_row;
@@ -251,8 +265,8 @@ module slv_frame_ctrl
   logic [SLICE_W-1:0] window_slice_q;
   logic               window_open_q;
   logic               window_engaged;
-  logic               window_opens;
-  logic [SLICE_W-1:0] window_opens_slice;
+  logic               window_begins;
+  logic [SLICE_W-1:0] window_begins_slice;
   logic               strobe_boundary;
   logic               strobe_window;
 
@@ -285,14 +299,15 @@ module slv_frame_ctrl
     end
   end
 
+  // Offset 0 puts the first window cycle on the strobe itself
   always_comb begin
-    window_opens       = 1'b0;
-    window_opens_slice = window_slice_q;
-    if (strobe_window && (window_offset_q == CYCLE_W'(1))) begin
-      window_opens       = 1'b1;
-      window_opens_slice = next_window_slice_q;
-    end else if (window_armed_q && (window_count_q == CYCLE_W'(1))) begin
-      window_opens = 1'b1;
+    window_begins       = 1'b0;
+    window_begins_slice = window_slice_q;
+    if (strobe_window && (next_window_offset_q == '0)) begin
+      window_begins       = 1'b1;
+      window_begins_slice = next_window_slice_q;
+    end else if (window_armed_q && (window_count_q == '0)) begin
+      window_begins = 1'b1;
     end
   end
 
@@ -301,12 +316,12 @@ module slv_frame_ctrl
       window_armed_q <= 1'b0;
       window_count_q <= '0;
       window_slice_q <= '0;
-    end else if (strobe_window && (window_offset_q != CYCLE_W'(1))) begin
+    end else if (strobe_window && (next_window_offset_q != '0)) begin
       window_armed_q <= 1'b1;
-      window_count_q <= window_offset_q - 1'b1;
+      window_count_q <= next_window_offset_q - 1'b1;
       window_slice_q <= next_window_slice_q;
     end else if (window_armed_q) begin
-      window_armed_q <= (window_count_q != CYCLE_W'(1));
+      window_armed_q <= (window_count_q != '0);
       window_count_q <= window_count_q - 1'b1;
     end
   end
@@ -316,12 +331,12 @@ module slv_frame_ctrl
       window_open_q <= 1'b0;
     end else if (boundary_now) begin
       window_open_q <= 1'b0;
-    end else if (window_opens && window_engaged) begin
+    end else if (window_begins && window_engaged) begin
       window_open_q <= 1'b1;
     end
   end
 
-  assign pose_ready = window_open_q && !boundary_now;
+  assign pose_ready = (window_open_q || (window_begins && window_engaged)) && !boundary_now;
 
   // ---------------------------------------------------------------------------
   // Pending and slice pose
@@ -670,7 +685,7 @@ module slv_frame_ctrl
   // ---------------------------------------------------------------------------
   // Slice 0's window opens for a frame that is armed. Later windows open while
   // a frame is in production, or armed when LEAD_LINES puts them before line 0.
-  assign window_engaged = (window_opens_slice == '0) ? armed_q :
+  assign window_engaged = (window_begins_slice == '0) ? armed_q :
       ((running_q && dispatch_open_q) || armed_q);
 
   logic late_slice;

@@ -52,6 +52,10 @@ module slv_frame_ctrl_check
   assert property (@(posedge clk) disable iff (!rst_n) boundary_now |-> !pose_ready)
   else $error("%m: pose port ready in a boundary cycle");
 
+  a_ready_held_to_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) pose_ready |=> pose_ready || boundary_now)
+  else $error("%m: pose window closed before its boundary");
+
   a_setup_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       (frame_setup_frame_start || frame_setup_slice_start) |-> !setup_busy_q)
