@@ -6,7 +6,7 @@ module tb_frame_ctrl;
 
   import slv_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 3000000;
+  localparam int unsigned WATCHDOG_CYCLES = 6000000;
   localparam int unsigned TAKE_CYCLES = 24;
   localparam int unsigned HISTORY = 4096;
 
@@ -24,9 +24,17 @@ module tb_frame_ctrl;
 
   always #5 clk = !clk;
 
+  // The watchdog restarts with each scenario
+  int unsigned scenario_start = 0;
+  string       watched_scenario = "reset";
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (scenario != watched_scenario) begin
+      watched_scenario = scenario;
+      scenario_start   = cycle;
+    end
+    if (cycle - scenario_start > WATCHDOG_CYCLES) begin
       $display("FAIL tb_frame_ctrl: watchdog in scenario %s", scenario);
       $finish;
     end
@@ -61,7 +69,14 @@ module tb_frame_ctrl;
   // ---------------------------------------------------------------------------
   // Display timing generator
   // ---------------------------------------------------------------------------
+  // A line lasts line_length cycles, and one cycle more whenever the phase of
+  // line_fraction thousandths a line passes a whole cycle
+  localparam int unsigned FRACTION_ONE = 1000;
+
   int unsigned               line_length = 100;
+  int unsigned               line_fraction = 0;
+  int unsigned               line_phase = 0;
+  int unsigned               line_extra = 0;
   int unsigned               display_v_total = 280;
   int unsigned               display_next_v_total = 280;
   int unsigned               display_count = 0;
@@ -71,8 +86,15 @@ module tb_frame_ctrl;
   logic        [COORD_W-1:0] disp_line_index;
 
   always @(posedge clk) begin
-    if (display_count + 1 >= line_length) begin
+    if (display_count + 1 >= line_length + line_extra) begin
       display_count <= 0;
+      if (line_phase + line_fraction >= FRACTION_ONE) begin
+        line_phase <= line_phase + line_fraction - FRACTION_ONE;
+        line_extra <= 1;
+      end else begin
+        line_phase <= line_phase + line_fraction;
+        line_extra <= 0;
+      end
       if (display_line + 1 >= display_v_total) begin
         display_line    <= 0;
         display_v_total <= display_next_v_total;
@@ -391,6 +413,164 @@ module tb_frame_ctrl;
       end
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Pose window placement model
+  // ---------------------------------------------------------------------------
+  // Placement of section 8.3 of the specification from the line starts as
+  // driven. N_S follows the shortest measured line, restarted by a line more
+  // than one cycle longer. A window that begins in line n was placed with N_S
+  // as it stood after the start of line n - 2.
+  localparam int unsigned STROBE_HISTORY = 64;
+  localparam int unsigned BACK_LINES_MAX = 31;
+
+  int unsigned strobe_count = 0;
+  int unsigned strobe_cycle              [STROBE_HISTORY];
+  int unsigned strobe_short              [STROBE_HISTORY];
+  bit          model_line_seen = 1'b0;
+  bit          model_short_valid = 1'b0;
+  int unsigned model_short = 0;
+  int unsigned model_last_start = 0;
+
+  bit          placement_check = 1'b0;
+  bit          pose_stream = 1'b0;
+  int          ready_first = -1;
+  int          ready_last = -1;
+  bit          window_due = 1'b0;
+  bit          window_due_checked = 1'b0;
+  bit          window_boundary;
+  int unsigned window_due_boundary = 0;
+  int unsigned window_due_first = 0;
+  int unsigned window_due_back = 0;
+  int unsigned windows_checked = 0;
+
+  // Lines back and offset of a window from its boundary's own line start
+  function automatic void window_place(int unsigned window, int unsigned lead,
+                                       int unsigned line_short, output int unsigned back,
+                                       output int unsigned offset);
+    if (window <= lead) begin
+      back   = 0;
+      offset = lead - window;
+    end else begin
+      back   = (window - lead + line_short - 1) / line_short;
+      offset = back * line_short - (window - lead);
+    end
+  endfunction
+
+  // Earliest first cycle among the lines whose placement points at line n_b
+  function automatic bit expected_first(int unsigned n_b, output int unsigned first,
+                                        output int unsigned back);
+    int unsigned candidate_back;
+    int unsigned offset;
+    bit          found;
+    found = 1'b0;
+    for (int unsigned lines = 0; lines <= BACK_LINES_MAX && lines + 2 <= n_b; lines++) begin
+      window_place(active.pose_window, active.lead_cycles,
+                   strobe_short[(n_b-lines-2)%STROBE_HISTORY], candidate_back, offset);
+      if (candidate_back == lines) begin
+        if (!found || strobe_cycle[(n_b-lines)%STROBE_HISTORY] + offset < first) begin
+          first = strobe_cycle[(n_b-lines)%STROBE_HISTORY] + offset;
+          back  = lines;
+        end
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_line_seen   = 1'b0;
+      model_short_valid = 1'b0;
+    end else if (disp_line_start) begin
+      if (model_line_seen) begin
+        if (!model_short_valid || (cycle - model_last_start < model_short) ||
+            (cycle - model_last_start > model_short + 1)) begin
+          model_short = cycle - model_last_start;
+        end
+        model_short_valid = 1'b1;
+      end
+      model_line_seen  = 1'b1;
+      model_last_start = cycle;
+    end
+    if (disp_line_start) begin
+      strobe_count++;
+      strobe_cycle[strobe_count%STROBE_HISTORY] = cycle;
+      strobe_short[strobe_count%STROBE_HISTORY] = model_short;
+    end
+
+    // Ready cycles since the last boundary
+    if (pose_ready) begin
+      if (ready_first < 0) ready_first = cycle;
+      ready_last = cycle;
+    end
+
+    // A boundary line of section 8.1 schedules the check of its window
+    if (disp_line_start && rst_n) begin
+      int unsigned row;
+      row = (display_line + active.lead_lines) % display_v_total;
+      if ((row % SLICE_ROWS == 0) && (row < active.height)) begin
+        window_due = 1'b1;
+        window_due_checked = placement_check;
+        window_due_boundary = cycle + active.lead_cycles;
+        if (!expected_first(strobe_count, window_due_first, window_due_back)) begin
+          if (placement_check) fail($sformatf("no placement of the window for row %0d", row));
+          window_due_checked = 1'b0;
+        end
+      end
+    end
+
+    // A window may close only at its boundary
+    window_boundary = window_due && (cycle == window_due_boundary);
+    if (placement_check && !pose_ready && (ready_first >= 0) && !window_boundary)
+      fail($sformatf("window closed at %0d without a boundary", cycle));
+
+    if (window_boundary && window_due_checked) begin
+      int unsigned boundary;
+      int unsigned window;
+      boundary = window_due_boundary;
+      window   = active.pose_window;
+      windows_checked++;
+      if ((ready_last != int'(boundary) - 1) || (ready_first != int'(window_due_first))) begin
+        fail($sformatf(
+             "window %0d, lead %0d: ready from %0d to %0d, expected %0d to %0d, boundary %0d",
+             window,
+             active.lead_cycles,
+             ready_first,
+             ready_last,
+             window_due_first,
+             boundary - 1,
+             boundary
+             ));
+      end
+
+      // Bound of the specification for lines of N_S or N_S + 1 cycles
+      if ((window_due_first > boundary - window) ||
+          (window_due_first + window_due_back < boundary - window)) begin
+        fail($sformatf(
+             "window %0d, lead %0d: first cycle %0d outside %0d to %0d",
+             window,
+             active.lead_cycles,
+             window_due_first,
+             boundary - window - window_due_back,
+             boundary - window
+             ));
+      end
+    end
+    if (window_boundary) window_due = 1'b0;
+    if (!pose_ready) begin
+      ready_first = -1;
+      ready_last  = -1;
+    end
+  end
+
+  // A pose offered in every cycle, tagged with the cycle
+  always @(negedge clk) begin
+    if (pose_stream) begin
+      pose_valid = 1'b1;
+      pose_data  = make_pose(cycle);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Scenario helpers
@@ -808,6 +988,129 @@ module tb_frame_ctrl;
     $display("tb_frame_ctrl: default timing registers checked");
   endtask
 
+  // One window and lead over a whole frame, with a pose offered in every cycle
+  task automatic placement_frame(int unsigned window, int unsigned lead);
+    int unsigned lead_lines;
+    int unsigned checked;
+    int unsigned first;
+    int unsigned late;
+    lead_lines      = lead / line_length + 2;
+    placement_check = 1'b0;
+    committed       = timing(256, 320, lead_lines, lead, window);
+
+    // Taken at line 256, and placed from the lines that follow
+    wait_line(256);
+    wait_line(300);
+    checked         = windows_checked;
+    first           = start_cycle.size();
+    late            = late_pose_count;
+    placement_check = 1'b1;
+    wait_line(300);
+    placement_check = 1'b0;
+
+    // A boundary up to 31 lines after its line start is checked after the frame
+    while (window_due) @(negedge clk);
+    repeat (START_DELAY + 1) @(negedge clk);
+    if (windows_checked != checked + 8)
+      fail($sformatf(
+           "window %0d, lead %0d: %0d windows checked in a frame, expected 8",
+           window,
+           lead,
+           windows_checked - checked
+           ));
+    if (late_pose_count != late) fail($sformatf("window %0d, lead %0d: late pose", window, lead));
+    for (int unsigned n = first; n < start_cycle.size(); n++) begin
+      if (start_pose[n] !== make_pose(start_boundary[n] - 1)) begin
+        fail($sformatf(
+             "window %0d, lead %0d: slice %0d did not take the pose of cycle %0d",
+             window,
+             lead,
+             start_index[n],
+             start_boundary[n] - 1
+             ));
+      end
+    end
+    check_starts(first, 320, 1'b0);
+  endtask
+
+  // Pose window placement against the model, for lines of N or N + 1 cycles
+  task automatic scenario_placement();
+    int unsigned fractions[3] = '{0, 370, 930};
+    int unsigned windows[18] = '{
+        1,
+        2,
+        1,
+        3,
+        99,
+        100,
+        101,
+        150,
+        199,
+        250,
+        1,
+        1,
+        100,
+        101,
+        300,
+        400,
+        350,
+        1
+    };
+    int unsigned leads[18] = '{
+        0,
+        0,
+        1,
+        2,
+        0,
+        0,
+        0,
+        10,
+        0,
+        0,
+        99,
+        100,
+        100,
+        100,
+        700,
+        350,
+        2900,
+        3100
+    };
+    int unsigned checked;
+    scenario             = "placement";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    setup_slice_cycles   = 300;
+    eye_slice_cycles     = 200;
+    display_next_v_total = 320;
+    committed            = timing(256, 320, 2, 0, 1);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    pose_stream = 1'b1;
+    checked     = windows_checked;
+    foreach (fractions[f]) begin
+      line_fraction = fractions[f];
+      foreach (windows[k]) placement_frame(windows[k], leads[k]);
+    end
+
+    // Lines of 348 and 349 cycles, as slots at 351/425 of the clock give
+    line_length   = 348;
+    line_fraction = 718;
+    placement_frame(1, 0);
+    placement_frame(2, 0);
+    placement_frame(20, 0);
+    placement_frame(400, 100);
+    placement_frame(500, 600);
+    pose_stream = 1'b0;
+    pose_valid = 1'b0;
+    line_length = 100;
+    line_fraction = 0;
+    $display("tb_frame_ctrl: %0d pose windows placed as the model places them",
+             windows_checked - checked);
+  endtask
+
   initial begin
     committed = '0;
     repeat (3) @(negedge clk);
@@ -822,6 +1125,7 @@ module tb_frame_ctrl;
     scenario_enable_skip();
     scenario_discard();
     scenario_default_timing();
+    scenario_placement();
     if (errors == 0) $display("PASS tb_frame_ctrl");
     else $display("FAIL tb_frame_ctrl: %0d errors", errors);
     $finish;
