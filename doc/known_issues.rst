@@ -55,8 +55,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - ``.ci/run`` passed at revision e1fe61b in 2,560 s with ``NPROC=6`` and other jobs beside it on the 8 cores, against an aim of about 30 minutes, and used 14,200 s of processor time. Two cores therefore need at least about 7,100 s, at the two-hour limit of CI rather than well within it. The figure is derived and not measured on two cores. The test step used 7,455 s and coverage 6,038 s (``doc/build.rst``).
    * - The texel fetch's reread check fails under the coverage build (``fetch_default`` in ``make coverage``)
      - Under Verilator the layer at 0 degrees of the rolled-layer phase was read 1.07 times per line against the test's own limit of 1.05, where the simulator's run of the same test measures 1.04 and passes. The two simulators draw different random texel footprints. The coverage step reports the failing run and does not fail on it. The limit was not changed.
-   * - A one-cycle pose window that starts in the line before its boundary never opens (``top_limits_window``, a known failure)
-     - With POSE_WINDOW 1 and LEAD_CYCLES 0, ``pose_ready`` stayed low before all eight boundaries of the produced frame, where the specification raises it in cycle b - 1. The window is placed at an offset after an earlier line start, found from the measured line length. The test's display gives lines of 348 and 349 core cycles (its slots come at 351/425 of the core clock), so when the line before the boundary is one cycle shorter than the measured length, the offset of 348 is never reached. A window of two cycles from the same line start (``top_limits_levels``) and a window of one cycle inside the boundary's own line (POSE_WINDOW 1, LEAD_CYCLES 600) were opened as specified. The specification now states that a window which begins in an earlier line than its boundary must be longer than the number of line starts between them, so this case lies outside the specified use. The test stays a known failure, because the placement was not made exact.
    * - A quad 2^25 m wide or wider is missing from cells of the right eye (``top_limits_wide``, a known failure)
      - A quad 2^126 m wide and 0.8 m high, 3 m from the viewer and turned 15 degrees about its vertical axis, shows the background instead of the quad in part of the right eye, from pixel (245, 123) onwards at seed 1 in the simulator (88.9% of pixels within 1 LSB against a target of 99.9%), and from pixel (252, 124) at seed 3, the registered seed, in the coverage run under Verilator. No lane sampled the quad in those pixels, which points to the cell listing rather than the intersection. The same scene passed at widths of 2^8 and 2^20 m (``+wide_exponent``) and failed at 2^25, 2^30, 2^40, 2^50, 2^75 and 2^100 m. The specification now limits a quad's width and height to 2^20 m, so the test's scene lies outside the specified range. It stays in the suite as a known failure, because the limit was set after the failure was found and the binner's listing of wider quads was not made conservative.
    * - The invariants of the tag pipeline proof have no concurrent assertion

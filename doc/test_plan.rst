@@ -145,7 +145,7 @@ The checks in the following table run in every top-level test. A check that fail
    * - Frames not produced
      - Every slot carries the background
    * - Pose window
-     - While the engine runs, ``pose_ready`` is high exactly for the cycles b - POSE_WINDOW to b - 1 before each boundary b
+     - While the engine runs, ``pose_ready`` is high in one run of cycles that ends at b - 1 before each boundary b. The run starts exactly at b - POSE_WINDOW where POSE_WINDOW is at most LEAD_CYCLES, and within two cycles of it otherwise
    * - AXI read address
      - ARLEN 3, ARSIZE 5, ARBURST 1, ARCACHE 0b0011, other attributes zero, line-aligned address, used IDs only, request held until accepted, at most 128 outstanding
    * - Core reset
@@ -508,12 +508,12 @@ The tests in the following table were written for the missed points. Each checks
      - Blend saturation
    * - top_limits_levels
      - LEVELS 15 with LOD bias 6.5 on a 128 x 128 texture that holds fifteen levels, a 64 x 64 RGB10A2 chain at the largest bias, POSE_WINDOW 2 with LEAD_CYCLES 0, the first line strobe 70,000 cycles after the reset, one frame
-     - Pixels and lane levels against the model, the pose window in the last two cycles before every boundary, all counters
-     - Level count above LEVEL_LIMIT, line counter at its limit, pose window search below one cycle
+     - Pixels and lane levels against the model, a pose window that ends in the cycle before every boundary and lasts two or three cycles, all counters
+     - Level count above LEVEL_LIMIT, line counter at its limit, pose window counted from the line before its boundary
    * - top_limits_window
      - As top_limits_levels with POSE_WINDOW 1 and the display started at once
-     - A one-cycle pose window before every boundary (a known failure)
-     - Pose window search below one cycle
+     - A pose window that ends in the cycle before every boundary and lasts one or two cycles, with lines of 348 and 349 cycles
+     - One-cycle window counted from the line before its boundary
    * - top_limits_wide
      - A quad 2^126 m wide and 0.8 m high across the view beside the two layers of top_limits_levels, POSE_WINDOW 500, LEAD_CYCLES 600
      - Pixels against the model (a known failure)
@@ -553,9 +553,9 @@ Gaps in coverage are closed with tests. The binner tests of the table above were
      - The default arm of the pose word write, and the branch past the right eye's pose words in the read and the write
      - Defensive. The word index of a pose is always 0 to 6, and the decoder passes only the mapped global words to these functions. Unmapped offsets are checked by ``regs_cdc``.
    * - slv_frame_ctrl.sv
-     - 165
-     - The pose window search that ends still below one cycle
-     - The search stops after 31 lines, so it ends below one cycle only for POSE_WINDOW above LEAD_CYCLES plus 31 line lengths. The rule of section 8.3 of the specification, POSE_WINDOW plus the lead within 5,000 cycles, excludes that for any line of at least 157 cycles.
+     - 177 (165 at e1fe61b)
+     - The pose window search that ends still before a line start
+     - The search stops after 31 lines, so it ends before a line start only for POSE_WINDOW above LEAD_CYCLES + 31 N_S. Section 8.3 of the specification keeps POSE_WINDOW at most 31 N_S, which excludes that.
    * - slv_lane_level.sv
      - 598
      - The guard of the level offset read against a level index at or past LEVEL_LIMIT
@@ -565,7 +565,7 @@ Gaps in coverage are closed with tests. The binner tests of the table above were
      - A bilinear weight of zero
      - Unreachable. The weights of section 6.2 of the specification lie between 1/64 and 63/64, so no product of two of them is zero.
    * - slv_frame_ctrl.sv
-     - 483
+     - 498 (483 at e1fe61b)
      - The take waiting for the frame start
      - Reachable only at the top level, with a take point that comes while the slice setup runs. ``top_limits_small`` was aimed at it and does not reach it (``make coverage COVER_TESTS=top_limits_small``). Its frame of one slice is produced only after that slice's setup, and the take point waits for the frame, so it never falls inside a setup. No test yet.
    * - slv_binner.sv

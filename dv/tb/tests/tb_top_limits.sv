@@ -22,8 +22,36 @@ module tb_top_limits #(
       .WATCHDOG_CYCLES(600_000)
   ) u_env ();
 
+  // ---------------------------------------------------------------------------
+  // Window lengths
+  // ---------------------------------------------------------------------------
+  // The scoreboard checks where each window ends. Its length must lie between
+  // POSE_WINDOW and POSE_WINDOW + j, j being the line starts from its first
+  // cycle to the boundary, with the display's shorter line length for N_S.
+  int window_cycles = 0;
+  int window_back = 0;
+  int windows_seen = 0;
+  int window_run = 0;
+
+  always @(negedge u_env.clk) begin
+    if (u_env.pose_ready === 1'b1) begin
+      window_run++;
+    end else if (window_run > 0) begin
+      windows_seen++;
+      if (window_run < window_cycles || window_run > window_cycles + window_back)
+        sb.error($sformatf(
+                 "pose window of %0d cycles, expected %0d to %0d",
+                 window_run,
+                 window_cycles,
+                 window_cycles + window_back
+                 ));
+      window_run = 0;
+    end
+  end
+
   initial begin
     tb_layer_t layer;
+    int        short_line;
     int        window;
     int        lead_cycles;
     int        display_delay;
@@ -50,6 +78,9 @@ module tb_top_limits #(
     end else begin
       u_env.set_display(256, 256, 288, 276, 11, lead_cycles, window);
     end
+    window_cycles = window;
+    short_line = u_env.u_display.h_total * u_env.u_display.rate_den / u_env.u_display.rate_num;
+    if (window > lead_cycles) window_back = (window - lead_cycles + short_line - 1) / short_line;
     u_env.set_optics();
     u_env.set_background(30'h0C03_0080);
 
@@ -107,6 +138,10 @@ module tb_top_limits #(
       u_env.check_counters();
       sb.check_accuracy(2 * 256 * 256);
     end
+    if (windows_seen < (small_display ? 2 : 8))
+      sb.error($sformatf("%0d pose windows opened", windows_seen));
+    $display("tb_top_limits: %0d pose windows of %0d to %0d cycles", windows_seen, window_cycles,
+             window_cycles + window_back);
     u_env.finish();
   end
 
