@@ -988,6 +988,12 @@ module tb_frame_ctrl;
     $display("tb_frame_ctrl: default timing registers checked");
   endtask
 
+  // Frame of four slices for the placement checks
+  localparam int unsigned PLACEMENT_HEIGHT = 128;
+  localparam int unsigned PLACEMENT_V_TOTAL = 192;
+  localparam int unsigned PLACEMENT_SLICES = PLACEMENT_HEIGHT / SLICE_ROWS;
+  localparam int unsigned PLACEMENT_LINE = PLACEMENT_HEIGHT + 44;
+
   // One window and lead over a whole frame, with a pose offered in every cycle
   task automatic placement_frame(int unsigned window, int unsigned lead);
     int unsigned lead_lines;
@@ -996,27 +1002,28 @@ module tb_frame_ctrl;
     int unsigned late;
     lead_lines      = lead / line_length + 2;
     placement_check = 1'b0;
-    committed       = timing(256, 320, lead_lines, lead, window);
+    committed       = timing(PLACEMENT_HEIGHT, PLACEMENT_V_TOTAL, lead_lines, lead, window);
 
-    // Taken at line 256, and placed from the lines that follow
-    wait_line(256);
-    wait_line(300);
+    // Taken at line H, and placed from the lines that follow
+    wait_line(PLACEMENT_HEIGHT);
+    wait_line(PLACEMENT_LINE);
     checked         = windows_checked;
     first           = start_cycle.size();
     late            = late_pose_count;
     placement_check = 1'b1;
-    wait_line(300);
+    wait_line(PLACEMENT_LINE);
     placement_check = 1'b0;
 
     // A boundary up to 31 lines after its line start is checked after the frame
     while (window_due) @(negedge clk);
     repeat (START_DELAY + 1) @(negedge clk);
-    if (windows_checked != checked + 8)
+    if (windows_checked != checked + PLACEMENT_SLICES)
       fail($sformatf(
-           "window %0d, lead %0d: %0d windows checked in a frame, expected 8",
+           "window %0d, lead %0d: %0d windows checked in a frame, expected %0d",
            window,
            lead,
-           windows_checked - checked
+           windows_checked - checked,
+           PLACEMENT_SLICES
            ));
     if (late_pose_count != late) fail($sformatf("window %0d, lead %0d: late pose", window, lead));
     for (int unsigned n = first; n < start_cycle.size(); n++) begin
@@ -1030,7 +1037,7 @@ module tb_frame_ctrl;
              ));
       end
     end
-    check_starts(first, 320, 1'b0);
+    check_starts(first, PLACEMENT_V_TOTAL, 1'b0);
   endtask
 
   // Pose window placement against the model, for lines of N or N + 1 cycles
@@ -1083,8 +1090,8 @@ module tb_frame_ctrl;
     setup_frame_cycles   = 800;
     setup_slice_cycles   = 300;
     eye_slice_cycles     = 200;
-    display_next_v_total = 320;
-    committed            = timing(256, 320, 2, 0, 1);
+    display_next_v_total = PLACEMENT_V_TOTAL;
+    committed            = timing(PLACEMENT_HEIGHT, PLACEMENT_V_TOTAL, 2, 0, 1);
     enable               = 1'b1;
     wait_line(0);
     core_reset();
