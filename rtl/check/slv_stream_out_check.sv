@@ -175,9 +175,17 @@ module slv_stream_out_check
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      written <= '{default: '0};
+      for (int slot = 0; slot < PIXEL_BUFFER_ROWS; slot++) begin
+        for (int col = 0; col < MAX_WIDTH; col++) begin
+          written[slot][col].valid <= 1'b0;
+        end
+      end
     end else if (buffer_clear) begin
-      written <= '{default: '0};
+      for (int slot = 0; slot < PIXEL_BUFFER_ROWS; slot++) begin
+        for (int col = 0; col < MAX_WIDTH; col++) begin
+          written[slot][col].valid <= 1'b0;
+        end
+      end
     end else begin
       if (restart) begin
         for (int slot = 0; slot < PIXEL_BUFFER_ROWS; slot++) begin
