@@ -138,12 +138,17 @@ COVER_BUILDS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { key = $$2 " " $$3; \
                   if (!(key in first)) first[key] = $$1; print $$1 ":" first[key] }' $(TEST_LIST))
 cover_build = $(patsubst $1:%,%,$(filter $1:%,$(COVER_BUILDS)))
 COVER_DIR   := $(BUILD)/coverage
+# A compile of a top-level build holds up to about 3.7 GB per job, so the
+# builds run on no more jobs than the free memory holds at 3.5 GB each
+COVER_JOBS  ?= $(shell awk -v cores=$(NPROC) '/^MemAvailable:/ { jobs = int($$2 / 3670016); \
+                 if (jobs < 1) jobs = 1; print (jobs < cores ? jobs : cores) }' /proc/meminfo)
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 
 # Top-level builds start first, as in make test
 coverage:
 	@rm -rf $(COVER_DIR)
-	@$(MAKE) --no-print-directory -k -j$(NPROC) \
+	@echo "coverage: $(COVER_JOBS) jobs"
+	@$(MAKE) --no-print-directory -k -j$(COVER_JOBS) \
 	  $(patsubst %,$(COVER_DIR)/run/%/coverage.dat,$(filter top_%,$(COVER_TESTS)) $(filter-out top_%,$(COVER_TESTS))) || true
 	@for step in build run; do \
 	  for folder in $(COVER_DIR)/$$step/*; do \

@@ -129,7 +129,7 @@ Each test runs in its own folder ``build/test/<name>/``, where its log is kept a
 4.3 Coverage
 ------------
 
-``make coverage`` runs every registered test again in Verilator with line and branch coverage points, with the same seed, arguments and parameters. Tests that share a top module, sources and parameters share one build, which is named after the first of them. A unit build is compiled at ``-O0`` on one job, because the C++ compiler takes most of its time and its run lasts seconds. A top-level build is compiled at ``-O1``, and at ``-O0`` for the code that runs once, on two jobs, because its run simulates a whole frame. The top-level builds start first. ccache keeps the compiled Verilator runtime between builds in ``build/ccache``. The target prints the number, wall time and processor time of the builds and runs.
+``make coverage`` runs every registered test again in Verilator with line and branch coverage points, with the same seed, arguments and parameters. Tests that share a top module, sources and parameters share one build, which is named after the first of them. A unit build is compiled at ``-O0`` on one job, because the C++ compiler takes most of its time and its run lasts seconds. A top-level build is compiled at ``-O1``, and at ``-O0`` for the code that runs once, on two jobs, because its run simulates a whole frame. The top-level builds start first. The builds run on as many jobs as there are cores, but on no more than the free memory holds at 3.5 GB each (``COVER_JOBS``), because the compile of a top-level build holds up to about 3.7 GB per job. ccache keeps the compiled Verilator runtime between builds in ``build/ccache``. The target prints the number, wall time and processor time of the builds and runs.
 
 Each top-level build takes far longer than a unit build, so ``make coverage`` runs every unit test and only the top-level tests named in ``COVER_TOP_TESTS``, and ``make coverage-full`` runs every registered test. The cover points are read from the logs of the last ``make test`` (``build/test/<name>/sim.log``), which must therefore run first.
 
