@@ -139,13 +139,12 @@ module slv_frame_ctrl
   // A window that begins before its boundary's own line start is counted from
   // the start of the line it begins in, as if each line from there lasted N_S
   // cycles. A longer line then moves the opening one cycle early, never late.
-  // The search stops at 31 lines back, which keeps the sum with LEAD_LINES
-  // below V_TOTAL.
+  // The search stops at 31 lines back, fewer than the 32 between boundaries.
   window_state_e                    window_state_q;
   offset_t                          window_search_q;
   logic          [BACK_LINES_W-1:0] window_back_q;
   logic          [     CYCLE_W-1:0] window_offset_q;
-  logic          [     COORD_W-1:0] window_lines_q;
+  logic          [BACK_LINES_W-1:0] window_lines_q;
   logic                             window_search_short;
 
   assign window_search_short = window_search_q[OFFSET_W-1];
@@ -173,7 +172,7 @@ module slv_frame_ctrl
             window_back_q   <= window_back_q + 1'b1;
           end else begin
             window_state_q  <= WINDOW_IDLE;
-            window_lines_q  <= COORD_W'(window_back_q) + COORD_W'(cdc_frame_global.lead_lines);
+            window_lines_q  <= window_back_q;
             window_offset_q <= window_search_short ? '0 : CYCLE_W'(window_search_q);
           end
         end
@@ -185,19 +184,24 @@ module slv_frame_ctrl
   // Next line decode
   // ---------------------------------------------------------------------------
   // The line after each strobe is decoded ahead, so a boundary at LEAD_CYCLES 0
-  // needs only an index compare in the strobe cycle.
-  logic [COORD_W-1:0] next_line_q;
-  logic [        1:0] decode_step_q;
-  logic [  SUM_W-1:0] boundary_sum_q;
-  logic [  SUM_W-1:0] window_sum_q;
-  logic               next_valid_q;
-  logic               next_boundary_q;
-  logic [SLICE_W-1:0] next_boundary_slice_q;
-  logic               next_window_q;
-  logic [SLICE_W-1:0] next_window_slice_q;
-  logic [CYCLE_W-1:0] next_window_offset_q;
-  logic               line_predicted;
-  logic [SLICE_W-1:0] frame_slices;
+  // needs only an index compare in the strobe cycle. The window is due in the
+  // line whose distance to the next boundary line is at most its lines back.
+  localparam int unsigned ROW_SLICE_W = COORD_W - SLICE_SHIFT + 1;
+
+  logic [     COORD_W-1:0] next_line_q;
+  logic [             1:0] decode_step_q;
+  logic [       SUM_W-1:0] boundary_sum_q;
+  logic [     COORD_W-1:0] boundary_row_q;
+  logic                    next_valid_q;
+  logic                    next_boundary_q;
+  logic [     SLICE_W-1:0] next_boundary_slice_q;
+  logic [BACK_LINES_W-1:0] next_window_lines_q;
+  logic [     CYCLE_W-1:0] next_window_offset_q;
+  logic                    next_window_due_q;
+  logic                    next_window_exact_q;
+  logic [     SLICE_W-1:0] next_window_slice_q;
+  logic                    line_predicted;
+  logic [     SLICE_W-1:0] frame_slices;
 
   assign frame_slices = SLICE_W'(cdc_frame_global.height >> SLICE_SHIFT);
 
@@ -220,33 +224,51 @@ module slv_frame_ctrl
       next_line_q           <= '0;
       decode_step_q         <= '0;
       boundary_sum_q        <= '0;
-      window_sum_q          <= '0;
+      boundary_row_q        <= '0;
       next_valid_q          <= 1'b0;
       next_boundary_q       <= 1'b0;
       next_boundary_slice_q <= '0;
-      next_window_q         <= 1'b0;
-      next_window_slice_q   <= '0;
+      next_window_lines_q   <= '0;
       next_window_offset_q  <= '0;
+      next_window_due_q     <= 1'b0;
+      next_window_exact_q   <= 1'b0;
+      next_window_slice_q   <= '0;
     end else if (disp_line_start) begin
       next_line_q   <= (32'(disp_line_index) + 1 >= 32'(v_total_q)) ? '0 : disp_line_index + 1'b1;
       decode_step_q <= 2'd1;
       next_valid_q  <= 1'b0;
     end else if (decode_step_q == 2'd1) begin
       boundary_sum_q       <= SUM_W'(next_line_q) + SUM_W'(cdc_frame_global.lead_lines);
-      window_sum_q         <= SUM_W'(next_line_q) + SUM_W'(window_lines_q);
+      next_window_lines_q  <= window_lines_q;
       next_window_offset_q <= window_offset_q;
       decode_step_q        <= 2'd2;
     end else if (decode_step_q == 2'd2) begin
       logic [SUM_W-1:0] boundary_row;
-      logic [SUM_W-1:0] window_row;
       boundary_row = wrap_line(boundary_sum_q, v_total_q);
-      window_row   = wrap_line(window_sum_q, v_total_q);
+      boundary_row_q        <= COORD_W'(boundary_row);
       next_boundary_q       <= slice_line(boundary_row, cdc_frame_global.height);
       next_boundary_slice_q <= SLICE_W'(boundary_row >> SLICE_SHIFT);
-      next_window_q         <= slice_line(window_row, cdc_frame_global.height);
-      next_window_slice_q   <= SLICE_W'(window_row >> SLICE_SHIFT);
       next_valid_q          <= (next_line_q < v_total_q);
-      decode_step_q         <= 2'd0;
+      decode_step_q         <= 2'd3;
+    end else if (decode_step_q == 2'd3) begin
+      logic [SLICE_SHIFT-1:0] slice_lines;
+      logic [ROW_SLICE_W-1:0] upcoming_slice;
+      logic [    COORD_W-1:0] frame_lines;
+      slice_lines    = '0 - boundary_row_q[SLICE_SHIFT-1:0];
+      upcoming_slice = ROW_SLICE_W'(boundary_row_q >> SLICE_SHIFT) + (slice_lines != '0);
+      frame_lines    = v_total_q - boundary_row_q;
+
+      // Lines to the next slice row of this frame, or else to row 0
+      if (upcoming_slice < ROW_SLICE_W'(frame_slices)) begin
+        next_window_due_q   <= (slice_lines <= next_window_lines_q);
+        next_window_exact_q <= (slice_lines == next_window_lines_q);
+        next_window_slice_q <= SLICE_W'(upcoming_slice);
+      end else begin
+        next_window_due_q   <= (frame_lines <= COORD_W'(next_window_lines_q));
+        next_window_exact_q <= (frame_lines == COORD_W'(next_window_lines_q));
+        next_window_slice_q <= '0;
+      end
+      decode_step_q <= 2'd0;
     end
   end
 
@@ -264,6 +286,8 @@ module slv_frame_ctrl
   logic [CYCLE_W-1:0] window_count_q;
   logic [SLICE_W-1:0] window_slice_q;
   logic               window_open_q;
+  logic               window_placed_q;
+  logic [CYCLE_W-1:0] window_start_offset;
   logic               window_engaged;
   logic               window_begins;
   logic [SLICE_W-1:0] window_begins_slice;
@@ -271,7 +295,19 @@ module slv_frame_ctrl
   logic               strobe_window;
 
   assign strobe_boundary = line_predicted && next_boundary_q;
-  assign strobe_window   = line_predicted && next_window_q;
+  assign strobe_window = line_predicted && next_window_due_q && !window_placed_q;
+
+  // A window found due after its own line start has passed, which a change of
+  // N_S can cause, opens at once, so that no boundary loses its window.
+  assign window_start_offset = next_window_exact_q ? next_window_offset_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_placed_q <= 1'b0;
+    end else if (line_predicted) begin
+      window_placed_q <= !next_boundary_q && (window_placed_q || strobe_window);
+    end
+  end
 
   always_comb begin
     boundary_now       = 1'b0;
@@ -303,7 +339,7 @@ module slv_frame_ctrl
   always_comb begin
     window_begins       = 1'b0;
     window_begins_slice = window_slice_q;
-    if (strobe_window && (next_window_offset_q == '0)) begin
+    if (strobe_window && (window_start_offset == '0)) begin
       window_begins       = 1'b1;
       window_begins_slice = next_window_slice_q;
     end else if (window_armed_q && (window_count_q == '0)) begin
@@ -316,9 +352,9 @@ module slv_frame_ctrl
       window_armed_q <= 1'b0;
       window_count_q <= '0;
       window_slice_q <= '0;
-    end else if (strobe_window && (next_window_offset_q != '0)) begin
+    end else if (strobe_window && (window_start_offset != '0)) begin
       window_armed_q <= 1'b1;
-      window_count_q <= next_window_offset_q - 1'b1;
+      window_count_q <= window_start_offset - 1'b1;
       window_slice_q <= next_window_slice_q;
     end else if (window_armed_q) begin
       window_armed_q <= (window_count_q != '0);
