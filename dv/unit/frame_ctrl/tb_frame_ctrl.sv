@@ -70,13 +70,15 @@ module tb_frame_ctrl;
   // Display timing generator
   // ---------------------------------------------------------------------------
   // A line lasts line_length cycles, and one cycle more whenever the phase of
-  // line_fraction thousandths a line passes a whole cycle
+  // line_fraction thousandths a line passes a whole cycle. A line index in
+  // line_adjust lengthens or shortens that line in every frame instead.
   localparam int unsigned FRACTION_ONE = 1000;
 
   int unsigned               line_length = 100;
   int unsigned               line_fraction = 0;
   int unsigned               line_phase = 0;
-  int unsigned               line_extra = 0;
+  int                        line_extra = 0;
+  int                        line_adjust                [int];
   int unsigned               display_v_total = 280;
   int unsigned               display_next_v_total = 280;
   int unsigned               display_count = 0;
@@ -86,9 +88,13 @@ module tb_frame_ctrl;
   logic        [COORD_W-1:0] disp_line_index;
 
   always @(posedge clk) begin
-    if (display_count + 1 >= line_length + line_extra) begin
+    if (int'(display_count) + 1 >= int'(line_length) + line_extra) begin
+      int unsigned following;
+      following = (display_line + 1 >= display_v_total) ? 0 : display_line + 1;
       display_count <= 0;
-      if (line_phase + line_fraction >= FRACTION_ONE) begin
+      if (line_adjust.exists(following)) begin
+        line_extra <= line_adjust[following];
+      end else if (line_phase + line_fraction >= FRACTION_ONE) begin
         line_phase <= line_phase + line_fraction - FRACTION_ONE;
         line_extra <= 1;
       end else begin
@@ -442,6 +448,8 @@ module tb_frame_ctrl;
   int unsigned window_due_boundary = 0;
   int unsigned window_due_first = 0;
   int unsigned window_due_back = 0;
+  bit          window_due_bounded = 1'b0;
+  int unsigned windows_unbounded = 0;
   int unsigned windows_checked = 0;
 
   // Lines back and offset of a window from its boundary's own line start
@@ -457,25 +465,32 @@ module tb_frame_ctrl;
     end
   endfunction
 
-  // Earliest first cycle among the lines whose placement points at line n_b
+  // First cycle of the window before the boundary of line n_b. Its window
+  // opens in the first line at most its lines back from the boundary, at the
+  // offset where that is exact and on the strobe where the line is overdue.
+  // The bound applies where each line from there lasts N_S or N_S + 1 cycles.
   function automatic bit expected_first(int unsigned n_b, output int unsigned first,
-                                        output int unsigned back);
-    int unsigned candidate_back;
+                                        output int unsigned back, output bit bounded);
+    int unsigned lines_back;
     int unsigned offset;
-    bit          found;
-    found = 1'b0;
-    for (int unsigned lines = 0; lines <= BACK_LINES_MAX && lines + 2 <= n_b; lines++) begin
-      window_place(active.pose_window, active.lead_cycles,
-                   strobe_short[(n_b-lines-2)%STROBE_HISTORY], candidate_back, offset);
-      if (candidate_back == lines) begin
-        if (!found || strobe_cycle[(n_b-lines)%STROBE_HISTORY] + offset < first) begin
-          first = strobe_cycle[(n_b-lines)%STROBE_HISTORY] + offset;
-          back  = lines;
+    int unsigned line_short;
+    int unsigned length;
+    for (int lines = BACK_LINES_MAX; lines >= 0; lines--) begin
+      if (n_b < lines + 2) continue;
+      line_short = strobe_short[(n_b-lines-2)%STROBE_HISTORY];
+      window_place(active.pose_window, active.lead_cycles, line_short, lines_back, offset);
+      if (lines_back >= lines) begin
+        first   = strobe_cycle[(n_b-lines)%STROBE_HISTORY] + ((lines_back == lines) ? offset : 0);
+        back    = lines;
+        bounded = (lines_back == lines);
+        for (int line = lines; line > 0; line--) begin
+          length = strobe_cycle[(n_b-line+1)%STROBE_HISTORY] - strobe_cycle[(n_b-line)%STROBE_HISTORY];
+          if (length != line_short && length != line_short + 1) bounded = 1'b0;
         end
-        found = 1'b1;
+        return 1'b1;
       end
     end
-    return found;
+    return 1'b0;
   endfunction
 
   always @(posedge clk) begin
@@ -513,7 +528,9 @@ module tb_frame_ctrl;
         window_due = 1'b1;
         window_due_checked = placement_check;
         window_due_boundary = cycle + active.lead_cycles;
-        if (!expected_first(strobe_count, window_due_first, window_due_back)) begin
+        if (!expected_first(
+                strobe_count, window_due_first, window_due_back, window_due_bounded
+            )) begin
           if (placement_check) fail($sformatf("no placement of the window for row %0d", row));
           window_due_checked = 1'b0;
         end
@@ -545,8 +562,9 @@ module tb_frame_ctrl;
       end
 
       // Bound of the specification for lines of N_S or N_S + 1 cycles
-      if ((window_due_first > boundary - window) ||
-          (window_due_first + window_due_back < boundary - window)) begin
+      if (!window_due_bounded) windows_unbounded++;
+      if (window_due_bounded && ((window_due_first > boundary - window) ||
+          (window_due_first + window_due_back < boundary - window))) begin
         fail($sformatf(
              "window %0d, lead %0d: first cycle %0d outside %0d to %0d",
              window,
@@ -1118,6 +1136,57 @@ module tb_frame_ctrl;
              windows_checked - checked);
   endtask
 
+  // N_S changed by one line shortly before slice 2's window, at eight places.
+  // POSE_WINDOW 201 puts the window 2 lines back at N_S 101 and 3 at 100.
+  task automatic short_line_frames(int unsigned early_line, int early_adjust, int late_adjust);
+    int unsigned checked;
+    int unsigned late;
+    checked = windows_checked;
+    late    = late_pose_count;
+    for (int unsigned position = 1; position <= 8; position++) begin
+      wait_line(PLACEMENT_LINE);
+      line_adjust.delete();
+      line_adjust[early_line] = early_adjust;
+      line_adjust[2*SLICE_ROWS-2-position] = late_adjust;
+      wait_line(early_line + 4);
+      placement_check = 1'b1;
+      wait_line(2 * SLICE_ROWS + 6);
+      placement_check = 1'b0;
+      while (window_due) @(negedge clk);
+    end
+    line_adjust.delete();
+    if (windows_checked != checked + 8)
+      fail($sformatf(
+           "%0d windows checked around a change of N_S, expected 8", windows_checked - checked));
+    if (late_pose_count != late) fail("late pose around a change of N_S");
+  endtask
+
+  task automatic scenario_short_line();
+    scenario             = "short_line";
+    line_length          = 101;
+    line_fraction        = 0;
+    display_next_v_total = PLACEMENT_V_TOTAL;
+    committed            = timing(PLACEMENT_HEIGHT, PLACEMENT_V_TOTAL, 2, 0, 201);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    pose_stream = 1'b1;
+    wait_line(PLACEMENT_HEIGHT);
+
+    // A line of 103 cycles restarts N_S, the next brings it to 101, and a line
+    // of 100 then lowers it. A window found due a line late opens at once.
+    short_line_frames(40, 2, -1);
+
+    // N_S at 100, then raised by a line of 103 cycles. Two lines can then find
+    // the window due, and it opens once.
+    short_line_frames(40, -1, 2);
+    pose_stream = 1'b0;
+    pose_valid  = 1'b0;
+    line_length = 100;
+    $display("tb_frame_ctrl: windows placed around changes of N_S, %0d outside the bound",
+             windows_unbounded);
+  endtask
+
   initial begin
     committed = '0;
     repeat (3) @(negedge clk);
@@ -1133,6 +1202,7 @@ module tb_frame_ctrl;
     scenario_discard();
     scenario_default_timing();
     scenario_placement();
+    scenario_short_line();
     if (errors == 0) $display("PASS tb_frame_ctrl");
     else $display("FAIL tb_frame_ctrl: %0d errors", errors);
     $finish;
