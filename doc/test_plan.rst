@@ -553,7 +553,7 @@ Gaps in coverage are closed with tests. The binner tests of the table above were
      - The default arm of the pose word write, and the branch past the right eye's pose words in the read and the write
      - Defensive. The word index of a pose is always 0 to 6, and the decoder passes only the mapped global words to these functions. Unmapped offsets are checked by ``regs_cdc``.
    * - slv_frame_ctrl.sv
-     - 177 (165 at e1fe61b)
+     - 176 (165 at e1fe61b)
      - The pose window search that ends still before a line start
      - The search stops after 31 lines, so it ends before a line start only for POSE_WINDOW above LEAD_CYCLES + 31 N_S. Section 8.3 of the specification keeps POSE_WINDOW at most 31 N_S, which excludes that.
    * - slv_lane_level.sv
@@ -565,7 +565,7 @@ Gaps in coverage are closed with tests. The binner tests of the table above were
      - A bilinear weight of zero
      - Unreachable. The weights of section 6.2 of the specification lie between 1/64 and 63/64, so no product of two of them is zero.
    * - slv_frame_ctrl.sv
-     - 498 (483 at e1fe61b)
+     - 534 (483 at e1fe61b)
      - The take waiting for the frame start
      - Reachable only at the top level, with a take point that comes while the slice setup runs. ``top_limits_small`` was aimed at it and does not reach it (``make coverage COVER_TESTS=top_limits_small``). Its frame of one slice is produced only after that slice's setup, and the take point waits for the frame, so it never falls inside a setup. No test yet.
    * - slv_binner.sv
