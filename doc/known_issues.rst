@@ -49,6 +49,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The platform's LEFs of the register file macros leave M4 open for 0.1 um inside the side edges beside the signal pins, and routing there left thousands of violations (5,662 in the stream output). The layout reads copies whose M4 obstruction covers the whole macro, as the platform's RAM macros do. The real macros' abstracts decide whether this holds.
    * - Simulator restarts under load
      - Some top-level runs print a note of the simulator starting anew after an internal fault and then take twice their processor time or more. It was seen with the machine loaded far beyond its core count, and once with a load of about 12 and one compile thread, where ``top_full_width`` ran past 19 minutes. Tests therefore compile on two threads and have a limit of 1,800 s. No run of ``make test`` in ``.ci/run`` at revision e1fe61b started anew. The cause lies in the simulator and is not known.
+   * - The full-size frame's pose window may exceed the pose-to-pixel bound by two cycles (``make test-top_full_frame``)
+     - The full-size frame runs with POSE_WINDOW 500 (the register's reset value) and a lead of 4,500 cycles. Its window begins one line before its boundary, so by the placement rule of section 8.3 of the specification it can last 501 cycles, and the handshake-to-pixel time can reach 5,002 cycles against the use case's 5,000. The figure is derived from the rule and not measured at full size. ``top_uc2_pose_latency`` measures at most 3,733 cycles on its 256 x 256 display. A window of 498 cycles keeps the bound, and the reset value was not changed.
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
    * - CI needs about two hours on two cores (``.ci/run``)
