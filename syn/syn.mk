@@ -35,7 +35,7 @@ SYN_UNITS   := slv_setup slv_frame_ctrl slv_lane slv_texel_fetch slv_axi_read \
                slv_regs slv_cfg_cdc slv_grid_fetch slv_xform_table
 SYN_BUILD   := $(BUILD)/synth
 
-.PHONY: synth synth-top synth-top-units $(SYN_UNITS:%=synth-%)
+.PHONY: synth synth-top $(SYN_UNITS:%=synth-%)
 
 # The whole block at the default build, then every unit alone at its defaults
 synth:
@@ -45,14 +45,14 @@ synth:
 
 synth-top:
 	@$(call SYN_RUN,$(SYN_BUILD)/slv_top,slv_top,syn/slv_top.sdc,$(BUILD_default))
-	@$(MAKE) --no-print-directory synth-top-units
+	@$(MAKE) --no-print-directory synth-cells-slv_top
 
-# Cells and registers of every unit instance of the block, and of the
-# instances one level below each unit, from the netlist of synth-top
-synth-top-units:
-	@python3 syn/unit_cells.py $(SYN_BUILD)/slv_top/netlist.v \
-	  $(SYN_BUILD)/slv_top/unit_cells.txt $(SYN_BUILD)/slv_top/part_cells.txt
-	@echo "synth slv_top: cells by unit in $(SYN_BUILD)/slv_top/unit_cells.txt"
+# Cells and registers of every unit instance in the netlist of a design
+# synthesized above, and of the instances one level below each unit
+synth-cells-%:
+	@python3 syn/unit_cells.py $(SYN_BUILD)/$*/netlist.v \
+	  $(SYN_BUILD)/$*/unit_cells.txt $(SYN_BUILD)/$*/part_cells.txt
+	@echo "synth $*: cells by instance in $(SYN_BUILD)/$*/unit_cells.txt and part_cells.txt"
 
 $(SYN_UNITS:%=synth-%): synth-%:
 	@$(call SYN_RUN,$(SYN_BUILD)/$*,$*,syn/slv_unit.sdc,)
