@@ -122,19 +122,19 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - Wire slack, pclk (ps)
      - Pin slack (ps)
    * - ``slv_top``
-     - 3,171,808
-     - 587,575
-     - 25
-     - -347
-     - 3630
-     - 170
+     - 3,123,135
+     - 577,725
+     - 8
+     - -327
+     - 3525
+     - 88
    * - ``slv_setup``
-     - 19,037
-     - 5,685
-     - 9
-     - -50
+     - 17,334
+     - 5,511
+     - 53
+     - -66
      - no clock
-     - 223
+     - 284
    * - ``slv_frame_ctrl``
      - 3,420
      - 557
@@ -150,33 +150,33 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 167
    * - ``slv_texel_fetch``
-     - 187,924
-     - 46,655
-     - 3
-     - -70
+     - 193,680
+     - 47,537
+     - 12
+     - -0.5
      - no clock
-     - 462
+     - 526
    * - ``slv_axi_read``
-     - 1,554
-     - 261
-     - 217
-     - 345
+     - 1,623
+     - 271
+     - 127
+     - 377
      - no clock
-     - 362
+     - 287
    * - ``slv_binner``
-     - 122,847
-     - 19,769
-     - 20
-     - -316
+     - 506,115
+     - 83,679
+     - 13
+     - -322
      - no clock
-     - 206
+     - 141
    * - ``slv_raygen``
-     - 28,358
-     - 4,264
-     - 8
-     - -87
+     - 28,671
+     - 4,308
+     - 17
+     - -109
      - no clock
-     - 184
+     - 193
    * - ``slv_filter``
      - 28,657
      - 3,835
@@ -192,12 +192,12 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 242
    * - ``slv_stream_out``
-     - 2,394
-     - 12,716
-     - 234
-     - 18
+     - 3,331
+     - 12,856
+     - 36
+     - -179
      - no clock
-     - 396
+     - 236
    * - ``slv_regs``
      - 46,611
      - 8,178
@@ -206,23 +206,30 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - 4541
      - 4549
    * - ``slv_cfg_cdc``
-     - 57,126
-     - 9,576
-     - 545
-     - 477
+     - 57,208
+     - 9,581
+     - 578
+     - 508
      - 4878
-     - 755
+     - 788
    * - ``slv_grid_fetch``
-     - 105,978
-     - 16,118
-     - 290
-     - 203
+     - 105,962
+     - 16,114
+     - 278
+     - 212
      - no clock
-     - 498
+     - 495
+   * - ``slv_xform_table``
+     - 11,743
+     - 5,169
+     - 3
+     - -66
+     - no clock
+     - 240
 
-The block's row was measured by ``make synth-top`` at revision 49acba6, whose RTL is that of e1fe61b, and the unit rows are those of earlier runs. The block holds 3,171,808 cells, of which 843,749 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 832 s on four threads and 11.0 GB of memory, and by the rough count of synthesis the multiply-adds make up about a third of its gates. At revision d680087 (RTL of 147ab0e) the block had 3,167,711 cells, +10 ps of estimated slack and -380 ps of wire slack. An earlier run had 2,582,195 cells, of which 686,424 were registers, +55 ps of estimated slack and -403 ps of wire slack. That growth of about 157,000 registers has not been traced to its units.
+The block's row was measured by ``make synth-top`` at revision a495a06, after the binner's eye terms were shared (section 9.4), and the unit rows by ``make synth-<unit>`` at revision db41347, whose RTL is that of e1fe61b, but for the binner's row, which was measured at a495a06 too. The block holds 3,123,135 cells, of which 819,027 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 1,465 s on two threads and 9.4 GB of memory on a machine shared with other jobs, and by the rough count of synthesis the multiply-adds make up about a third of its gates. At revision 49acba6 (RTL of e1fe61b) the block had 3,171,808 cells, 843,749 of them registers, 587,575 um2, +25 ps of estimated slack, -347 ps of wire slack and 170 ps of pin slack, and at revision d680087 (RTL of 147ab0e) it had 3,167,711 cells, +10 ps of estimated slack and -380 ps of wire slack. At revision 04c5e3e it had 2,582,195 cells, of which 686,424 were registers, +55 ps of estimated slack and -403 ps of wire slack. The growth from 04c5e3e to 49acba6 is traced by unit in section 9.
 
-Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. With wires from the die area, 26 unit instances of the block have negative slack at revision 49acba6, the worst the vertical weights of a filter at -347 ps (169 ps with pin loads alone). At revision d680087 there were 27, and the worst of each kind at that revision are listed in the following table.
+Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. With wires from the die area, 29 unit instances of the block have negative slack at revision a495a06, the worst a rotation step of a lane's arctangent at -327 ps (88 ps with pin loads alone). No lane changed since revision 49acba6, where 26 instances had negative slack and the worst was the vertical weights of a filter at -347 ps (169 ps with pin loads alone), so the difference comes from the new draw of the cells that any change of the design gives. At revision d680087 there were 27, and the worst of each kind at that revision are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -270,7 +277,7 @@ Every design meets the clock by the layout estimate, and every design has positi
 
 The normalizing stage of ``slv_fp_fma`` is split in two. The first stage takes the leading-zero count from a tree of bit pairs and shifts by whole bytes, and the second makes the last shift of up to seven bits, rounds and packs, so the multiply-add keeps its latency of seven cycles. The rounding forms both roundings and both exponents before the round bit is known. The multiplier operands of the multiply-add and of the multiply leave out the zero test, whose result travels beside the product, and the multiply-add orders its operands and sets the alignment shift for both product ranges in the stage before the product is known. The add and the arctangent use the same leading-zero tree. In the lane, the seam-wrap addend is registered before its add (one more cycle in LANE_LEVEL_LATENCY), the level position is shifted before its single add, and the first step of the reciprocal is one product. The filter's premultiply and the blend's over products are registered as two partial products, which the next stage sums (in the blend together with the layer colour), so neither latency changes. The filter's bilinear weights are registered a stage early.
 
-The worst remaining paths of these units built alone are listed in the following table (``make synth-slv_lane`` and the other unit targets).
+The worst remaining paths of these units built alone are listed in the following table (``make synth-slv_lane`` and the other unit targets, at revision db41347).
 
 .. list-table::
    :header-rows: 1
@@ -288,11 +295,11 @@ The worst remaining paths of these units built alone are listed in the following
      - -98
      - ``rest_add`` to ``product_multiply``, with ``base_s9`` within 10 ps of it
    * - ``slv_raygen``
-     - -87
-     - ``exponent_diff_s1`` to ``sum_s2`` of an add in ``u_interp``, and the 52-bit add of its multiply-adds
+     - -109
+     - Ends at ``exponent_diff_s1`` of an add in ``u_interp`` (-87 ps before the ray generator's later changes, from ``exponent_diff_s1`` to ``sum_s2`` of the same add)
    * - ``slv_setup``
-     - -50
-     - ``sum_s5`` of the multiply-add: the 52-bit add
+     - -66
+     - ``sum_s5`` of the multiply-add: the 52-bit add (-50 ps before the setup program was regenerated)
 
 These paths meet the layout estimate, for which synthesis sizes the cells, and synthesis builds their final adders as ripple carries where the estimate allows (the lane's reciprocal step has 40 full adders in series). The wire timing charges such paths in several stages of a unit alike, as in the filter, whose premultiply and vertical-weight stages lie within 6 ps of each other. The routed figure is therefore the measure of margin. Four units were routed after these changes, with the results in the following table. All have no DRC error and positive slack at both corners. The proofs of the lane and the filter were stopped after the slack report, and that of the blend ended without an answer after 18 minutes, noting that the registers without reset start free. The proof of the ray generator finds its routed netlist unequal to the RTL at ``raygen_lane_tag[16]`` five clocks after reset, and it finds the same at the revision before these changes, so the cause lies outside them. It was later found in the proof setup (section 8.2), and the ray generator is now proved from its RTL to its routed netlist (section 8.3). The slice setup has since been routed (section 7).
 
@@ -1288,3 +1295,336 @@ The chain was run on the layout of section 7 with ``make equiv-slv_binner PNR_CO
 The reference of the layout proof keeps the hierarchy of the parts, and the routed netlist is flat. To check that the proof still finds a fault across that difference, the same job was run on a design of two chained floating-point adders against a copy flattened by OpenROAD with one AND gate changed to an OR gate, and it reported the difference.
 
 The binner synthesized whole has 512,858 cells against 673,686 in the joined parts, because synthesis of the whole unit carries constant operands and unread results across the borders of its modules. That netlist is no longer laid out. Its proof from the RTL as one design was stopped at 6.6 GB after about 150 s, and for the pre-processing alone the equivalence check of the flat netlist against the joined one gave no answer within 600 s.
+
+9. Growth of the Block
+======================
+
+The block synthesized to 2,582,195 cells, 686,424 of them registers, at revision 04c5e3e and to 3,171,808 cells with 843,749 registers at revision 49acba6, whose RTL is that of e1fe61b (``make synth-top``). The run at 04c5e3e kept no netlist and was not repeated, so the growth of 589,613 cells and 157,325 registers is traced from the units built alone at both revisions and from the counts by unit of the block's netlist at 49acba6.
+
+9.1 Units Built Alone
+---------------------
+
+Every unit was synthesized alone at its default parameters (``make synth-<unit>``) in a checkout of revision 04c5e3e and in one of revision db41347, whose RTL is that of e1fe61b, with the results in the following table. The growth in the block is the growth of the unit times its instances in the default build. Synthesis gives the same netlist for the same inputs, and the lane, filter, blend, grid fetch, register file and frame control, whose RTL did not change between the two revisions, gave the same figures at both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells at 04c5e3e
+     - Cells at e1fe61b
+     - Registers at 04c5e3e
+     - Registers at e1fe61b
+     - Growth in the block, cells
+     - Growth in the block, registers
+   * - ``slv_binner``
+     - 2
+     - 254,935
+     - 512,858
+     - 74,419
+     - 139,749
+     - +515,846
+     - +130,660
+   * - ``slv_texel_fetch``
+     - 2
+     - 187,924
+     - 193,680
+     - 41,380
+     - 42,416
+     - +11,512
+     - +2,072
+   * - ``slv_xform_table``
+     - 2
+     - 7,136
+     - 11,743
+     - 783
+     - 1,874
+     - +9,214
+     - +2,182
+   * - ``slv_stream_out``
+     - 2
+     - 2,408
+     - 3,331
+     - 278
+     - 467
+     - +1,846
+     - +378
+   * - ``slv_raygen``
+     - 2
+     - 28,358
+     - 28,671
+     - 7,128
+     - 7,161
+     - +626
+     - +66
+   * - ``slv_cfg_cdc``
+     - 1
+     - 57,126
+     - 57,208
+     - 18,533
+     - 18,533
+     - +82
+     - 0
+   * - ``slv_axi_read``
+     - 1
+     - 1,554
+     - 1,623
+     - 405
+     - 419
+     - +69
+     - +14
+   * - ``slv_setup``
+     - 1
+     - 19,037
+     - 17,334
+     - 1,942
+     - 2,042
+     - -1,703
+     - +100
+   * - ``slv_lane``, ``slv_filter``, ``slv_blend``, ``slv_grid_fetch``, ``slv_regs``, ``slv_frame_ctrl``
+     - 8, 8, 2, 1, 1, 1
+     - unchanged
+     - unchanged
+     - unchanged
+     - unchanged
+     - 0
+     - 0
+   * - Sum
+     -
+     - 2,587,610
+     - 3,125,102
+     - 716,575
+     - 852,047
+     - +537,492
+     - +135,472
+
+The binner accounts for 515,846 cells and 130,660 registers of the growth (section 9.3). The texel fetch grew by the tag pipeline's victim rule (the free line longest without a lookup, by a saturating age per line), the transform table by the multiply-add that forms the layer origin in eye space, which took nine operations per layer and eye off the slice setup program (so the setup shrank), and the stream output by the row pair flight that the recovery from overload measures. The ray generator, AXI read and crossing changed by less than 700 cells together. Each of these is a function added between the two revisions, and together they make up 21,646 cells. Their RTL was not read further for logic that they do not need.
+
+The units' growth leaves 52,121 cells and 21,853 registers of the block's growth, which lie in the difference between a unit built alone and the same unit in the block. Built alone, the units sum to 2,587,610 cells at 04c5e3e, 5,415 more than the block, and to 3,125,102 cells at e1fe61b, 46,706 fewer than the block.
+
+9.2 The Block by Unit
+---------------------
+
+``make synth-top`` counts the cells of every unit instance in the block's flat netlist with ``syn/unit_cells.py``, into ``unit_cells.txt`` and, for the instances one level below each unit, ``part_cells.txt`` of the run folder (``make synth-cells-<design>`` does the same for a design synthesized before). Registers and macros keep their instance names and are counted exactly. A gate without a name is counted in the instance of the net it drives where that net has a name, and otherwise in that of the nearest named cell or net that it feeds, so a gate at the border of two units counts once, on one side. The counts of the netlist of 49acba6 are listed in the following table, summed over the eyes, lanes and filters, next to the units built alone at e1fe61b times their instances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells in the block
+     - Registers in the block
+     - Cells alone
+     - Registers alone
+     - Registers, block less alone
+   * - ``slv_lane`` (8)
+     - 1,115,074
+     - 351,740
+     - 1,126,264
+     - 380,448
+     - -28,708
+   * - ``slv_binner`` (2)
+     - 1,084,710
+     - 301,461
+     - 1,025,716
+     - 279,498
+     - +21,963
+   * - ``slv_texel_fetch`` (2)
+     - 386,834
+     - 84,758
+     - 387,360
+     - 84,832
+     - -74
+   * - ``slv_filter`` (8)
+     - 229,689
+     - 17,212
+     - 229,256
+     - 18,528
+     - -1,316
+   * - ``slv_grid_fetch``
+     - 105,491
+     - 27,995
+     - 105,962
+     - 27,996
+     - -1
+   * - ``slv_cfg_cdc``
+     - 63,953
+     - 18,533
+     - 57,208
+     - 18,533
+     - 0
+   * - ``slv_raygen`` (2)
+     - 60,146
+     - 14,268
+     - 57,342
+     - 14,322
+     - -54
+   * - ``slv_regs``
+     - 40,965
+     - 14,117
+     - 46,611
+     - 14,117
+     - 0
+   * - ``slv_blend`` (2)
+     - 38,389
+     - 5,585
+     - 36,858
+     - 5,692
+     - -107
+   * - ``slv_setup``
+     - 17,743
+     - 2,041
+     - 17,334
+     - 2,042
+     - -1
+   * - ``slv_xform_table`` (2)
+     - 16,693
+     - 3,748
+     - 23,486
+     - 3,748
+     - 0
+   * - ``slv_stream_out`` (2)
+     - 6,967
+     - 935
+     - 6,662
+     - 934
+     - +1
+   * - ``slv_frame_ctrl``
+     - 3,245
+     - 939
+     - 3,420
+     - 938
+     - +1
+   * - ``slv_axi_read``
+     - 1,833
+     - 417
+     - 1,623
+     - 419
+     - -2
+   * - Top level
+     - 76
+     - 0
+     -
+     -
+     -
+   * - Sum
+     - 3,171,808
+     - 843,749
+     - 3,125,102
+     - 852,047
+     - -8,298
+
+A gate at the border of two units is counted on one side only, so cells can move between neighbours, as between the register file (5,646 fewer than alone) and the crossing (6,745 more), whose registers match their runs alone. The lanes hold 28,708 fewer registers in the block than alone and the filters 1,316 fewer. Synthesis of the whole block can carry constants and unread results across the borders of a unit, which a unit built alone cannot, and these registers were not traced one by one.
+
+The binners hold 21,963 registers more in the block than two binners built alone, about the 21,853 registers that section 9.1 leaves. Of these, 21,266 lie in the range tests of cylinders seen from inside (``u_cylinder``), with 287,676 and 288,597 cells in the block against 261,451 alone. Register by register, the difference is the lower arc pipeline's copy of the eye terms: the eye position in layer space, r\ :sup:`2`, the offset term c of the quadratic and the eye carried to the far hit. Both arcs read the same bound record and radius in the same cycle, and synthesis of the binner alone merged the lower copy into the upper one, while synthesis of the whole block kept both. The second arc came with revision 3b81778, which tests both corner rows of a grid point in one clock, so the single arc of 04c5e3e had no such copy. The copy is logic that the binner does not need, and section 9.4 removes it from the RTL.
+
+9.3 Growth of the Binner
+------------------------
+
+The parts of the binner built alone at both revisions are listed in the following table (``make synth-slv_binner`` and ``make synth-cells-slv_binner``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells at 04c5e3e
+     - Cells at e1fe61b
+     - Registers at 04c5e3e
+     - Registers at e1fe61b
+   * - Range test of cylinders (``u_cylinder``)
+     - 131,282
+     - 261,451
+     - 45,680
+     - 78,795
+   * - Pre-processing (``u_prep``)
+     - 99,789
+     - 192,298
+     - 26,107
+     - 47,955
+   * - Extent of each layer (``u_extent``)
+     - none
+     - 25,851
+     - none
+     - 7,521
+   * - Cell test (``u_test``)
+     - 15,226
+     - 24,637
+     - 1,206
+     - 3,814
+   * - Packing (``u_pack``)
+     - 1,617
+     - 1,517
+     - 121
+     - 192
+   * - Top of the binner and its grid point conversions
+     - 6,491
+     - 6,625
+     - 1,301
+     - 1,468
+   * - RAM wrappers (``u_lists``, ``u_records``)
+     - 530
+     - 479
+     - 4
+     - 4
+   * - Whole binner
+     - 254,935
+     - 512,858
+     - 74,419
+     - 139,749
+
+The growth completes the listing of cylinders. The range test gained the second arc pipeline for the lower corner rows (about 111,000 cells in the block), so that a grid point's rows take one clock per layer and the first cell keeps its budget, and the tangent-plane test (``u_plane``, 46,299 cells in the block), which bounds the heights between the corner rays. The pre-processing gained the projection of both corners of a box edge and the near-plane clipping of the twelve edges of a cylinder's box over its four phases, in five clip units of about 16,000 cells each. The extent unit forms the range test limits once per layer instead of carrying them down each range pipeline, and the cell test gained the crossing heights of the tangent plane. Further cells come from stages added for 425 MHz, among them the edge products over two stages and the split lane packing. The arcs and the tangent-plane test were read for logic that they compute twice or carry unread, and for tables or FIFOs built from registers where a RAM wrapper was meant. The copy of the eye terms of section 9.2 was the only such logic found. The pre-processing, extent unit and cell test were compared by their figures only.
+
+9.4 Shared Eye Terms
+--------------------
+
+The eye position, r\ :sup:`2`, the offset term c and the eye-inside flag of a cylinder depend on its bound record and radius alone, so ``slv_binner_eye`` now forms them once for each range test and both arc pipelines read them. The term r\ :sup:`2` d\ :sub:`y` of the tangent plane is formed from the direction at the far hit, where the arc already holds it, instead of being carried 57 cycles from the eye stage, and the eye module carries r\ :sup:`2` to the far hit with the eye. Every floating-point operation keeps the values of its operands, so the range test's results are bit for bit those of the earlier pipeline. The binner's unit tests (``binner_*``, nine tests) and the top-level tests with cylinders (``top_cylinders``, ``top_cylinder_rim``, ``top_uc3_random_cylinders`` and its two other seeds, ``top_cylinders_beside_stack`` and the three ``top_mixed_random`` tests) passed on the change.
+
+The figures before and after the change are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before, RTL of e1fe61b
+     - After, revision a495a06
+     - Make target
+   * - Binner built alone, cells and registers
+     - 512,858 and 139,749
+     - 506,115 and 137,669
+     - ``make synth-slv_binner``
+   * - Range test in the binner built alone, cells and registers
+     - 261,451 and 78,795
+     - 256,876 and 76,715
+     - ``make synth-cells-slv_binner``
+   * - Range test of each eye in the block, cells
+     - 287,676 and 288,597
+     - 259,789 and 259,684
+     - ``make synth-top``
+   * - Range test of each eye in the block, registers
+     - 89,428
+     - 76,715
+     - ``make synth-top``
+   * - Both binners in the block, cells and registers
+     - 1,084,710 and 301,461
+     - 1,030,403 and 276,740
+     - ``make synth-top``
+   * - Block, cells and registers
+     - 3,171,808 and 843,749
+     - 3,123,135 and 819,027
+     - ``make synth-top``
+   * - Block, area (um2)
+     - 587,575
+     - 577,725
+     - ``make synth-top``
+   * - Block, estimated slack and wire slack (ps)
+     - +25 and -347
+     - +8 and -327
+     - ``make synth-top``
+
+The block lost 48,673 cells and 24,722 registers, of which the binners lost 54,307 cells and 24,721 registers. The cells of the other units moved by a few thousand in both directions (2,389 more in the lanes), because any change of the design draws the cells anew, and their registers did not change. In the block the range test now holds as many registers as built alone. The estimated slack fell from +25 ps to +8 ps, with its latest path now in a filter's vertical weights, which did not change, and the block still meets the clock by the layout estimate (section 5).
+
+The binner's twelve parts were proved again from the new RTL (``make equiv-rtl-slv_binner``, section 8.4), and every part was equivalent, in 252 s for the target. The range test part now holds 50,876 cells against 59,192 and was proved in 48 s at a peak of 1,305 MB. The other parts have the figures of section 8.4. The binner was not laid out again, because its layout needs about 9 GB for half an hour and the shared machine did not have that free, so the layout of section 7 and its proof in section 8.4 are of the RTL before this change, and ``make equiv-slv_binner`` fails at its comparison of the parts' joined netlist with the one laid out until ``make layout-slv_binner`` has been run again.
+
+9.5 What Remains Untraced
+-------------------------
+
+With the eye terms shared, the block has grown by 540,940 cells and 132,603 registers since revision 04c5e3e. The units built alone account for 524,006 cells and 131,312 registers of that, and the binner's share of it (502,360 cells and 126,500 registers) is the completed listing of cylinders of section 9.3. The remaining 16,934 cells and 1,291 registers lie in how the whole block's synthesis treats the borders between its units, which the counts of section 9.2 show for the current netlist only. The run at 04c5e3e kept no netlist, so that part of the growth is not assigned to units.
