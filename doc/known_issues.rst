@@ -41,8 +41,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The detailed router was killed for lack of memory on the shared machine, and the flow was resumed from its saved global route with the same settings. A run of ``make pnr-slv_binner`` straight through was not made. The layout proof of the routed netlist against the joined netlist of the parts then passed (``doc/synthesis.rst``, section 8.4).
    * - The binner laid out from its parts is 46% larger than when synthesized whole
      - Synthesis cannot simplify across the borders of the twelve proved parts, so the joined netlist keeps 158,647 tie cells and 16,198 registers more than the binner synthesized whole, and the layout holds 965,309 cells and 122,097 um2 against 659,275 and 97,347 um2 (``doc/synthesis.rst``, section 7). The flat netlist is not proved from the RTL.
-   * - 16,934 cells and 1,291 registers of the block's growth since revision 04c5e3e are not assigned to units (``make synth-top``)
-     - The block grew from 2,582,195 cells at revision 04c5e3e to 3,123,135 now, and the units built alone at both revisions account for all but these (``doc/synthesis.rst``, section 9). The rest lies in how synthesis of the whole block treats the borders between units. The run at 04c5e3e kept no netlist, so its counts by unit are not known.
    * - The binner's layout is of its RTL before the shared eye terms (``make pnr-slv_binner``)
      - The binner's twelve parts were proved from the new RTL (``make equiv-rtl-slv_binner``), but the binner was not laid out again, because the layout needs about 9 GB for half an hour. Its layout figures and layout proof (``doc/synthesis.rst``, sections 7 and 8.4) are of the earlier RTL, and ``make equiv-slv_binner`` fails at its comparison of the parts' netlist with the one laid out until ``make layout-slv_binner`` has been run again.
    * - Lane proof without an answer at the default budget on a loaded machine (``make pnr-slv_lane``)

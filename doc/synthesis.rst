@@ -1299,7 +1299,7 @@ The binner synthesized whole has 512,858 cells against 673,686 in the joined par
 9. Growth of the Block
 ======================
 
-The block synthesized to 2,582,195 cells, 686,424 of them registers, at revision 04c5e3e and to 3,171,808 cells with 843,749 registers at revision 49acba6, whose RTL is that of e1fe61b (``make synth-top``). The run at 04c5e3e kept no netlist and was not repeated, so the growth of 589,613 cells and 157,325 registers is traced from the units built alone at both revisions and from the counts by unit of the block's netlist at 49acba6.
+The block synthesized to 2,582,195 cells, 686,424 of them registers, at revision 04c5e3e and to 3,171,808 cells with 843,749 registers at revision 49acba6, whose RTL is that of e1fe61b (``make synth-top``). The growth of 589,613 cells and 157,325 registers is traced from the units built alone at both revisions (section 9.1) and from the counts by unit of the block's netlists of both revisions (section 9.2). ``make synth-top`` was run again in a checkout of 04c5e3e for the second, and it gave the same 2,582,195 cells and 686,424 registers.
 
 9.1 Units Built Alone
 ---------------------
@@ -1400,122 +1400,139 @@ Every unit was synthesized alone at its default parameters (``make synth-<unit>`
 
 The binner accounts for 515,846 cells and 130,660 registers of the growth (section 9.3). The texel fetch grew by the tag pipeline's victim rule (the free line longest without a lookup, by a saturating age per line), the transform table by the multiply-add that forms the layer origin in eye space, which took nine operations per layer and eye off the slice setup program (so the setup shrank), and the stream output by the row pair flight that the recovery from overload measures. The ray generator, AXI read and crossing changed by less than 700 cells together. Each of these is a function added between the two revisions, and together they make up 21,646 cells. Their RTL was not read further for logic that they do not need.
 
-The units' growth leaves 52,121 cells and 21,853 registers of the block's growth, which lie in the difference between a unit built alone and the same unit in the block. Built alone, the units sum to 2,587,610 cells at 04c5e3e, 5,415 more than the block, and to 3,125,102 cells at e1fe61b, 46,706 fewer than the block.
+The units' growth leaves 52,121 cells and 21,853 registers of the block's growth, which lie in the difference between a unit built alone and the same unit in the block (section 9.2). Built alone, the units sum to 2,587,610 cells at 04c5e3e, 5,415 more than the block, and to 3,125,102 cells at e1fe61b, 46,706 fewer than the block.
 
 9.2 The Block by Unit
 ---------------------
 
-``make synth-top`` counts the cells of every unit instance in the block's flat netlist with ``syn/unit_cells.py``, into ``unit_cells.txt`` and, for the instances one level below each unit, ``part_cells.txt`` of the run folder (``make synth-cells-<design>`` does the same for a design synthesized before). Registers and macros keep their instance names and are counted exactly. A gate without a name is counted in the instance of the net it drives where that net has a name, and otherwise in that of the nearest named cell or net that it feeds, so a gate at the border of two units counts once, on one side. The counts of the netlist of 49acba6 are listed in the following table, summed over the eyes, lanes and filters, next to the units built alone at e1fe61b times their instances.
+``make synth-top`` counts the cells of every unit instance in the block's flat netlist with ``syn/unit_cells.py``, into ``unit_cells.txt`` and, for the instances one level below each unit, ``part_cells.txt`` of the run folder (``make synth-cells-<design>`` does the same for a design synthesized before). Registers and macros keep their instance names and are counted exactly. A gate without a name is counted in the instance of the net it drives where that net has a name, and otherwise in that of the nearest named cell or net that it feeds, so a gate at the border of two units counts once, on one side. The checkout of 04c5e3e has no such target, so its netlist was counted with the same script. The counts of the netlists of 04c5e3e and 49acba6 are listed in the following table, summed over the eyes, lanes and filters.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells in the block
-     - Registers in the block
-     - Cells alone
-     - Registers alone
-     - Registers, block less alone
-   * - ``slv_lane`` (8)
-     - 1,115,074
-     - 351,740
-     - 1,126,264
-     - 380,448
-     - -28,708
+     - Cells at 04c5e3e
+     - Cells at 49acba6
+     - Growth, cells
+     - Registers at 04c5e3e
+     - Registers at 49acba6
+     - Growth, registers
    * - ``slv_binner`` (2)
+     - 521,976
      - 1,084,710
+     - +562,734
+     - 148,896
      - 301,461
-     - 1,025,716
-     - 279,498
-     - +21,963
+     - +152,565
    * - ``slv_texel_fetch`` (2)
+     - 370,910
      - 386,834
+     - +15,924
+     - 82,694
      - 84,758
-     - 387,360
-     - 84,832
-     - -74
-   * - ``slv_filter`` (8)
-     - 229,689
-     - 17,212
-     - 229,256
-     - 18,528
-     - -1,316
-   * - ``slv_grid_fetch``
-     - 105,491
-     - 27,995
-     - 105,962
-     - 27,996
-     - -1
+     - +2,064
+   * - ``slv_xform_table`` (2)
+     - 7,092
+     - 16,693
+     - +9,601
+     - 1,566
+     - 3,748
+     - +2,182
+   * - ``slv_stream_out`` (2)
+     - 5,076
+     - 6,967
+     - +1,891
+     - 559
+     - 935
+     - +376
+   * - ``slv_raygen`` (2)
+     - 60,037
+     - 60,146
+     - +109
+     - 14,242
+     - 14,268
+     - +26
+   * - ``slv_axi_read``
+     - 1,560
+     - 1,833
+     - +273
+     - 404
+     - 417
+     - +13
+   * - ``slv_setup``
+     - 20,406
+     - 17,743
+     - -2,663
+     - 1,941
+     - 2,041
+     - +100
    * - ``slv_cfg_cdc``
+     - 63,967
      - 63,953
+     - -14
      - 18,533
-     - 57,208
      - 18,533
      - 0
-   * - ``slv_raygen`` (2)
-     - 60,146
-     - 14,268
-     - 57,342
-     - 14,322
-     - -54
-   * - ``slv_regs``
-     - 40,965
-     - 14,117
-     - 46,611
-     - 14,117
+   * - ``slv_lane`` (8)
+     - 1,114,959
+     - 1,115,074
+     - +115
+     - 351,741
+     - 351,740
+     - -1
+   * - ``slv_filter`` (8)
+     - 228,879
+     - 229,689
+     - +810
+     - 17,212
+     - 17,212
+     - 0
+   * - ``slv_grid_fetch``
+     - 104,604
+     - 105,491
+     - +887
+     - 27,995
+     - 27,995
      - 0
    * - ``slv_blend`` (2)
+     - 38,032
      - 38,389
+     - +357
      - 5,585
-     - 36,858
-     - 5,692
-     - -107
-   * - ``slv_setup``
-     - 17,743
-     - 2,041
-     - 17,334
-     - 2,042
-     - -1
-   * - ``slv_xform_table`` (2)
-     - 16,693
-     - 3,748
-     - 23,486
-     - 3,748
+     - 5,585
      - 0
-   * - ``slv_stream_out`` (2)
-     - 6,967
-     - 935
-     - 6,662
-     - 934
-     - +1
+   * - ``slv_regs``
+     - 41,366
+     - 40,965
+     - -401
+     - 14,117
+     - 14,117
+     - 0
    * - ``slv_frame_ctrl``
+     - 3,234
      - 3,245
+     - +11
      - 939
-     - 3,420
-     - 938
-     - +1
-   * - ``slv_axi_read``
-     - 1,833
-     - 417
-     - 1,623
-     - 419
-     - -2
-   * - Top level
-     - 76
+     - 939
      - 0
-     -
-     -
-     -
-   * - Sum
+   * - Top level
+     - 97
+     - 76
+     - -21
+     - 0
+     - 0
+     - 0
+   * - Block
+     - 2,582,195
      - 3,171,808
+     - +589,613
+     - 686,424
      - 843,749
-     - 3,125,102
-     - 852,047
-     - -8,298
+     - +157,325
 
-A gate at the border of two units is counted on one side only, so cells can move between neighbours, as between the register file (5,646 fewer than alone) and the crossing (6,745 more), whose registers match their runs alone. The lanes hold 28,708 fewer registers in the block than alone and the filters 1,316 fewer. Synthesis of the whole block can carry constants and unread results across the borders of a unit, which a unit built alone cannot, and these registers were not traced one by one.
+Every register of the growth is thereby assigned to a unit, 97% of it to the binners. The cells of the units whose RTL did not change moved by at most 887 (the grid fetch), because any change of the design draws the cells anew and a gate at the border of two units is counted on one side only. In the block the lanes hold about 28,700 fewer registers than built alone at both revisions, because synthesis of the whole block can carry constants and unread results across the borders of a unit, which a unit built alone cannot. These registers were not traced one by one.
 
-The binners hold 21,963 registers more in the block than two binners built alone, about the 21,853 registers that section 9.1 leaves. Of these, 21,266 lie in the range tests of cylinders seen from inside (``u_cylinder``), with 287,676 and 288,597 cells in the block against 261,451 alone. Register by register, the difference is the lower arc pipeline's copy of the eye terms: the eye position in layer space, r\ :sup:`2`, the offset term c of the quadratic and the eye carried to the far hit. Both arcs read the same bound record and radius in the same cycle, and synthesis of the binner alone merged the lower copy into the upper one, while synthesis of the whole block kept both. The second arc came with revision 3b81778, which tests both corner rows of a grid point in one clock, so the single arc of 04c5e3e had no such copy. The copy is logic that the binner does not need, and section 9.4 removes it from the RTL.
+The binners grew by 152,565 registers in the block against 130,660 built alone, and at 49acba6 they hold 21,963 registers more in the block than two binners built alone, about the 21,853 registers that section 9.1 leaves. Of these, 21,266 lie in the range tests of cylinders seen from inside (``u_cylinder``), with 287,676 and 288,597 cells in the block against 261,451 alone. Register by register, the difference is the lower arc pipeline's copy of the eye terms: the eye position in layer space, r\ :sup:`2`, the offset term c of the quadratic and the eye carried to the far hit. Both arcs read the same bound record and radius in the same cycle, and synthesis of the binner alone merged the lower copy into the upper one, while synthesis of the whole block kept both. The second arc came with revision 3b81778, which tests both corner rows of a grid point in one clock. At 04c5e3e the range test had a single arc and held 45,236 registers in the block against 45,680 alone. The copy is logic that the binner does not need, and section 9.4 removes it from the RTL.
 
 9.3 Growth of the Binner
 ------------------------
@@ -1627,4 +1644,4 @@ The binner's twelve parts were proved again from the new RTL (``make equiv-rtl-s
 9.5 What Remains Untraced
 -------------------------
 
-With the eye terms shared, the block has grown by 540,940 cells and 132,603 registers since revision 04c5e3e. The units built alone account for 524,006 cells and 131,312 registers of that, and the binner's share of it (502,360 cells and 126,500 registers) is the completed listing of cylinders of section 9.3. The remaining 16,934 cells and 1,291 registers lie in how the whole block's synthesis treats the borders between its units, which the counts of section 9.2 show for the current netlist only. The run at 04c5e3e kept no netlist, so that part of the growth is not assigned to units.
+Nothing of the growth remains untraced. With the eye terms shared, the block has grown by 540,940 cells and 132,603 registers since revision 04c5e3e, of which the binners account for 508,427 cells and 127,844 registers, the completed listing of cylinders of section 9.3.
