@@ -122,12 +122,12 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - Wire slack, pclk (ps)
      - Pin slack (ps)
    * - ``slv_top``
-     - 3,123,135
-     - 577,725
-     - 8
-     - -327
-     - 3525
-     - 88
+     - 3,171,808
+     - 587,575
+     - 25
+     - -347
+     - 3630
+     - 170
    * - ``slv_setup``
      - 17,334
      - 5,511
@@ -164,12 +164,12 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 287
    * - ``slv_binner``
-     - 506,115
-     - 83,679
-     - 13
-     - -322
+     - 512,858
+     - 84,721
+     - 17
+     - -342
      - no clock
-     - 141
+     - 154
    * - ``slv_raygen``
      - 28,671
      - 4,308
@@ -227,9 +227,9 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 240
 
-The block's row was measured by ``make synth-top`` at revision a495a06, after the binner's eye terms were shared (section 9.4), and the unit rows by ``make synth-<unit>`` at revision db41347, whose RTL is that of e1fe61b, but for the binner's row, which was measured at a495a06 too. The block holds 3,123,135 cells, of which 819,027 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 1,465 s on two threads and 9.4 GB of memory on a machine shared with other jobs, and by the rough count of synthesis the multiply-adds make up about a third of its gates. At revision 49acba6 (RTL of e1fe61b) the block had 3,171,808 cells, 843,749 of them registers, 587,575 um2, +25 ps of estimated slack, -347 ps of wire slack and 170 ps of pin slack, and at revision d680087 (RTL of 147ab0e) it had 3,167,711 cells, +10 ps of estimated slack and -380 ps of wire slack. At revision 04c5e3e it had 2,582,195 cells, of which 686,424 were registers, +55 ps of estimated slack and -403 ps of wire slack. The growth from 04c5e3e to 49acba6 is traced by unit in section 9.
+The block's row was measured by ``make synth-top`` at revision 49acba6, whose RTL is that of e1fe61b, and the unit rows by ``make synth-<unit>`` at revision db41347, whose RTL is also that of e1fe61b, but for the binner's row, which was measured at revision fafab3f, whose binner RTL is that of e1fe61b. Frame control changed after these runs (its layout in section 7 is of the newer RTL). The block holds 3,171,808 cells, of which 843,749 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 832 s on four threads and 11.0 GB of memory, and by the rough count of synthesis the multiply-adds make up about a third of its gates. At revision d680087 (RTL of 147ab0e) the block had 3,167,711 cells, +10 ps of estimated slack and -380 ps of wire slack. At revision 04c5e3e it had 2,582,195 cells, of which 686,424 were registers, +55 ps of estimated slack and -403 ps of wire slack. The growth from 04c5e3e to 49acba6 is traced by unit in section 9.
 
-Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. With wires from the die area, 29 unit instances of the block have negative slack at revision a495a06, the worst a rotation step of a lane's arctangent at -327 ps (88 ps with pin loads alone). No lane changed since revision 49acba6, where 26 instances had negative slack and the worst was the vertical weights of a filter at -347 ps (169 ps with pin loads alone), so the difference comes from the new draw of the cells that any change of the design gives. At revision d680087 there were 27, and the worst of each kind at that revision are listed in the following table.
+Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. With wires from the die area, 26 unit instances of the block have negative slack at revision 49acba6, the worst the vertical weights of a filter at -347 ps (169 ps with pin loads alone). At revision d680087 there were 27, and the worst of each kind at that revision are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1590,19 +1590,19 @@ The parts of the binner built alone at both revisions are listed in the followin
 
 The growth completes the listing of cylinders. The range test gained the second arc pipeline for the lower corner rows (about 111,000 cells in the block), so that a grid point's rows take one clock per layer and the first cell keeps its budget, and the tangent-plane test (``u_plane``, 46,299 cells in the block), which bounds the heights between the corner rays. The pre-processing gained the projection of both corners of a box edge and the near-plane clipping of the twelve edges of a cylinder's box over its four phases, in five clip units of about 16,000 cells each. The extent unit forms the range test limits once per layer instead of carrying them down each range pipeline, and the cell test gained the crossing heights of the tangent plane. Further cells come from stages added for 425 MHz, among them the edge products over two stages and the split lane packing. The arcs and the tangent-plane test were read for logic that they compute twice or carry unread, and for tables or FIFOs built from registers where a RAM wrapper was meant. The copy of the eye terms of section 9.2 was the only such logic found. The pre-processing, extent unit and cell test were compared by their figures only.
 
-9.4 Shared Eye Terms
---------------------
+9.4 Eye Terms Built Twice
+-------------------------
 
-The eye position, r\ :sup:`2`, the offset term c and the eye-inside flag of a cylinder depend on its bound record and radius alone, so ``slv_binner_eye`` now forms them once for each range test and both arc pipelines read them. The term r\ :sup:`2` d\ :sub:`y` of the tangent plane is formed from the direction at the far hit, where the arc already holds it, instead of being carried 57 cycles from the eye stage, and the eye module carries r\ :sup:`2` to the far hit with the eye. Every floating-point operation keeps the values of its operands, so the range test's results are bit for bit those of the earlier pipeline. The binner's unit tests (``binner_*``, nine tests) and the top-level tests with cylinders (``top_cylinders``, ``top_cylinder_rim``, ``top_uc3_random_cylinders`` and its two other seeds, ``top_cylinders_beside_stack`` and the three ``top_mixed_random`` tests) passed on the change.
+The eye position, r\ :sup:`2`, the offset term c and the eye-inside flag of a cylinder depend on its bound record and radius alone, yet each of the two arc pipelines of a range test forms its own copy, which whole-block synthesis does not merge (synthesis of the binner alone does). A change that forms them once in a module of their own (``slv_binner_eye``), read by both arc pipelines, was made and measured at revision a495a06 and then taken out again at revision fafab3f, because the binner's layout and its layout proof (sections 7 and 8.4) would have had to be run again, which needs about 9 GB for half an hour, and the machine did not have that free. The release therefore keeps both copies. The term r\ :sup:`2` d\ :sub:`y` of the tangent plane is formed from the direction at the far hit, where the arc already holds it, instead of being carried 57 cycles from the eye stage, and the eye module carried r\ :sup:`2` to the far hit with the eye. Every floating-point operation kept the values of its operands, so the range test's results were bit for bit those of the pipeline in the release. The binner's unit tests (``binner_*``, nine tests) and the top-level tests with cylinders (``top_cylinders``, ``top_cylinder_rim``, ``top_uc3_random_cylinders`` and its two other seeds, ``top_cylinders_beside_stack`` and the three ``top_mixed_random`` tests) passed on the change at a495a06.
 
-The figures before and after the change are listed in the following table.
+The figures of the release's RTL and of the change are listed in the following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Before, RTL of e1fe61b
-     - After, revision a495a06
+     - RTL of e1fe61b (release)
+     - Revision a495a06 (change taken out)
      - Make target
    * - Binner built alone, cells and registers
      - 512,858 and 139,749
@@ -1637,11 +1637,11 @@ The figures before and after the change are listed in the following table.
      - +8 and -327
      - ``make synth-top``
 
-The block lost 48,673 cells and 24,722 registers, of which the binners lost 54,307 cells and 24,721 registers. The cells of the other units moved by a few thousand in both directions (2,389 more in the lanes), because any change of the design draws the cells anew, and their registers did not change. In the block the range test now holds as many registers as built alone. The estimated slack fell from +25 ps to +8 ps, with its latest path now in a filter's vertical weights, which did not change, and the block still meets the clock by the layout estimate (section 5).
+With the change, the block lost 48,673 cells and 24,722 registers, of which the binners lost 54,307 cells and 24,721 registers. The cells of the other units moved by a few thousand in both directions (2,389 more in the lanes), because any change of the design draws the cells anew, and their registers did not change. In the block the range test then held as many registers as built alone. The estimated slack fell from +25 ps to +8 ps, with its latest path in a filter's vertical weights, which did not change, and the block still met the clock by the layout estimate, with 29 unit instances below zero in the wire timing, the worst a rotation step of a lane's arctangent at -327 ps.
 
-The binner's twelve parts were proved again from the new RTL (``make equiv-rtl-slv_binner``, section 8.4), and every part was equivalent, in 252 s for the target. The range test part now holds 50,876 cells against 59,192 and was proved in 48 s at a peak of 1,305 MB. The other parts have the figures of section 8.4. The binner was not laid out again, because its layout needs about 9 GB for half an hour and the shared machine did not have that free, so the layout of section 7 and its proof in section 8.4 are of the RTL before this change, and ``make equiv-slv_binner`` fails at its comparison of the parts' joined netlist with the one laid out until ``make layout-slv_binner`` has been run again.
+The binner's twelve parts were proved from the changed RTL (``make equiv-rtl-slv_binner``, section 8.4), and every part was equivalent, in 252 s for the target. The range test part held 50,876 cells against 59,192 and was proved in 48 s at a peak of 1,305 MB. The change is to be taken in again together with a new layout of the binner.
 
 9.5 What Remains Untraced
 -------------------------
 
-Nothing of the growth remains untraced. With the eye terms shared, the block has grown by 540,940 cells and 132,603 registers since revision 04c5e3e, of which the binners account for 508,427 cells and 127,844 registers, the completed listing of cylinders of section 9.3.
+Nothing of the growth remains untraced. Of the 589,613 cells and 157,325 registers, the binners account for 562,734 cells and 152,565 registers, the completed listing of cylinders of section 9.3 and the second copy of the eye terms of section 9.4, which the block keeps.
