@@ -36,6 +36,16 @@ module tb_top_geo_binner_scene #(
           .sample       (u_env.g_probe_eye[e].g_probe_lane[l].u_probe.sample),
           .layer_samples(image_samples[e][l])
       );
+
+      tb_geo_hit_record #(
+          .EYE(e)
+      ) u_record (
+          .clk   (u_env.clk),
+          .rst_n (u_env.rst_n),
+          .valid (u_env.g_probe_eye[e].g_probe_lane[l].u_probe.valid),
+          .tag   (u_env.g_probe_eye[e].g_probe_lane[l].u_probe.tag),
+          .sample(u_env.g_probe_eye[e].g_probe_lane[l].u_probe.sample)
+      );
     end
   end
 
@@ -381,6 +391,14 @@ module tb_top_geo_binner_scene #(
     endcase
   endfunction
 
+  // Hits of the eyes whose every slot carried its own pixel
+  function automatic void check_hits();
+    int eyes_checked[EYES];
+    for (int e = 0; e < EYES; e++)
+    eyes_checked[e] = sb.underflow_cycles[e] == 0 && sb.background_slots[e] == 0;
+    tb_geo_hits_pkg::check(eyes_checked);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Scene
   // ---------------------------------------------------------------------------
@@ -413,6 +431,7 @@ module tb_top_geo_binner_scene #(
     u_env.wait_frames(1);
     u_env.stop();
     u_env.check_counters();
+    check_hits();
     sb.check_accuracy(2 * 256 * 256);
     for (int n = 0; n < MAX_LAYERS; n++)
     $display("FIGURE layer %0d: %0d lane samples", n, samples_of(n));

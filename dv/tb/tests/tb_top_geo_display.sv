@@ -36,6 +36,16 @@ module tb_top_geo_display #(
           .sample       (u_env.g_probe_eye[e].g_probe_lane[l].u_probe.sample),
           .layer_samples(image_samples[e][l])
       );
+
+      tb_geo_hit_record #(
+          .EYE(e)
+      ) u_record (
+          .clk   (u_env.clk),
+          .rst_n (u_env.rst_n),
+          .valid (u_env.g_probe_eye[e].g_probe_lane[l].u_probe.valid),
+          .tag   (u_env.g_probe_eye[e].g_probe_lane[l].u_probe.tag),
+          .sample(u_env.g_probe_eye[e].g_probe_lane[l].u_probe.sample)
+      );
     end
   end
 
@@ -102,12 +112,21 @@ module tb_top_geo_display #(
     return largest;
   endfunction
 
+  // Hits of the eyes whose every slot carried its own pixel
+  function automatic void check_hits();
+    int eyes_checked[EYES];
+    for (int e = 0; e < EYES; e++)
+    eyes_checked[e] = sb.underflow_cycles[e] == 0 && sb.background_slots[e] == 0;
+    tb_geo_hits_pkg::check(eyes_checked);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Scene
   // ---------------------------------------------------------------------------
   tb_layer_t layer;
   int        line_cycles;
   int        first_line;
+  int        enable_line;
 
   initial begin
     #1;
@@ -158,10 +177,18 @@ module tb_top_geo_display #(
     line_cycles = (h_total * 425 + 350) / 351;
     first_line = v_total - lead_lines - (4_000 + line_cycles - 1) / line_cycles - 3;
     void'($value$plusargs("first_line=%d", first_line));
-    u_env.start(first_line);
+    if ($value$plusargs("enable_line=%d", enable_line)) begin
+      u_env.u_display.start(first_line);
+      u_env.u_pose.active = 1'b1;
+      u_env.wait_line(enable_line);
+      u_env.enable(1'b1);
+    end else begin
+      u_env.start(first_line);
+    end
     u_env.wait_frames(1);
     u_env.stop();
     u_env.check_counters();
+    check_hits();
     sb.check_accuracy(2 * width * height);
     u_env.finish();
   end

@@ -36,6 +36,16 @@ module tb_top_geo_texture #(
           .sample       (u_env.g_probe_eye[e].g_probe_lane[l].u_probe.sample),
           .layer_samples(image_samples[e][l])
       );
+
+      tb_geo_hit_record #(
+          .EYE(e)
+      ) u_record (
+          .clk   (u_env.clk),
+          .rst_n (u_env.rst_n),
+          .valid (u_env.g_probe_eye[e].g_probe_lane[l].u_probe.valid),
+          .tag   (u_env.g_probe_eye[e].g_probe_lane[l].u_probe.tag),
+          .sample(u_env.g_probe_eye[e].g_probe_lane[l].u_probe.sample)
+      );
     end
   end
 
@@ -60,8 +70,59 @@ module tb_top_geo_texture #(
   localparam int EDGE_CODES = 10;
   localparam int EDGE_CODE[EDGE_CODES] = '{0, 1, 2, 3, 10, 11, 244, 252, 254, 255};
 
+  // Codes rise from 0 to 255 and fall back over 62 texels, by single steps
+  // near both ends and at most 28 between neighbours, so that the 1/256
+  // texel allowed in a filter weight moves a pixel by well under 1 LSB
+  localparam int PROFILE_STEPS = 31;
+  localparam int PROFILE[PROFILE_STEPS] = '{
+      0,
+      0,
+      0,
+      1,
+      1,
+      2,
+      3,
+      5,
+      8,
+      12,
+      20,
+      32,
+      48,
+      72,
+      100,
+      128,
+      156,
+      184,
+      208,
+      224,
+      236,
+      243,
+      247,
+      250,
+      252,
+      253,
+      254,
+      254,
+      255,
+      255,
+      255
+  };
+
+  // Neighbouring texels at any two codes of the edges, which a fraction
+  // bit of the filter weight can move by 4 LSB
+  bit sharp;
+
+  initial sharp = $test$plusargs("sharp");
+
   function automatic int edge_code();
     return EDGE_CODE[$urandom%EDGE_CODES];
+  endfunction
+
+  function automatic int profile(input int t);
+    int m;
+    m = t % (2 * PROFILE_STEPS);
+    if (m < 0) m += 2 * PROFILE_STEPS;
+    return (m < PROFILE_STEPS) ? PROFILE[m] : PROFILE[2*PROFILE_STEPS-1-m];
   endfunction
 
   // Codes near 0 and near 1 only
@@ -71,7 +132,7 @@ module tb_top_geo_texture #(
     return ($urandom % 2) ? code : 1023 - code;
   endfunction
 
-  function automatic logic [31:0] texel(input texels_e kind, input int level);
+  function automatic logic [31:0] sharp_texel(input texels_e kind, input int level);
     case (kind)
       TEXELS_ALPHA_EDGES:
       return {
@@ -85,6 +146,31 @@ module tb_top_geo_texture #(
     endcase
   endfunction
 
+  // Each channel on the profile at its own phase, so that colour exceeds
+  // alpha in places. RGB10A2 alpha takes its four codes in bands.
+  function automatic logic [31:0] smooth_texel(input texels_e kind, input int level, input int x,
+                                               input int y);
+    int t;
+    t = x + y + 7 * level;
+    case (kind)
+      TEXELS_WIDE_EDGES:
+      return {
+        2'(profile(t + 40) / 64),
+        10'(4 * profile(t + 20) + profile(t + 20) / 64),
+        10'(4 * profile(t + 10) + profile(t + 10) / 64),
+        10'(4 * profile(t) + profile(t) / 64)
+      };
+      TEXELS_LEVEL_COLOURS: return sharp_texel(kind, level);
+      default:
+      return {8'(profile(t + 45)), 8'(profile(t + 30)), 8'(profile(t + 15)), 8'(profile(t))};
+    endcase
+  endfunction
+
+  function automatic logic [31:0] texel(input texels_e kind, input int level, input int x,
+                                        input int y);
+    return sharp ? sharp_texel(kind, level) : smooth_texel(kind, level, x, y);
+  endfunction
+
   // Overwrites the whole chain of a layer's texture
   function automatic void fill(input tb_layer_t layer, input texels_e kind);
     int levels;
@@ -93,7 +179,7 @@ module tb_top_geo_texture #(
       for (int y = 0; y < level_width(layer.h0, level); y++) begin
         for (int x = 0; x < level_width(layer.w0, level); x++) begin
           sb.memory.write_word(texel_address(layer.tex_base, layer.w0, layer.h0, level, x, y),
-                               texel(kind, level));
+                               texel(kind, level, x, y));
         end
       end
     end
@@ -114,6 +200,14 @@ module tb_top_geo_texture #(
         u_env.uniform(
             -20.0, 20.0)
     );
+  endfunction
+
+  // Hits of the eyes whose every slot carried its own pixel
+  function automatic void check_hits();
+    int eyes_checked[EYES];
+    for (int e = 0; e < EYES; e++)
+    eyes_checked[e] = sb.underflow_cycles[e] == 0 && sb.background_slots[e] == 0;
+    tb_geo_hits_pkg::check(eyes_checked);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -194,6 +288,7 @@ module tb_top_geo_texture #(
     u_env.wait_frames(1);
     u_env.stop();
     u_env.check_counters();
+    check_hits();
     sb.check_accuracy(2 * 256 * 256);
 
     // Every layer must have been sampled
