@@ -127,6 +127,7 @@ module tb_top_geo_display #(
   int        line_cycles;
   int        first_line;
   int        enable_line;
+  int        frames;
 
   initial begin
     #1;
@@ -185,11 +186,12 @@ module tb_top_geo_display #(
     end else begin
       u_env.start(first_line);
     end
-    u_env.wait_frames(1);
+    if (!$value$plusargs("frames=%d", frames)) frames = 1;
+    u_env.wait_frames(frames);
     u_env.stop();
     u_env.check_counters();
     check_hits();
-    sb.check_accuracy(2 * width * height);
+    sb.check_accuracy(2 * width * height * frames);
     u_env.finish();
   end
 
