@@ -69,10 +69,20 @@ module tb_top_geo_binner_scene #(
     KIND_LARGEST,
     KIND_STACKED,
     KIND_POLE,
-    KIND_RIM,
-    KINDS
+    KIND_RIM
   } kind_e;
 
+  localparam int RANDOM_KINDS = 8;
+  localparam kind_e RANDOM_KIND[RANDOM_KINDS] = '{
+      KIND_SMALL,
+      KIND_GRAZING,
+      KIND_EDGE_ON,
+      KIND_BEHIND,
+      KIND_ACROSS_EYE,
+      KIND_LARGEST,
+      KIND_POLE,
+      KIND_RIM
+  };
   localparam real LARGEST_SIZE = 1048576.0;
 
   int format_turn = 0;
@@ -417,7 +427,7 @@ module tb_top_geo_binner_scene #(
     for (int n = 0; n < MAX_LAYERS; n++) begin
       if (MAX_LAYERS > 4 && n >= MAX_LAYERS / 2 - 3 && n < MAX_LAYERS / 2 + 3)
         kind[n] = KIND_STACKED;
-      else kind[n] = kind_e'($urandom % (KINDS - 1));
+      else kind[n] = RANDOM_KIND[$urandom%RANDOM_KINDS];
       layer = make(kind[n], 60 + n, depth);
       if (kind[n] == KIND_STACKED) depth++;
       u_env.write_layer(n, layer);
