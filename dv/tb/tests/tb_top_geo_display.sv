@@ -128,6 +128,7 @@ module tb_top_geo_display #(
   int        first_line;
   int        enable_line;
   int        frames;
+  int        idle_frames;
 
   initial begin
     #1;
@@ -181,6 +182,7 @@ module tb_top_geo_display #(
     if ($value$plusargs("enable_line=%d", enable_line)) begin
       u_env.u_display.start(first_line);
       u_env.u_pose.active = 1'b1;
+      if ($value$plusargs("idle_frames=%d", idle_frames)) u_env.wait_frames(idle_frames);
       u_env.wait_line(enable_line);
       u_env.enable(1'b1);
     end else begin
