@@ -372,6 +372,52 @@ The test in the following table is registered in ``dv/tests_long.list``, which `
      - Every pixel of one full-size frame against the model, zero underflow cycles, bus figures and pose latency at full width, with a PROGRESS line every 160 rows
      - Full-size frame, use case 2 at full width
 
+The geometry tests of the following table take the block to the limits of its display, lens grid, textures and layer geometry. Each of them also checks every lane sample against its layer's image (``tb_geom_image_check``), and checks that every pixel and layer that the model keeps for certain and hits inside, away from an edge, received a lane sample (``tb_geo_hits_pkg``). Only the eyes that filled no slot with the background are checked this way, and a missing sample is accepted under a kept opaque quad of higher priority, because the model keeps layers whose cull is in doubt. This makes the binner's listing visible at the lanes, where the pixel check cannot see a layer whose texels are transparent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Configuration
+     - What it checks
+     - Covers
+   * - top_geo_display_wide
+     - A 544 x 96 display (18 grid points per row, a row pitch of 256 bytes) with 576 slots per line, V_TOTAL 120, LEAD_LINES 6 and LEAD_CYCLES 0, a wall around the viewer, two random panels and a head-locked RGB10A2 panel
+     - Every check of section 3 on a display wider than 256 and only three slices high
+     - Display sizes, grid layout
+   * - top_geo_display_cell
+     - A display of one cell (32 x 32) with 64 slots per line, V_TOTAL 120 and LEAD_LINES 40, the same scene
+     - One slice and one cell per frame, produced in full
+     - Display sizes
+   * - top_geo_display_tall
+     - A 96 x 480 display with 128 slots per line and V_TOTAL 530 at MAX_LAYERS 4, LANES_PER_EYE 3, CACHE_KIB 16 and MAX_WIDTH 256
+     - Fifteen slices of three cells, at a build of three lanes and a 16 KiB cache
+     - Display sizes, parameter ranges
+   * - top_geo_display_wide_lens, top_geo_display_narrow_lens
+     - Lens grids of 86 degrees half field with k1 = 3 (tangents up to 109.7), and of 3 degrees with k1 = -0.2 and the x tangents negated, which mirrors the view
+     - Cell bounds, levels and texel positions with grids near the binner's tangent clamp, at strong magnification, and with cells whose corner order is mirrored
+     - Distortion grid at its limits
+   * - top_geo_display_start_active, top_geo_display_start_odd, top_geo_display_vtotal290
+     - The display started at line 100 or 101, or V_TOTAL 290 with the default start
+     - The first produced frame after the display's first strobe
+     - Display timing
+   * - top_geo_display_start_last, top_geo_display_start_last_enable_late, top_geo_display_enable_after_take_point, top_geo_display_wide_start_last, top_geo_display_start_last_frames2
+     - V_TOTAL 290 with the display started at line 255, the engine enabled at line 257 or 270, or the display started at line 200 and the engine enabled at line 257, and the 544 x 96 display with V_TOTAL 110 started at line 95
+     - As above. Known failures, ``doc/known_issues.rst``.
+     - Display timing
+   * - top_geo_texture, top_geo_texture_layers8
+     - Eight quads at 16 and at 8 layers (the latter at LANES_PER_EYE 3 and CACHE_KIB 8): a backdrop with a 4096 x 4 texture and 13 levels, a 4 x 4096 sRGB texture with straight alpha, a texture one texel wide with LEVELS written as 0, a 1 x 1 texture with 13 levels at LOD_BIAS +7.9375, a premultiplied RGBA8 panel whose colour exceeds its alpha, a panel with texture alpha ignored at LOD_BIAS -8, a one-level sRGB panel, and a panel of the reserved format. Texel codes run over smooth profiles through 0, 1, 2, 3 and 252 to 255 (0 to 3 and 1020 to 1023 for RGB10A2, with its four alpha codes), at most 28 codes apart between neighbours.
+     - Every check of section 3, every layer sampled, the blend's clamp at 1023 over a background of 1023 blue
+     - Formats and alpha modes at their limits, level clamps, texture sizes
+   * - top_geo_texture_sharp
+     - As top_geo_texture with texels drawn at random from the codes near 0 and 1, so neighbours differ by up to the full range
+     - As above. Known failure, ``doc/known_issues.rst``.
+     - Pixel tolerance against texel tolerance
+   * - top_geo_binner_scene, top_geo_binner_scene_s2, top_geo_binner_scene_layers8, top_geo_binner_scene_layers4
+     - Per seed, every layer drawn from these kinds: quads 0.4 to 6% of their distance across anywhere in the view and beyond its sides, quads within 2.5 degrees of edge-on, head-locked quads whose plane passes 3 to 6 mm beside an eye, quads behind the viewer, steep quads that cross the near plane, quads of the largest size (2^20 m) seen as a floor or a wall, thin poles seen from outside, and head-locked cylinders whose surface passes 1 to 3 cm inside or outside the head centre. At 16 and 8 layers, six translucent panels in a stack near the centre of the view, every other one head-locked, so that many cells list five or more. Builds: the default, seed 2, MAX_LAYERS 8 with CACHE_KIB 64, and MAX_LAYERS 4 with LANES_PER_EYE 3, CACHE_KIB 8 and MAX_WIDTH 256
+     - Every check of section 3, the drop counters against the model's drop range, every kept hit sampled
+     - Binner invariant, quad and cylinder corner cases, fifth layer at 8 and 16 layers, parameter ranges
+
 5. Cover Points
 ===============
 

@@ -131,7 +131,7 @@ module tb_top_geo_display #(
   int        idle_frames;
 
   initial begin
-    #1;
+    #1;  // after the plusargs
     u_env.reset_all();
     u_env.set_display(width, height, h_total, v_total, lead_lines, lead_cycles, pose_window);
     u_env.set_optics(half_fov);
