@@ -397,14 +397,18 @@ The geometry tests of the following table take the block to the limits of its di
      - Lens grids of 86 degrees half field with k1 = 3 (tangents up to 109.7), and of 3 degrees with k1 = -0.2 and the x tangents negated, which mirrors the view
      - Cell bounds, levels and texel positions with grids near the binner's tangent clamp, at strong magnification, and with cells whose corner order is mirrored
      - Distortion grid at its limits
-   * - top_geo_display_start_active, top_geo_display_start_odd, top_geo_display_vtotal290
-     - The display started at line 100 or 101, or V_TOTAL 290 with the default start
-     - The first produced frame after the display's first strobe
+   * - top_geo_display_start_active, top_geo_display_vtotal290, top_geo_display_enable_before_take_point
+     - The display started at line 100 and the engine enabled two lines later, V_TOTAL 290 with the display started in the blanking, and V_TOTAL 290 with the display started at line 200 and the engine enabled at line 250
+     - The first frame produced after the display's first strobe, with ENABLE rising before the display's first line H
      - Display timing
-   * - top_geo_display_start_last, top_geo_display_start_last_enable_late, top_geo_display_enable_after_take_point, top_geo_display_wide_start_last, top_geo_display_start_last_frames2
-     - V_TOTAL 290 with the display started at line 255, the engine enabled at line 257 or 270, or the display started at line 200 and the engine enabled at line 257, and the 544 x 96 display with V_TOTAL 110 started at line 95
-     - As above. Known failures, ``doc/known_issues.rst``.
+   * - top_geo_display_start_last, top_geo_display_start_last_enable_late, top_geo_display_start_last_frames2, top_geo_display_vtotal300_start_last, top_geo_display_enable_after_take_point, top_geo_display_wide_start_last
+     - The display started at line 255 of 290 or 300 lines and the engine enabled at line 257 or 270, for one or two frames, the display started at line 200 and the engine enabled at line 257, and the 544 x 96 display with V_TOTAL 110 started at line 95 and enabled at line 97
+     - The first produced frame after ENABLE rises once the display has passed line H. Known failures, ``doc/known_issues.rst``.
      - Display timing
+   * - top_geo_display_enable_after_idle_frame, top_geo_display_enable_after_idle_frames, top_geo_display_vtotal300_idle_frames
+     - The display started in the blanking and run for one or two whole frames before ENABLE is written, at V_TOTAL 290, 276 and 300
+     - The slots of the idle frames, and the first produced frame. Known failures, ``doc/known_issues.rst``.
+     - Display timing, start-up
    * - top_geo_texture, top_geo_texture_layers8
      - Eight quads at 16 and at 8 layers (the latter at LANES_PER_EYE 3 and CACHE_KIB 8): a backdrop with a 4096 x 4 texture and 13 levels, a 4 x 4096 sRGB texture with straight alpha, a texture one texel wide with LEVELS written as 0, a 1 x 1 texture with 13 levels at LOD_BIAS +7.9375, a premultiplied RGBA8 panel whose colour exceeds its alpha, a panel with texture alpha ignored at LOD_BIAS -8, a one-level sRGB panel, and a panel of the reserved format. Texel codes run over smooth profiles through 0, 1, 2, 3 and 252 to 255 (0 to 3 and 1020 to 1023 for RGB10A2, with its four alpha codes), at most 28 codes apart between neighbours.
      - Every check of section 3, every layer sampled, the blend's clamp at 1023 over a background of 1023 blue
