@@ -394,8 +394,10 @@ package slv_tb_sb_pkg;
       checked = (mode_of(boundary_frame) == MODE_PRODUCED);
       // A window that opens before its line start is placed from the
       // measured line length, which the display's fractional slots make
-      // vary by a cycle, so its first cycle may move by that much.
-      slack = (timing.lead_cycles < window) ? 2 : 0;
+      // vary by a cycle, so its first cycle may move by a cycle for each
+      // line start inside the window, and one more.
+      slack = (timing.lead_cycles >= window) ? 0 : (line_cycles <= 0) ? 2 :
+          1 + (window - timing.lead_cycles + line_cycles - 1) / line_cycles;
       if (checked && running) begin
         if (ready_last != cycle - 1 || ready_first < cycle - window - slack
             || ready_first > cycle - window + slack || ready_count != cycle - ready_first)
