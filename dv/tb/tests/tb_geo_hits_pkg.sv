@@ -57,11 +57,14 @@ package tb_geo_hits_pkg;
   // away from the edges, must have had a lane sample. Eyes that filled any
   // slot with the background are left out, because their skipped row pairs
   // have no samples.
-  function automatic void check(input int eyes_checked[EYES]);
+  function automatic void check_whole_eyes();
+    bit              eyes_checked[EYES];
     slv_tb_rowpair   rp;
     tb_lane_expect_t wanted;
     int              row;
     int              col;
+    for (int e = 0; e < EYES; e++)
+    eyes_checked[e] = sb.underflow_cycles[e] == 0 && sb.background_slots[e] == 0;
     foreach (sb.rowpair[key]) begin
       rp = sb.rowpair[key];
       if (rp == null || !eyes_checked[rp.eye] || !sb.frame_cfg.exists(rp.frame)) continue;

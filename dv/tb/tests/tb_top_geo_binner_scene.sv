@@ -401,14 +401,6 @@ module tb_top_geo_binner_scene #(
     endcase
   endfunction
 
-  // Hits of the eyes whose every slot carried its own pixel
-  function automatic void check_hits();
-    int eyes_checked[EYES];
-    for (int e = 0; e < EYES; e++)
-    eyes_checked[e] = sb.underflow_cycles[e] == 0 && sb.background_slots[e] == 0;
-    tb_geo_hits_pkg::check(eyes_checked);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Scene
   // ---------------------------------------------------------------------------
@@ -441,7 +433,7 @@ module tb_top_geo_binner_scene #(
     u_env.wait_frames(1);
     u_env.stop();
     u_env.check_counters();
-    check_hits();
+    tb_geo_hits_pkg::check_whole_eyes();
     sb.check_accuracy(2 * 256 * 256);
     for (int n = 0; n < MAX_LAYERS; n++)
     $display("FIGURE layer %0d: %0d lane samples", n, samples_of(n));

@@ -112,14 +112,6 @@ module tb_top_geo_display #(
     return largest;
   endfunction
 
-  // Hits of the eyes whose every slot carried its own pixel
-  function automatic void check_hits();
-    int eyes_checked[EYES];
-    for (int e = 0; e < EYES; e++)
-    eyes_checked[e] = sb.underflow_cycles[e] == 0 && sb.background_slots[e] == 0;
-    tb_geo_hits_pkg::check(eyes_checked);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Scene
   // ---------------------------------------------------------------------------
@@ -192,7 +184,7 @@ module tb_top_geo_display #(
     u_env.wait_frames(frames);
     u_env.stop();
     u_env.check_counters();
-    check_hits();
+    tb_geo_hits_pkg::check_whole_eyes();
     sb.check_accuracy(2 * width * height * frames);
     u_env.finish();
   end

@@ -202,14 +202,6 @@ module tb_top_geo_texture #(
     );
   endfunction
 
-  // Hits of the eyes whose every slot carried its own pixel
-  function automatic void check_hits();
-    int eyes_checked[EYES];
-    for (int e = 0; e < EYES; e++)
-    eyes_checked[e] = sb.underflow_cycles[e] == 0 && sb.background_slots[e] == 0;
-    tb_geo_hits_pkg::check(eyes_checked);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Scene
   // ---------------------------------------------------------------------------
@@ -288,7 +280,7 @@ module tb_top_geo_texture #(
     u_env.wait_frames(1);
     u_env.stop();
     u_env.check_counters();
-    check_hits();
+    tb_geo_hits_pkg::check_whole_eyes();
     sb.check_accuracy(2 * 256 * 256);
 
     // Every layer must have been sampled
