@@ -390,7 +390,7 @@ The geometry tests of the following table take the block to the limits of its di
      - One slice and one cell per frame, produced in full
      - Display sizes
    * - top_geo_display_tall
-     - A 96 x 480 display with 128 slots per line and V_TOTAL 530 at MAX_LAYERS 4, LANES_PER_EYE 3, CACHE_KIB 16 and MAX_WIDTH 256
+     - A 96 x 480 display with 128 slots per line and V_TOTAL 540 at MAX_LAYERS 4, LANES_PER_EYE 3, CACHE_KIB 16 and MAX_WIDTH 256
      - Fifteen slices of three cells, at a build of three lanes and a 16 KiB cache
      - Display sizes, parameter ranges
    * - top_geo_display_wide_lens, top_geo_display_narrow_lens
@@ -401,8 +401,8 @@ The geometry tests of the following table take the block to the limits of its di
      - The display started at line 100 and the engine enabled two lines later, V_TOTAL 290 with the display started in the blanking, and V_TOTAL 290 with the display started at line 200 and the engine enabled at line 250
      - The first frame produced after the display's first strobe, with ENABLE rising before the display's first line H
      - Display timing
-   * - top_geo_display_start_last, top_geo_display_start_last_enable_late, top_geo_display_start_last_frames2, top_geo_display_vtotal300_start_last, top_geo_display_enable_after_take_point, top_geo_display_wide_start_last
-     - The display started at line 255 of 290 or 300 lines and the engine enabled at line 257 or 270, for one or two frames, the display started at line 200 and the engine enabled at line 257, and the 544 x 96 display with V_TOTAL 110 started at line 95 and enabled at line 97
+   * - top_geo_display_start_last, top_geo_display_start_last_enable_late, top_geo_display_start_last_frames2, top_geo_display_vtotal300_start_last, top_geo_display_enable_after_take_point, top_geo_display_wide_start_last, top_geo_display_tall_start_active
+     - The display started at line 255 of 290 or 300 lines and the engine enabled at line 257 or 270, for one or two frames, the display started at line 200 and the engine enabled at line 257, the 544 x 96 display with V_TOTAL 110 started at line 95 and enabled at line 97, and the 96 x 480 display with V_TOTAL 530 started at line 477
      - The first produced frame after ENABLE rises once the display has passed line H. Known failures, ``doc/known_issues.rst``.
      - Display timing
    * - top_geo_display_enable_after_idle_frame, top_geo_display_enable_after_idle_frames, top_geo_display_vtotal300_idle_frames
