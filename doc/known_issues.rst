@@ -68,4 +68,6 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Slots before the first take carry zero and no TLAST (``top_geo_display_enable_after_idle_frame``, ``top_geo_display_enable_after_idle_frames``)
      - In the frames before the first take after a core reset, every slot carries 0x00000000, and no slot of column 255 carries TLAST, where the testbench expects the committed BACKGROUND and TLAST on the display's last column. Slots after the immediate take at line 200 of that frame still carried zero, the first of them pixel (6, 200) in ``top_geo_display_enable_after_idle_frames``. The block appears to use its cleared active copy, whose width and background are zero. The specification does not say which width and background the stream uses before the first take, and the testbench takes the committed copy. Both tests fail on the first produced frame as well (previous item).
    * - A texture whose neighbouring texels differ by nearly the full range breaks the 3 LSB bound (``top_geo_texture_sharp``, a known failure)
-     - With texels drawn at random from the codes 0 to 3 and 244 to 255, 13 of 131,072 pixels were 4 to 6 LSB from the model at seed 1, while every texel position was within 1/256 texel of it and every level matched. A filter weight that is 1/256 off moves the sample by (T1 - T0)/256, which is 4 LSB of the 10-bit output for texels at 0 and 1. The specification allows 1/64 texel, up to 16 LSB on such a texture, and also asks for every pixel within 3 LSB, so the two bounds cannot both hold for textures of this contrast. The same scene with smooth texel profiles through the same codes passes (``top_geo_texture``). The specification does not yet state the texel contrast for which the pixel bound holds.
+     - With texels drawn at random from the codes 0 to 3 and 244 to 255, 11 of 131,072 pixels were 4 to 6 LSB from the model at seed 1 (``make test-top_geo_texture_sharp KNOWN_TIMEOUT=900``), while every texel position was within 1/256 texel of it and every level matched. One more pixel was 80 LSB off for the reason of the next item. A filter weight that is 1/256 off moves the sample by (T1 - T0)/256, which is 4 LSB of the 10-bit output for texels at 0 and 1. The specification allows 1/64 texel, up to 16 LSB on such a texture, and also asks for every pixel within 3 LSB, so the two bounds cannot both hold for textures of this contrast. The same scene with smooth texel profiles through the same codes passes (``top_geo_texture``). The specification does not yet state the texel contrast for which the pixel bound holds.
+   * - The reference model keeps one alternative per layer and pixel (``top_geo_texture_sharp``)
+     - Where a hit lies within 1/128 texel of a layer's edge and its LOD within 1/8 of a level boundary, the model accepts the miss as the layer's alternative and drops the other level. In ``top_geo_texture_sharp`` pixel (160, 102) of the right eye has the one-texel layer with thirteen levels of different colours near its edge at an LOD of 3.0018, and the block's result is 80 LSB from both accepted values. The block's level there was not probed, because the lane check skips samples near an edge. A test whose layers change colour strongly from level to level can therefore fail where the block is right. The model was not changed.
