@@ -406,9 +406,10 @@ module tb_top_geo_binner_scene #(
   // ---------------------------------------------------------------------------
   // Kinds by layer index, low priority first. The stack takes six layers at
   // 16 and 8 layers, and the rest are drawn at random.
-  kind_e     kind  [LAYER_LIMIT];
+  kind_e     kind   [LAYER_LIMIT];
   int        depth;
   tb_layer_t layer;
+  longint    filled;
 
   initial begin
     u_env.reset_all();
@@ -434,7 +435,12 @@ module tb_top_geo_binner_scene #(
     u_env.stop();
     u_env.check_counters();
     tb_geo_hits_pkg::check_whole_eyes();
-    sb.check_accuracy(2 * 256 * 256);
+    // Below four lanes a cell with more layers than lanes runs at half rate
+    // and the streams may underflow, so only the slots not filled count
+    filled = 0;
+    if (LANES_PER_EYE < 4)
+      for (int e = 0; e < EYES; e++) filled += sb.underflow_cycles[e] + sb.background_slots[e];
+    sb.check_accuracy(2 * 256 * 256 - filled);
     for (int n = 0; n < MAX_LAYERS; n++)
     $display("FIGURE layer %0d: %0d lane samples", n, samples_of(n));
     u_env.finish();
