@@ -393,9 +393,10 @@ package slv_tb_sb_pkg;
       window = timing.pose_window;
       checked = (mode_of(boundary_frame) == MODE_PRODUCED);
       // A window that opens before its line start is placed from the
-      // measured line length, which the display's fractional slots make
-      // vary by a cycle, so its first cycle may move by a cycle for each
-      // line start inside the window, and one more.
+      // measured line lengths, which the display's fractional slots make
+      // vary by a cycle. Its first cycle may come a cycle earlier for each
+      // line start inside it, and later until the shorter length has been
+      // measured, so either way by up to one cycle more than that count.
       slack = (timing.lead_cycles >= window) ? 0 : (line_cycles <= 0) ? 2 :
           1 + (window - timing.lead_cycles + line_cycles - 1) / line_cycles;
       if (checked && running) begin
