@@ -439,7 +439,8 @@ module tb_top_geo_binner_scene #(
     // and the streams may underflow, so only the slots not filled count
     filled = 0;
     if (LANES_PER_EYE < 4)
-      for (int e = 0; e < EYES; e++) filled += sb.underflow_cycles[e] + sb.background_slots[e];
+      for (int e = 0; e < EYES; e++)
+      filled += sb.underflow_cycles[e] + sb.background_slots[e] + sb.background_either[e];
     sb.check_accuracy(2 * 256 * 256 - filled);
     for (int n = 0; n < MAX_LAYERS; n++)
     $display("FIGURE layer %0d: %0d lane samples", n, samples_of(n));
