@@ -417,9 +417,9 @@ The geometry tests of the following table take the block to the limits of its di
      - As top_geo_texture with texels drawn at random from the codes near 0 and 1, so neighbours differ by up to the full range
      - As above. Known failure, ``doc/known_issues.rst``.
      - Pixel tolerance against texel tolerance
-   * - top_geo_binner_scene, top_geo_binner_scene_s2, top_geo_binner_scene_layers8, top_geo_binner_scene_layers4
-     - Per seed, every layer drawn from these kinds: quads 0.4 to 6% of their distance across anywhere in the view and beyond its sides, quads within 2.5 degrees of edge-on, head-locked quads whose plane passes 3 to 6 mm beside an eye, quads behind the viewer, steep quads that cross the near plane, quads of the largest size (2^20 m) seen as a floor or a wall, thin poles seen from outside, and head-locked cylinders whose surface passes 1 to 3 cm inside or outside the head centre. At 16 and 8 layers, six translucent panels in a stack near the centre of the view, every other one head-locked, so that many cells list five or more. Builds: the default, seed 2, MAX_LAYERS 8 with CACHE_KIB 64, and MAX_LAYERS 4 with LANES_PER_EYE 3, CACHE_KIB 8 and MAX_WIDTH 256
-     - Every check of section 3, the drop counters against the model's drop range, every kept hit sampled
+   * - top_geo_binner_scene, top_geo_binner_scene_s2, top_geo_binner_scene_layers8, top_geo_binner_scene_layers4, top_geo_binner_scene_lanes2
+     - Per seed, every layer drawn from these kinds: quads 0.4 to 6% of their distance across anywhere in the view and beyond its sides, quads within 2.5 degrees of edge-on, head-locked quads whose plane passes 3 to 6 mm beside an eye, quads behind the viewer, steep quads that cross the near plane, quads of the largest size (2^20 m) seen as a floor or a wall, thin poles seen from outside, and head-locked cylinders whose surface passes 1 to 3 cm inside or outside the head centre. At 16 and 8 layers, six translucent panels in a stack near the centre of the view, every other one head-locked, so that many cells list five or more. Builds: the default, seed 2, MAX_LAYERS 8 with CACHE_KIB 64, MAX_LAYERS 4 with LANES_PER_EYE 3, CACHE_KIB 8 and MAX_WIDTH 256, and LANES_PER_EYE 2 with CACHE_KIB 16
+     - Every check of section 3, the drop counters against the model's drop range, every kept hit sampled. Below four lanes, cells with more layers than lanes run at half rate and the streams may underflow, so only the slots not filled are compared, as in top_mixed_random.
      - Binner invariant, quad and cylinder corner cases, fifth layer at 8 and 16 layers, parameter ranges
    * - top_geo_uc1_hits, top_geo_uc1_hits_layers4, top_geo_uc1_hits_cache8
      - The scene of top_uc1_world_panels at seeds 8, 9 and 10, at the default build, at MAX_LAYERS 4, CACHE_KIB 16 and MAX_WIDTH 256 with four lanes, and at CACHE_KIB 8 with four lanes (a known failure, ``doc/known_issues.rst``)
