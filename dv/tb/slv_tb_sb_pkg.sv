@@ -210,7 +210,7 @@ package slv_tb_sb_pkg;
       int word;
       word = address / 4;
       if (address == REG_COMMIT) begin
-        if (data[0]) committed = pending;
+        if (data[0] && strobe[0]) committed = pending;
         return;
       end
       if (address == REG_CTRL && strobe[0]) begin
