@@ -307,6 +307,22 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Both resets held from time zero with every flop unknown, then 2,000 cycles with the environment's models idle and the display model giving line strobes from line 250, also run on the netlist (``make gates``)
      - ``pose_ready``, ARVALID, RREADY, each stream's TVALID, TUSER and TLAST, PREADY, PSLVERR and ``irq`` known in and after reset
      - Reset from unknown state
+   * - top_ctl_random
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, five frames of random register traffic with ARREADY withheld in 20% and R idle in 10% of cycles. Layer entries are rewritten whole or in one byte of CTRL, the background is written under random strobes, COMMIT is written plain, with bit 0 clear or with byte lane 0 disabled, ENABLE is toggled, the pose source skips windows or pauses, pending writes run from a take point on, and two new display sizes are taken at an immediate take in the last lines of blanking
+     - Every pixel against the model, the pending copy read back against a register model after strobed writes at addresses with random low bits, PSLVERR on read-only and unmapped offsets and on layer entries past MAX_LAYERS with nothing changed, counters never falling, each IRQ_STATUS bit set when its counter moved after the bit was cleared, kept until cleared and set only after its counter moved, ``irq`` high while an enabled bit is set, STATUS in mid-frame, no access held by a take, counters at the end
+     - Registers, commit, ENABLE, late pose, display size
+   * - top_ctl_reset_core, top_ctl_reset_core_mid
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, core resets in random order during an R burst, in a pose handshake, in the access phase of a FRAMES read, in blanking after the take point and while a take holds a COMMIT, ARREADY withheld in 20% and R idle in 10% of cycles. Each reset is released where both display sinks ask for a slot, with an APB write and reads and a pose offer in that cycle. top_ctl_reset_core releases at the first such slot, which is the first slot of line 0 after a reset in blanking, and top_ctl_reset_core_mid at line 40 or later
+     - ``pose_ready``, ARVALID, RREADY and TVALID low from the second cycle of the reset, the pending copy kept and readable, counter reads at once with zero and a read waiting at the reset completing with zero, the held COMMIT completed, STATUS.CORE_READY clear, the frames after each release against the model
+     - R11, R15, S4
+   * - top_ctl_reset_apb
+     - As top_ctl_reset_core with APB resets at the same points except the held COMMIT, each followed by programming the block again once the engine has stopped
+     - PREADY high and the cut read not completed, registers at their reset values in the first cycle after the release, the frame in production and a frame already taken produced in full, background after them, production resumed
+     - R14, R15
+   * - top_ctl_enable_late, top_ctl_display_size
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, one panel, the engine stopped and ENABLE raised at line 268 of 276, after slice 0's boundary, so the next frame is skipped. top_ctl_display_size commits 192 x 160 and new grids first, and the display follows from its next line 0
+     - The skipped frame shows the background, and the frame after it is produced with no underflow cycle and no slot filled
+     - Immediate take, display size
 
 The stream output's unit testbench has a restart mode, selected by the plusarg ``+restart=N``. Slots passed over by the display leave the stream behind, so the next line 0 restarts it, and the next frame's first N rows are produced too late for their slots. The testbench records when each pixel reaches the stream. A slot reached inside a run must carry its pixel if the pixel was there four cycles before the slot was reached, and the background if it came four cycles after or later. The restart tests are listed in the following table.
 
