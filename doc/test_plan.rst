@@ -311,9 +311,9 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, five frames of random register traffic with ARREADY withheld in 20% and R idle in 10% of cycles. Layer entries are rewritten whole or in one byte of CTRL, the background is written under random strobes, COMMIT is written plain, with bit 0 clear or with byte lane 0 disabled, ENABLE is toggled, the pose source skips windows or pauses, pending writes run from a take point on, and two new display sizes are taken at an immediate take in the last lines of blanking
      - Every pixel against the model, the pending copy read back against a register model after strobed writes at addresses with random low bits, PSLVERR on read-only and unmapped offsets and on layer entries past MAX_LAYERS with nothing changed, counters never falling, each IRQ_STATUS bit set when its counter moved after the bit was cleared, kept until cleared and set only after its counter moved, ``irq`` high while an enabled bit is set, STATUS in mid-frame, no access held by a take, counters at the end
      - Registers, commit, ENABLE, late pose, display size
-   * - top_ctl_reset_core, top_ctl_reset_core_mid
-     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, core resets in random order during an R burst, in a pose handshake, in the access phase of a FRAMES read, in blanking after the take point and while a take holds a COMMIT, ARREADY withheld in 20% and R idle in 10% of cycles. Each reset is released where both display sinks ask for a slot, with an APB write and reads and a pose offer in that cycle. top_ctl_reset_core releases at the first such slot, which is the first slot of line 0 after a reset in blanking, and top_ctl_reset_core_mid at line 40 or later
-     - ``pose_ready``, ARVALID, RREADY and TVALID low from the second cycle of the reset, the pending copy kept and readable, counter reads at once with zero and a read waiting at the reset completing with zero, the held COMMIT completed, STATUS.CORE_READY clear, the frames after each release against the model
+   * - top_ctl_reset_core, top_ctl_reset_core_mid, top_ctl_reset_core_line41
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, core resets in random order at points chosen by ``+points``: during an R burst, in a pose handshake, in the access phase of a FRAMES read, in blanking after the take point, and while a take holds a COMMIT. ARREADY is withheld in 20% and R idle in 10% of cycles. Each reset is released where both display sinks ask for a slot, with an APB write and reads and a pose offer in that cycle. top_ctl_reset_core resets in blanking and in the take, so it releases with the strobe of line 0. top_ctl_reset_core_mid releases in the cycle of a line start from line 40 on, and top_ctl_reset_core_line41 at the first slot asked for from line 40 on, which at its seed is the first slot of line 41
+     - ``pose_ready``, ARVALID, RREADY and TVALID low from the second cycle of the reset, the pending copy kept and readable, counter reads at once with zero and a read waiting at the reset completing with zero, the held COMMIT completed, STATUS.CORE_READY clear, the slot asked for in the first cycle after the release served within eight cycles, the frames after each release against the model
      - R11, R15, S4
    * - top_ctl_reset_apb
      - As top_ctl_reset_core with APB resets at the same points except the held COMMIT, each followed by programming the block again once the engine has stopped

@@ -194,16 +194,11 @@ module tb_top_ctl_reset_points #(
   int release_line = -1;
 
   bit strobe_release = 1'b0;
-  int release_offset = -1;
 
   task automatic wait_release_line();
     if (release_line >= 0) begin
       while (!(sb.display_line >= release_line && sb.display_line < u_env.height - 4))
       @(negedge u_env.clk);
-    end
-    if (release_offset >= 0) begin
-      do @(negedge u_env.clk); while (u_env.disp_line_start !== 1'b1);
-      repeat (release_offset) @(negedge u_env.clk);
     end
     if (strobe_release) begin
       do
@@ -300,8 +295,10 @@ module tb_top_ctl_reset_points #(
         u_env.rst_n = 1'b1;
         sb.core_reset(1'b0);
         in_reset = 1'b0;
-        $display("FIGURE core reset released at line %0d of frame %0d", sb.display_line,
-                 sb.display_frame);
+        $display(
+            "FIGURE core reset released at line %0d of frame %0d, cycle %0d, %0d cycles after a line start, display column %0d",
+            sb.display_line, sb.display_frame, sb.cycle, sb.cycle - sb.last_line_start,
+            u_env.u_display.col);
       end
     join
     first_accesses();
@@ -311,7 +308,8 @@ module tb_top_ctl_reset_points #(
     u_env.rst_n = 1'b0;
     sb.core_reset(1'b1);
     in_reset = 1'b1;
-    $display("FIGURE core reset at line %0d of frame %0d", sb.display_line, sb.display_frame);
+    $display("FIGURE core reset at line %0d of frame %0d, cycle %0d, %0d cycles after a line start",
+             sb.display_line, sb.display_frame, sb.cycle, sb.cycle - sb.last_line_start);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -393,7 +391,6 @@ module tb_top_ctl_reset_points #(
     apb_domain = domain == "apb";
     void'($value$plusargs("release_line=%d", release_line));
     strobe_release = $test$plusargs("strobe_release");
-    void'($value$plusargs("release_offset=%d", release_offset));
     background = 32'($urandom) & 32'h3FFF_FFFF;
     u_env.reset_all();
     void'($value$plusargs("error_limit=%d", sb.error_limit));
