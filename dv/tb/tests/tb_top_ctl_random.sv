@@ -118,16 +118,18 @@ module tb_top_ctl_random #(
   task automatic write_during_take();
     logic [31:0] status;
     bit          busy_seen;
+    int          word;
     if (!sb.enable || !sb.running) return;
     u_env.wait_line(sb.timing.height);
     busy_seen = 1'b0;
     u_env.u_apb.longest_wait = 0;
     for (int k = 0; k < 12; k++) begin
-      scratch_write();
+      word = random_shadow_word();
+      u_env.u_apb.write(APB_ADDR_W'(4 * word), sb.pending[word]);
       u_env.u_apb.read(REG_STATUS, status);
       busy_seen = busy_seen || status[2];
     end
-    u_env.u_apb.read(REG_STATUS, status);
+    scratch_write();
     if (u_env.u_apb.longest_wait > PENDING_WAIT_LIMIT)
       sb.error($sformatf(
                "an access around the take waited %0d pclk cycles", u_env.u_apb.longest_wait));
@@ -347,9 +349,14 @@ module tb_top_ctl_random #(
     note("background");
   endtask
 
+  // An immediate take reads the committed copy some cycles after ENABLE
+  // rises, so no commit follows within the take's work
+  localparam int IMMEDIATE_TAKE_LINES = 12;
+
   task automatic toggle_enable();
     wait_away_from_take();
     u_env.enable(!sb.enable);
+    if (sb.enable) wait_lines(IMMEDIATE_TAKE_LINES);
     note(sb.enable ? "enable raised" : "enable cleared");
   endtask
 
@@ -391,6 +398,7 @@ module tb_top_ctl_random #(
     u_env.u_display.h_active = new_width;
     u_env.u_display.v_active = new_height;
     u_env.enable(1'b1);
+    wait_lines(IMMEDIATE_TAKE_LINES);
     $display("FIGURE display changed to %0d x %0d at frame %0d", new_width, new_height,
              sb.display_frame);
     size_changes++;
@@ -475,6 +483,7 @@ module tb_top_ctl_random #(
     if (!sb.enable) begin
       wait_away_from_take();
       u_env.enable(1'b1);
+      wait_lines(IMMEDIATE_TAKE_LINES);
     end
     wait_away_from_take();
     u_env.commit();
