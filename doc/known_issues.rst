@@ -13,6 +13,8 @@ Every failing test, missed target, open check and missing feature is listed in t
 
    * - Item
      - Reason
+   * - Wrong pixels in slice 1 of the first frame after an immediate take at a new display size (``top_ctl_random_s2``, a known failure)
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, seed 2, the engine is stopped, the display size 160 x 128 and new grids are committed, and ENABLE rises at line 268 of 276, so frame 3 is skipped and frame 4 is produced. During frame 3, layer 3 is rewritten and committed (line 5), ENABLE falls at line 27 and rises at line 38, and the pose source skips windows. In frame 4, and only in rows 32 to 63 (slice 1), lane 1 of the left eye samples layer 3 at pixel (59, 32) where the model finds it missed (u 2.76, v -5.72), and 945 pixels are wrong by up to 497 LSB (right eye columns 42 to 82, left eye columns 56 to 91), for example right eye pixel (49, 32) 0x139774F9 against the background 0x048EEE05. Frames 5 onwards match the model. The same steps at 256 x 256 with a moved panel committed in the skipped frame, with and without the ENABLE toggle, gave no wrong pixel, so the fault needs more of the sequence and was not isolated. This is data corruption.
    * - A core reset released with the strobe of line 0 leaves the next frame without TLAST (``top_ctl_reset_core``, a known failure)
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, seed 1, a core reset in a take that holds a COMMIT (line 256) and one in blanking (line 273) are each released so that the core's first cycle holds the strobe of line 0 and the first slot of row 0. That frame cannot be produced and must show the background with TLAST on each row's last pixel. Instead the first slots of row 0 carry 0x00000000 in place of the background, TLAST is missing on pixel (255, r), and TUSER is missing on pixel (0, 0) of the next frame, whose pixels all match the model (1,238 errors in ``make test-top_ctl_reset_core KNOWN_TIMEOUT=1800``). The run with the blanking point alone (``+points=blanking``) counted 68 such slots in each eye and TLAST missing in every row of the frame but rows 15, 31 and each sixteenth row after them. The next frame also underflows as in the item on an immediate take after slice 0's boundary. The same was seen at the default build. The framing errors reach the display pipe, so this is a fault of the block.
    * - After a core reset released with the strobe of line 41, no slot is served until the next line start (``top_ctl_reset_core_line41``, a known failure)

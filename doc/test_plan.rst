@@ -307,8 +307,8 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Both resets held from time zero with every flop unknown, then 2,000 cycles with the environment's models idle and the display model giving line strobes from line 250, also run on the netlist (``make gates``)
      - ``pose_ready``, ARVALID, RREADY, each stream's TVALID, TUSER and TLAST, PREADY, PSLVERR and ``irq`` known in and after reset
      - Reset from unknown state
-   * - top_ctl_random
-     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, five frames of random register traffic with ARREADY withheld in 20% and R idle in 10% of cycles. Layer entries are rewritten whole or in one byte of CTRL, the background is written under random strobes, COMMIT is written plain, with bit 0 clear or with byte lane 0 disabled, ENABLE is toggled, the pose source skips windows or pauses, pending writes run from a take point on, and two new display sizes are taken at an immediate take in the last lines of blanking
+   * - top_ctl_random, top_ctl_random_s2, top_ctl_random_s3
+     - Seeds 1 and 2 at 4 layers, 2 lanes, 8 KiB and 256 pixels, and seed 3 at the default build, five frames of random register traffic with ARREADY withheld in 20% and R idle in 10% of cycles. Layer entries are rewritten whole or in one byte of CTRL, the background is written under random strobes, COMMIT is written plain, with bit 0 clear or with byte lane 0 disabled, ENABLE is toggled, the pose source skips windows or pauses, pending writes run from a take point on, and two new display sizes are taken at an immediate take in the last lines of blanking
      - Every pixel against the model, the pending copy read back against a register model after strobed writes at addresses with random low bits, PSLVERR on read-only and unmapped offsets and on layer entries past MAX_LAYERS with nothing changed, counters never falling, each IRQ_STATUS bit set when its counter moved after the bit was cleared, kept until cleared and set only after its counter moved, ``irq`` high while an enabled bit is set, STATUS in mid-frame, no access held by a take, counters at the end
      - Registers, commit, ENABLE, late pose, display size
    * - top_ctl_reset_core, top_ctl_reset_core_mid, top_ctl_reset_core_line41

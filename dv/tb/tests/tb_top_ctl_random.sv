@@ -46,6 +46,7 @@ module tb_top_ctl_random #(
   int               actions                  [string];
 
   function automatic void note(input string name);
+    $display("action %s at line %0d of frame %0d", name, sb.display_line, sb.display_frame);
     if (actions.exists(name)) actions[name]++;
     else actions[name] = 1;
   endfunction
@@ -304,6 +305,7 @@ module tb_top_ctl_random #(
 
   task automatic rewrite_layer();
     tb_layer_t layer;
+    int        layer_index;
     layer = pool[$urandom%POOL_SIZE];
     layer.enable = ($urandom % 6) != 0;
     case ($urandom % 4)
@@ -311,8 +313,9 @@ module tb_top_ctl_random #(
       1: layer.eye_mask = 2'b10;
       default: layer.eye_mask = 2'b11;
     endcase
-    u_env.write_layer(int'($urandom % MAX_LAYERS), layer);
-    note("layer written");
+    layer_index = int'($urandom % MAX_LAYERS);
+    u_env.write_layer(layer_index, layer);
+    note($sformatf("layer %0d written", layer_index));
   endtask
 
   // A change of one byte of a layer's CTRL word
@@ -323,7 +326,7 @@ module tb_top_ctl_random #(
     value = sb.pending[(REG_LAYER_BASE+LAYER_STRIDE*n)/4];
     value[4:0] = {value[4:3] | 2'(1 + $urandom % 3), value[2:1], 1'($urandom % 4 != 0)};
     u_env.u_apb.write(REG_LAYER_BASE + LAYER_STRIDE * n, value, 4'b0001);
-    note("layer enable byte");
+    note($sformatf("layer %0d CTRL byte 0x%02h", n, value[7:0]));
   endtask
 
   task automatic random_commit();
