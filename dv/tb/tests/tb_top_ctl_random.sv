@@ -45,8 +45,9 @@ module tb_top_ctl_random #(
   int               grid_offset = 0;
   int               actions                  [string];
 
-  function automatic void note(input string name);
-    $display("action %s at line %0d of frame %0d", name, sb.display_line, sb.display_frame);
+  function automatic void note(input string name, input string detail = "");
+    $display("action %s%s at line %0d of frame %0d", name, detail, sb.display_line,
+             sb.display_frame);
     if (actions.exists(name)) actions[name]++;
     else actions[name] = 1;
   endfunction
@@ -315,7 +316,7 @@ module tb_top_ctl_random #(
     endcase
     layer_index = int'($urandom % MAX_LAYERS);
     u_env.write_layer(layer_index, layer);
-    note($sformatf("layer %0d written", layer_index));
+    note("layer written", $sformatf(" (%0d)", layer_index));
   endtask
 
   // A change of one byte of a layer's CTRL word
@@ -326,7 +327,7 @@ module tb_top_ctl_random #(
     value = sb.pending[(REG_LAYER_BASE+LAYER_STRIDE*n)/4];
     value[4:0] = {value[4:3] | 2'(1 + $urandom % 3), value[2:1], 1'($urandom % 4 != 0)};
     u_env.u_apb.write(REG_LAYER_BASE + LAYER_STRIDE * n, value, 4'b0001);
-    note($sformatf("layer %0d CTRL byte 0x%02h", n, value[7:0]));
+    note("layer CTRL byte", $sformatf(" (%0d, 0x%02h)", n, value[7:0]));
   endtask
 
   task automatic random_commit();
