@@ -309,7 +309,7 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Reset from unknown state
    * - top_ctl_random, top_ctl_random_s2, top_ctl_random_s3
      - Seeds 1 and 2 at 4 layers, 2 lanes, 8 KiB and 256 pixels, and seed 3 at the default build, five frames of random register traffic with ARREADY withheld in 20% and R idle in 10% of cycles. Layer entries are rewritten whole or in one byte of CTRL, the background is written under random strobes, COMMIT is written plain, with bit 0 clear or with byte lane 0 disabled, ENABLE is toggled, the pose source skips windows or pauses, pending writes run from a take point on, and two new display sizes are taken at an immediate take in the last lines of blanking
-     - Every pixel against the model, the pending copy read back against a register model after strobed writes at addresses with random low bits, PSLVERR on read-only and unmapped offsets and on layer entries past MAX_LAYERS with nothing changed, counters never falling, each IRQ_STATUS bit set when its counter moved after the bit was cleared, kept until cleared and set only after its counter moved, ``irq`` high while an enabled bit is set, STATUS in mid-frame, no access held by a take, counters at the end
+     - Every pixel against the model, the pending copy read back against a register model after strobed writes at addresses with random low bits, PSLVERR on read-only and unmapped offsets and on layer entries past MAX_LAYERS with nothing changed, counters never falling, each IRQ_STATUS bit set when its counter moved after the bit was cleared, kept until cleared and set only after its counter moved, ``irq`` high while an enabled bit is set, STATUS in mid-frame, pending writes from the take point on completed within 4 pclk cycles, counters at the end. UNDERFLOW counts must match the slots that the streams filled, and fills are not themselves an error
      - Registers, commit, ENABLE, late pose, display size
    * - top_ctl_reset_core, top_ctl_reset_core_mid, top_ctl_reset_core_line41
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, core resets in random order at points chosen by ``+points``: during an R burst, in a pose handshake, in the access phase of a FRAMES read, in blanking after the take point, and while a take holds a COMMIT. ARREADY is withheld in 20% and R idle in 10% of cycles. Each reset is released where both display sinks ask for a slot, with an APB write and reads and a pose offer in that cycle. top_ctl_reset_core resets in blanking and in the take, so it releases with the strobe of line 0. top_ctl_reset_core_mid releases in the cycle of a line start from line 40 on, and top_ctl_reset_core_line41 at the first slot asked for from line 40 on, which at its seed is the first slot of line 41
