@@ -75,9 +75,8 @@ module tb_top_ctl_reset_points #(
   // except the access points, which return just after PENABLE has risen.
   bit access_waiting;
 
-  task automatic reach_point(input tb_point_e point, output bit reached);
+  task automatic reach_point(input tb_point_e point);
     int line;
-    reached = 1'b1;
     case (point)
       POINT_FILL: begin
         wait_produced(40, 200);
@@ -236,7 +235,6 @@ module tb_top_ctl_reset_points #(
   // Core reset at a point
   // ---------------------------------------------------------------------------
   task automatic core_reset_at(input tb_point_e point);
-    bit          reached;
     logic [31:0] value;
     bit          slverr;
     bit          aborted;
@@ -279,7 +277,7 @@ module tb_top_ctl_reset_points #(
       join
       note(waiting ? "core reset, COMMIT held" : "core reset, COMMIT not held");
     end else begin
-      reach_point(point, reached);
+      reach_point(point);
       rst_core();
       note($sformatf("core reset, %s", point.name()));
     end
@@ -323,7 +321,6 @@ module tb_top_ctl_reset_points #(
   endtask
 
   task automatic apb_reset_at(input tb_point_e point);
-    bit          reached;
     logic [31:0] value;
     bit          slverr;
     bit          aborted;
@@ -345,7 +342,7 @@ module tb_top_ctl_reset_points #(
       note("APB reset in an access");
     end else begin
       // A reset at the pose point must keep clear of the take as well
-      reach_point(point, reached);
+      reach_point(point);
       while (sb.display_line >= u_env.height - 2 && sb.display_line < u_env.height + TAKE_GUARD_AFTER)
       @(negedge u_env.clk);
       rst_apb();
