@@ -119,9 +119,14 @@ comma := ,
 # A top-level build is compiled at -O1, and at -O0 for the code that runs
 # once, on two jobs, because its run simulates a whole frame and its build is
 # the longest of the target. Both build faster than at Verilator's default.
+#
+# Only rtl/ outside the checkers is counted, so COVER_CONTROL turns coverage
+# off in every other file. The testbenches and the reference model then add
+# no counters to the generated C++.
 COVER_TARGET     := 90
 COVER_EXCLUSIONS := dv/coverage_exclusions.tsv
 COVER_POINTS     := dv/cover_points.tsv
+COVER_CONTROL    := dv/coverage.vlt
 # A top-level build takes about 7 minutes of processor time, so only the
 # tests of COVER_TOP_TESTS join the unit tests. coverage-full runs them all.
 # The limits tests share one build and reach points that no unit test can.
@@ -162,6 +167,7 @@ $(COVER_DIR)/build/%/obj_dir/Vsim:
 	@mkdir -p $(COVER_DIR)/build/$*
 	@start=$$(date +%s); TIMEFORMAT='%U %S'; cd $(COVER_DIR)/build/$* && { time $(VERILATOR_COVER) \
 	  $(if $(filter top_%,$*),--build-jobs 2 -MAKEFLAGS "OBJCACHE=ccache $(COVER_OPT_TOP)",--build-jobs 1 -MAKEFLAGS "OBJCACHE=ccache $(COVER_OPT_UNIT)") \
+	  $(if $(COVER_CONTROL),$(abspath $(COVER_CONTROL))) \
 	  $(foreach s,$(subst $(comma), ,$(call test_field,$*,3)),$(if $(filter %.f,$s),-F $(abspath $s),$(abspath $s))) \
 	  --top-module $(call test_field,$*,2) $(addprefix -G,$(filter-out +%,$(call test_field,$*,6,99))) \
 	  >build.log 2>&1; } 2>times || { echo "coverage build $*: failed, log in $(COVER_DIR)/build/$*/build.log"; exit 1; }; \
