@@ -8,10 +8,9 @@
 SIM := poppy
 
 # Compile threads of each run. Poppy compiles while it simulates, by default
-# on many threads, which nearly doubles the processor time of a top-level
-# test and oversubscribes the cores when make runs one test per core. On one
-# thread, long runs were started anew more often under load, so two are used.
-SIM_BUILD_THREADS ?= 2
+# on many threads. Every thread beyond the first adds processor time without
+# shortening a run when make already runs one test per core, so one is used.
+SIM_BUILD_THREADS ?= 1
 
 # $(call SIM_RUN,sources,top,seed,arguments)
 # Sources are .f lists (paths relative to the list) or single files. Arguments
