@@ -103,7 +103,7 @@ Tests that run too long for every landing are registered in ``dv/tests_long.list
 4.2 Results
 -----------
 
-Each test runs in its own folder ``build/test/<name>/``, where its log is kept as ``sim.log`` and its processor time in seconds as ``processor``. The tests run in parallel, one per core, and each compiles on two threads (``SIM_BUILD_THREADS``). A test fails when the simulator exits with a non-zero status, when it runs longer than the wall-clock limit (``TEST_TIMEOUT``, 1,800 s by default, or ``KNOWN_TIMEOUT``, 30 s, for a known failure), when its log holds a line starting with ``FAIL``, or when its log holds no line starting with ``PASS``. The result of each test is one of the statuses in the following table.
+Each test runs in its own folder ``build/test/<name>/``, where its log is kept as ``sim.log`` and its processor time in seconds as ``processor``. The tests run in parallel, one per core, and each compiles on one thread (``SIM_BUILD_THREADS``), because more threads add processor time when every core already runs a test. A test fails when the simulator exits with a non-zero status, when it runs longer than the wall-clock limit (``TEST_TIMEOUT``, 1,800 s by default, or ``KNOWN_TIMEOUT``, 30 s, for a known failure), when its log holds a line starting with ``FAIL``, or when its log holds no line starting with ``PASS``. The result of each test is one of the statuses in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -130,6 +130,8 @@ Each test runs in its own folder ``build/test/<name>/``, where its log is kept a
 ------------
 
 ``make coverage`` runs every registered test again in Verilator with line and branch coverage points, with the same seed, arguments and parameters. Tests that share a top module, sources and parameters share one build, which is named after the first of them. A unit build is compiled at ``-O0`` on one job, because the C++ compiler takes most of its time and its run lasts seconds. A top-level build is compiled at ``-O1``, and at ``-O0`` for the code that runs once, on two jobs, because its run simulates a whole frame. The top-level builds start first. ccache keeps the compiled Verilator runtime between builds in ``build/ccache``. The target prints the number, wall time and processor time of the builds and runs.
+
+Coverage points are generated only where the report counts them. ``dv/coverage.vlt`` is passed to every build ahead of the sources and turns coverage off in ``dv/``, ``rtl/check/`` and ``syn/models/``, so the testbenches, the reference model, the checkers and the macro models carry no counters. The points of ``rtl/`` outside the checkers are the same with and without it. In the build of ``binner_lanes4`` the same 19,222 point registrations of those files were generated both ways, while the generated C++ fell from 159.6 MB to 147.3 MB and the build's processor time from 345 s to 300 s (3.4 GB at most both ways). In the build of ``top_quad_world`` the generated C++ fell by only 1% (387.3 MB to 383.4 MB), because nearly all of it is the design. Both builds were run without ccache on the shared 8-core machine with a load of about 20.
 
 Each top-level build takes far longer than a unit build, so ``make coverage`` runs every unit test and only the top-level tests named in ``COVER_TOP_TESTS``, and ``make coverage-full`` runs every registered test. The cover points are read from the logs of the last ``make test`` (``build/test/<name>/sim.log``), which must therefore run first.
 
@@ -226,3 +228,32 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
      - 14,200 s (12,531 s user and 1,670 s system)
 
 From its processor time, the run needs at least about 7,100 s on 2 cores, close to the two-hour limit of CI, a figure derived and not measured. The simulator started no run anew. Each test compiles on two threads, which cut ``top_quad_world`` from 124 to 137 s of processor time with the simulator's default to 104 s, and unit coverage builds compile at ``-O0``, which cut the build and run of ``binner_lanes4`` from 440 s to 268 s. An earlier ``make test NPROC=4`` with one compile thread used 5,777 s of processor time, and 1,498 s of it in four top-level runs that the simulator started anew after an internal fault, so two threads are the default.
+
+7. Processor Time
+=================
+
+CI must finish well within two hours on a 2-core machine, so its processor time, not its wall time, is the figure that counts. Two changes were made after the run of section 6. Each test compiles in the simulator on one thread instead of two (``tools/README.rst``, section 6), and the coverage builds carry points in the design alone (section 4.3). Their figures are given in the following table. The figures after the changes were measured on the shared 8-core machine at a load of about 20, which raises processor time against an idle machine. The test step before them comes from ``.ci/run`` with other jobs beside it, so the difference in that row also carries the spread of the load, while the two build rows were measured side by side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Measured by
+     - Before
+     - After
+   * - test
+     - ``make test NPROC=3``, the sum that it prints
+     - 7,455 s in ``.ci/run`` at revision e1fe61b, two compile threads
+     - 6,471 s, one compile thread, of which 6,310 s in the 55 top-level tests (13 to 354 s each, 103 s at the median) and 161 s in the 65 unit tests; 117 passed, 3 known failures, no run started anew
+   * - Coverage build of ``binner_lanes4``
+     - The build's command alone, without ccache
+     - 345 s, 159.6 MB of C++
+     - 300 s, 147.3 MB of C++
+   * - Coverage build of ``top_quad_world``
+     - Verilator's step alone
+     - 387.3 MB of C++
+     - 383.4 MB of C++
+
+``make coverage`` was not run in full after the change, so the step's figure is derived. The unit builds took 3,900 s of the 6,038 s at revision e1fe61b, and if they all gain as ``binner_lanes4`` did, about 13%, the step falls by about 500 s, while the top-level builds stay near their 430 s each. With that and the test step above, the run of section 6 would use about 12,700 s of processor time, so 2 cores need at least about 6,350 s (1 hour 46 minutes), a figure derived and not measured. That lies within the two-hour limit of CI, but not well within it, and far from the aim of half an hour. The run of the test step itself took 3,917 s of wall time on 3 of the shared cores. The coverage builds' peak memory did not change (3.4 GB at most for the build of ``binner_lanes4`` with and without the change).
+
+Three other ways were looked at and left out. Without module inlining (``-fno-inline``) the C++ of ``top_quad_world`` fell from 383.4 MB to 276.3 MB with the same points, but the build of ``binner_lanes4`` took 302 s against 300 s, and its effect on a top-level run, which simulates a whole frame, was not measured. Unit tests that differ only in a clock or other parameter of their testbench still get one build each, because Verilator fixes parameters at build time, and sharing their builds needs those parameters to become plusargs of the unit testbenches. The lead-ins and the closing lines of the top-level tests were not shortened. A one-frame test starts 26 lines ahead of its frame and runs 4 lines past it, 30 of its 306 lines, and close to half of its processor time is the simulator's compile rather than simulated cycles.

@@ -48,11 +48,11 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Register file macros read with a changed abstract
      - The platform's LEFs of the register file macros leave M4 open for 0.1 um inside the side edges beside the signal pins, and routing there left thousands of violations (5,662 in the stream output). The layout reads copies whose M4 obstruction covers the whole macro, as the platform's RAM macros do. The real macros' abstracts decide whether this holds.
    * - Simulator restarts under load
-     - Some top-level runs print a note of the simulator starting anew after an internal fault and then take twice their processor time or more. It was seen with the machine loaded far beyond its core count, and once with a load of about 12 and one compile thread, where ``top_full_width`` ran past 19 minutes. Tests therefore compile on two threads and have a limit of 1,800 s. No run of ``make test`` in ``.ci/run`` at revision e1fe61b started anew. The cause lies in the simulator and is not known.
+     - Some top-level runs print a note of the simulator starting anew after an internal fault and then take twice their processor time or more. It was seen with the machine loaded far beyond its core count, and once with a load of about 12 and one compile thread, where ``top_full_width`` ran past 19 minutes. Tests have a limit of 1,800 s, which leaves room for a restart. No run of ``make test`` in ``.ci/run`` at revision e1fe61b started anew at two compile threads, and none of the 120 runs of ``make test NPROC=3`` at one compile thread did so on a machine with a load of about 20. The cause lies in the simulator and is not known.
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
-   * - CI needs about two hours on two cores (``.ci/run``)
-     - ``.ci/run`` passed at revision e1fe61b in 2,560 s with ``NPROC=6`` and other jobs beside it on the 8 cores, against an aim of about 30 minutes, and used 14,200 s of processor time. Two cores therefore need at least about 7,100 s, at the two-hour limit of CI rather than well within it. The figure is derived and not measured on two cores. The test step used 7,455 s and coverage 6,038 s (``doc/build.rst``).
+   * - CI needs about 1 hour 46 minutes on two cores (``.ci/run``)
+     - ``.ci/run`` passed at revision e1fe61b in 2,560 s with ``NPROC=6`` and other jobs beside it on the 8 cores, against an aim of half an hour, and used 14,200 s of processor time, of which 7,455 s in the test step and 6,038 s in coverage. Since then each test compiles on one thread and the coverage builds carry points in the design alone. ``make test NPROC=3`` then used 6,471 s on the loaded machine, and the coverage build of ``binner_lanes4`` fell from 345 s to 300 s. ``make coverage`` and ``.ci/run`` were not run in full after the changes. From these figures the run would use about 12,700 s, so two cores need at least about 1 hour 46 minutes, a figure derived and not measured (``doc/build.rst``, section 7).
    * - The texel fetch's reread check fails under the coverage build (``fetch_default`` in ``make coverage``)
      - Under Verilator the layer at 0 degrees of the rolled-layer phase was read 1.07 times per line against the test's own limit of 1.05, where the simulator's run of the same test measures 1.04 and passes. The two simulators draw different random texel footprints. The coverage step reports the failing run and does not fail on it. The limit was not changed.
    * - A one-cycle pose window that starts in the line before its boundary never opens (``top_limits_window``, a known failure)

@@ -641,11 +641,11 @@ The first 200,000 time units (20,000 core cycles) cost about half of the whole r
 
 The following measures shorten the runs without dropping a check.
 
-- Each test compiles on two threads (``SIM_BUILD_THREADS`` in ``tools/tools.mk``) rather than the simulator's default of many, which nearly halves the processor time of a top-level test and keeps ``make -j$(NPROC)`` from oversubscribing the cores. One thread costs about the same, but long runs were started anew more often with it under load.
+- Each test compiles on one thread (``SIM_BUILD_THREADS`` in ``tools/tools.mk``) rather than the simulator's default of many, which keeps ``make -j$(NPROC)`` from oversubscribing the cores. Against two threads it halved the processor time of ``top_quad_world`` at the same load (``tools/README.rst``, section 6, and ``doc/build.rst``, section 7).
 - ``top_full_width`` and ``top_full_frame`` take their display timing, lead, layers, memory latency and head motion from one module, ``tb_full_frame_scene``. ``top_full_width`` gave the same timeline, counters and pixel results as before. ``top_full_frame`` was checked by slang only, because it runs for about half an hour.
 - ``make test`` and ``make coverage`` start the top-level tests and builds first, so that the short unit tests fill the cores at the end of the run.
 - ``dv/run_test.sh`` writes the processor time of each test to ``build/test/<name>/processor``, and ``make test`` prints their sum and the longest one.
-- A unit build for coverage is compiled at ``-O0``, while top-level builds stay at ``-O1`` (``doc/build.rst``, section 4.3).
+- A unit build for coverage is compiled at ``-O0``, while top-level builds stay at ``-O1``, and no build gives coverage points to the testbench, the reference model or the checkers (``doc/build.rst``, section 4.3).
 - Earlier, the display was made to start at line 250 rather than 236, the tag pipeline's checker was given one assertion per vector of line counts, the lane checker a ring of tags, and the scoreboard one array of counts by format and alpha mode.
 
 Two ways of sharing one compile among tests were tried and are not used. The simulator's batch mode runs many rows on one compile, but every row takes the same seed. The 55 top-level tests form 43 groups of the same top, sources and parameters, but 54 with the seed added, where only ``top_recovery_end_before_pair`` and ``top_recovery_end_after_pair`` share one. The simulator's compile cache kept work only for the smallest unit tests, and nothing for the binner's unit test or any top-level test.
