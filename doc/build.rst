@@ -129,7 +129,7 @@ Each test runs in its own folder ``build/test/<name>/``, where its log is kept a
 4.3 Coverage
 ------------
 
-``make coverage`` runs every registered test again in Verilator with line and branch coverage points, with the same seed, arguments and parameters. Tests that share a top module, sources and parameters share one build, which is named after the first of them. A unit build is compiled at ``-O0`` on one job, because the C++ compiler takes most of its time and its run lasts seconds. A top-level build is compiled at ``-O1``, and at ``-O0`` for the code that runs once, on two jobs, because its run simulates a whole frame. The top-level builds start first. ccache keeps the compiled Verilator runtime between builds in ``build/ccache``. The target prints the number, wall time and processor time of the builds and runs.
+``make coverage`` runs every registered test again in Verilator with line and branch coverage points, with the same seed, arguments and parameters. Tests that share a top module, sources and parameters share one build, which is named after the first of them. A unit build is compiled at ``-O0`` on one job, because the C++ compiler takes most of its time and its run lasts seconds. A top-level build is compiled at ``-O1``, and at ``-O0`` for the code that runs once, on two jobs, because its run simulates a whole frame. The top-level builds start first. The builds run on as many jobs as there are cores, but on no more than the free memory holds at 3.5 GB each (``COVER_JOBS``), because the compile of a top-level build holds up to about 3.7 GB per job. ccache keeps the compiled Verilator runtime between builds in ``build/ccache``. The target prints the number, wall time and processor time of the builds and runs.
 
 Coverage points are generated only where the report counts them. ``dv/coverage.vlt`` is passed to every build ahead of the sources and turns coverage off in ``dv/``, ``rtl/check/`` and ``syn/models/``, so the testbenches, the reference model, the checkers and the macro models carry no counters. The points of ``rtl/`` outside the checkers are the same with and without it. In the build of ``binner_lanes4`` the same 19,222 point registrations of those files were generated both ways, while the generated C++ fell from 159.6 MB to 147.3 MB and the build's processor time from 345 s to 300 s (3.4 GB at most both ways). In the build of ``top_quad_world`` the generated C++ fell by only 1% (387.3 MB to 383.4 MB), because nearly all of it is the design. Both builds were run without ccache on the shared 8-core machine with a load of about 20.
 
@@ -227,7 +227,7 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
      - 2,560 s
      - 14,200 s (12,531 s user and 1,670 s system)
 
-From its processor time, the run needs at least about 7,100 s on 2 cores, close to the two-hour limit of CI, a figure derived and not measured. The simulator started no run anew. Each test compiles on two threads, which cut ``top_quad_world`` from 124 to 137 s of processor time with the simulator's default to 104 s, and unit coverage builds compile at ``-O0``, which cut the build and run of ``binner_lanes4`` from 440 s to 268 s. An earlier ``make test NPROC=4`` with one compile thread used 5,777 s of processor time, and 1,498 s of it in four top-level runs that the simulator started anew after an internal fault, so two threads are the default.
+From its processor time, the run needs at least about 7,100 s on 2 cores, close to the two-hour limit of CI, a figure derived and not measured. The simulator started no run anew. In that run each test compiled on two threads, which had cut ``top_quad_world`` from 124 to 137 s of processor time with the simulator's default to 104 s, and unit coverage builds compiled at ``-O0``, which had cut the build and run of ``binner_lanes4`` from 440 s to 268 s. An earlier ``make test NPROC=4`` with one compile thread used 5,777 s of processor time, and 1,498 s of it in four top-level runs that the simulator started anew after an internal fault. Section 7 gives the figures at one compile thread, the default since.
 
 7. Processor Time
 =================

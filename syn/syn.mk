@@ -45,6 +45,14 @@ synth:
 
 synth-top:
 	@$(call SYN_RUN,$(SYN_BUILD)/slv_top,slv_top,syn/slv_top.sdc,$(BUILD_default))
+	@$(MAKE) --no-print-directory synth-cells-slv_top
+
+# Cells and registers of every unit instance in the netlist of a design
+# synthesized above, and of the instances one level below each unit
+synth-cells-%:
+	@python3 syn/unit_cells.py $(SYN_BUILD)/$*/netlist.v \
+	  $(SYN_BUILD)/$*/unit_cells.txt $(SYN_BUILD)/$*/part_cells.txt
+	@echo "synth $*: cells by instance in $(SYN_BUILD)/$*/unit_cells.txt and part_cells.txt"
 
 $(SYN_UNITS:%=synth-%): synth-%:
 	@$(call SYN_RUN,$(SYN_BUILD)/$*,$*,syn/slv_unit.sdc,)
