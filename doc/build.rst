@@ -254,6 +254,6 @@ CI must finish well within two hours on a 2-core machine, so its processor time,
      - 387.3 MB of C++
      - 383.4 MB of C++
 
-``make coverage`` was not run in full after the change, so the step's figure is derived. The unit builds took 3,900 s of the 6,038 s at revision e1fe61b, and if they all gain as ``binner_lanes4`` did, about 13%, the step falls by about 500 s, while the top-level builds stay near their 430 s each. With that and the test step above, the run of section 6 would use about 12,700 s of processor time, so 2 cores need at least about 6,350 s (1 hour 46 minutes), a figure derived and not measured. That lies within the two-hour limit of CI, but not well within it, and far from the aim of half an hour. The suite measured had 55 top-level tests, and 29 more have been registered since, 12 of them known failures. At 103 s for each new test that passes and 30 s for each known failure they add about 2,100 s, which brings the whole run to about 14,800 s, or about 2 hours 3 minutes on 2 cores, again derived. The run of the test step itself took 3,917 s of wall time on 3 of the shared cores. The coverage builds' peak memory did not change (3.4 GB at most for the build of ``binner_lanes4`` with and without the change).
+``make coverage`` was not run in full after the change, so the step's figure is derived. The unit builds took 3,900 s of the 6,038 s at revision e1fe61b, and if they all gain as ``binner_lanes4`` did, about 13%, the step falls by about 500 s, while the top-level builds stay near their 430 s each. With that and the test step above, the run of section 6 would use about 12,700 s of processor time, so 2 cores need at least about 6,350 s (1 hour 46 minutes), a figure derived and not measured. That lies within the two-hour limit of CI, but not well within it, and far from the aim of half an hour. The suite measured had 55 top-level tests, and 29 more have been registered since, 12 of them known failures. At 103 s for each new test that passes and 30 s for each known failure they add about 2,100 s, which brings the whole run to about 14,800 s, or about 2 hours 3 minutes on 2 cores, again derived. The run of the test step itself took 3,917 s of wall time on 3 of the shared cores. The coverage builds' peak memory did not change (3.4 GB at most for the build of ``binner_lanes4`` with and without the change). With the control file, ``make coverage COVER_TESTS=top_limits_small`` built ``top_limits_levels`` in 765 s of processor time with an empty ccache and ran the test to a pass in 27 s. A top-level build took about 430 s in ``.ci/run`` at revision e1fe61b, at a lighter load, so that pair does not measure the change.
 
 Three other ways were looked at and left out. Without module inlining (``-fno-inline``) the C++ of ``top_quad_world`` fell from 383.4 MB to 276.3 MB with the same points, but the build of ``binner_lanes4`` took 302 s against 300 s, and its effect on a top-level run, which simulates a whole frame, was not measured. Unit tests that differ only in a clock or other parameter of their testbench still get one build each, because Verilator fixes parameters at build time, and sharing their builds needs those parameters to become plusargs of the unit testbenches. The lead-ins and the closing lines of the top-level tests were not shortened. A one-frame test starts 26 lines ahead of its frame and runs 4 lines past it, 30 of its 306 lines, and close to half of its processor time is the simulator's compile rather than simulated cycles.
