@@ -6,7 +6,8 @@ module tb_top_full_width #(
     parameter int MAX_LAYERS    = 16,
     parameter int LANES_PER_EYE = 4,
     parameter int CACHE_KIB     = 32,
-    parameter int MAX_WIDTH     = 1920
+    parameter int MAX_WIDTH     = 1920,
+    parameter int FIRST_ROW     = 576
 );
 
   import slv_pkg::*;
@@ -19,10 +20,9 @@ module tb_top_full_width #(
   localparam int V_TOTAL = 140;
   localparam int SLICES = HEIGHT / 32;
 
-  // The rows shown are rows 576 to 703 of the 1920-row frame, where the
-  // panel's lines begin.
+  // The rows shown are FIRST_ROW onwards of the 1920-row frame, by default
+  // rows 576 to 703, where the panel's lines begin.
   localparam int FULL_HEIGHT = 1920;
-  localparam int FIRST_ROW = 576;
 
   slv_tb_env #(
       .MAX_LAYERS     (MAX_LAYERS),
@@ -67,9 +67,19 @@ module tb_top_full_width #(
   // ---------------------------------------------------------------------------
   // Cycles counted from the slice's boundary, for each eye: transforms
   // written, first cell listed, first pixel and whole first row pair out of
-  // the blend, and the slice's first slot.
+  // the blend, and the slots of the first row's first and last pixels. Read
+  // beats are counted per eye from the boundary to that eye's row pair end.
   longint boundary_cycle[SLICES];
   longint beats_at_boundary[SLICES];
+  longint eye_beats[EYES] = '{0, 0};
+  longint eye_beats_at_boundary[EYES][SLICES];
+  longint pair_eye_beats[EYES][SLICES];
+  longint eye_waits[EYES] = '{0, 0};
+  longint full_cycles = 0;
+  longint eye_waits_at_boundary[EYES][SLICES];
+  longint full_at_boundary[SLICES];
+  longint pair_eye_waits[EYES][SLICES];
+  longint pair_full[EYES][SLICES];
   longint written_cycle[EYES][SLICES];
   longint listed_cycle[EYES][SLICES];
   longint pixel_cycle[EYES][SLICES];
@@ -78,13 +88,15 @@ module tb_top_full_width #(
   int pair_pixels[EYES][SLICES];
   int late_slots[EYES][SLICES];
   longint slot_cycle[SLICES];
+  longint last_slot_cycle[SLICES];
   bit timeline_on = 1'b0;
   int boundary_slice = -1;
 
   initial begin
     for (int k = 0; k < SLICES; k++) begin
-      boundary_cycle[k] = -1;
-      slot_cycle[k]     = -1;
+      boundary_cycle[k]  = -1;
+      slot_cycle[k]      = -1;
+      last_slot_cycle[k] = -1;
       for (int e = 0; e < EYES; e++) begin
         written_cycle[e][k] = -1;
         listed_cycle[e][k]  = -1;
@@ -93,6 +105,7 @@ module tb_top_full_width #(
         pair_beats[e][k]    = 0;
         pair_pixels[e][k]   = 0;
         late_slots[e][k]    = 0;
+        pair_eye_beats[e][k] = 0;
       end
     end
   end
@@ -104,6 +117,11 @@ module tb_top_full_width #(
       if (k < SLICES && boundary_cycle[k] < 0) begin
         boundary_cycle[k]    = sb.cycle;
         beats_at_boundary[k] = u_env.u_mem.beats;
+        full_at_boundary[k] = full_cycles;
+        for (int e = 0; e < EYES; e++) begin
+          eye_beats_at_boundary[e][k] = eye_beats[e];
+          eye_waits_at_boundary[e][k] = eye_waits[e];
+        end
       end
     end
     for (int e = 0; e < EYES; e++) begin
@@ -117,6 +135,28 @@ module tb_top_full_width #(
       k = int'(u_env.slot_row) / 32;
       if (k < SLICES && slot_cycle[k] < 0) slot_cycle[k] = sb.cycle;
     end
+    if (timeline_on && u_env.slot_active === 1'b1 && u_env.slot_col == WIDTH - 1 &&
+        u_env.slot_row % 32 == 0) begin
+      k = int'(u_env.slot_row) / 32;
+      if (k < SLICES && last_slot_cycle[k] < 0) last_slot_cycle[k] = sb.cycle;
+    end
+  end
+
+  // Read beats per eye by the requester's ID, cycles in which a lane of the
+  // eye asked and none was served, and cycles at the outstanding read limit
+  always @(posedge u_env.clk) begin
+    logic [REQUESTERS-1:0] asked;
+    logic [REQUESTERS-1:0] served;
+    asked  = u_env.u_dut.u_axi_read.unit_axi_req_valid;
+    served = u_env.u_dut.u_axi_read.axi_unit_req_ready & asked;
+    if (u_env.axi_rvalid === 1'b1 && u_env.axi_rready === 1'b1 &&
+        int'(u_env.axi_rid) < 2 * LANE_LIMIT)
+      eye_beats[int'(u_env.axi_rid)/LANE_LIMIT]++;
+    for (int e = 0; e < EYES; e++) begin
+      if (asked[e*LANE_LIMIT+:LANE_LIMIT] != '0 && served[e*LANE_LIMIT+:LANE_LIMIT] == '0)
+        eye_waits[e]++;
+    end
+    if (u_env.u_dut.u_axi_read.outstanding_q == READ_LIMIT) full_cycles++;
   end
 
   for (genvar e = 0; e < EYES; e++) begin : g_probe
@@ -136,7 +176,53 @@ module tb_top_full_width #(
           if (pair_pixels[e][k] == 2 * WIDTH) begin
             pair_cycle[e][k] = sb.cycle;
             pair_beats[e][k] = u_env.u_mem.beats - beats_at_boundary[k];
+            pair_eye_beats[e][k] = eye_beats[e] - eye_beats_at_boundary[e][k];
+            pair_eye_waits[e][k] = eye_waits[e] - eye_waits_at_boundary[e][k];
+            pair_full[e][k] = full_cycles - full_at_boundary[k];
           end
+        end
+      end
+    end
+  end
+
+  // Where each eye waits between its first ray and its first row pair's
+  // end: ray generator out of skid buffer credits, tag stage held, latency
+  // FIFO full, FIFO head waiting for its fills or for the stream
+  longint ray_cycle  [EYES][SLICES];
+  longint stall_count[EYES][SLICES] [5];
+
+  initial begin
+    for (int e = 0; e < EYES; e++)
+    for (int k = 0; k < SLICES; k++) begin
+      ray_cycle[e][k] = -1;
+      for (int w = 0; w < 5; w++) stall_count[e][k][w] = 0;
+    end
+  end
+
+  for (genvar e = 0; e < EYES; e++) begin : g_stall
+    always @(posedge u_env.clk) begin
+      int k;
+      k = -1;
+      for (int j = 0; j < SLICES; j++)
+      if (boundary_cycle[j] >= 0 && pair_cycle[e][j] < 0) begin
+        k = j;
+        break;
+      end
+      if (timeline_on && k >= 0) begin
+        if (ray_cycle[e][k] < 0 && u_env.u_dut.g_eye[e].u_eye.raygen_lane_valid === 1'b1 &&
+            int'(u_env.u_dut.g_eye[e].u_eye.raygen_lane_tag.row) / 32 == k)
+          ray_cycle[e][k] = sb.cycle;
+        if (ray_cycle[e][k] >= 0) begin
+          if (u_env.u_dut.g_eye[e].u_eye.u_raygen.credit_q < 4) stall_count[e][k][0]++;
+          if (u_env.u_dut.g_eye[e].u_eye.u_texel_fetch.advance === 1'b0) stall_count[e][k][1]++;
+          if (u_env.u_dut.g_eye[e].u_eye.u_texel_fetch.latency_full === 1'b1)
+            stall_count[e][k][2]++;
+          if (u_env.u_dut.g_eye[e].u_eye.u_texel_fetch.latency_empty === 1'b0 &&
+              u_env.u_dut.g_eye[e].u_eye.u_texel_fetch.head_released === 1'b0)
+            stall_count[e][k][3]++;
+          if (u_env.u_dut.g_eye[e].u_eye.u_texel_fetch.head_released === 1'b1 &&
+              u_env.u_dut.g_eye[e].u_eye.u_texel_fetch.out_fetch_ready === 1'b0)
+            stall_count[e][k][4]++;
         end
       end
     end
@@ -167,8 +253,10 @@ module tb_top_full_width #(
   endfunction
 
   task automatic report_timeline();
+    longint span;
     for (int k = 0; k < SLICES; k++) begin
       for (int e = 0; e < EYES; e++) begin
+        span = pair_cycle[e][k] - boundary_cycle[k];
         $display(
             "FIGURE slice %0d rows %0d to %0d, %s eye, cycles from boundary: transforms %s, first cell %s, first pixel %s, first row pair %s (%0d of %0d pixels), first slot %s, bus occupancy to the row pair %0.1f%%, late slots %0d",
             k, FIRST_ROW + 32 * k, FIRST_ROW + 32 * k + 31, e == 0 ? "left" : "right", since(
@@ -177,6 +265,17 @@ module tb_top_full_width #(
             ), pair_pixels[e][k], 2 * WIDTH, since(slot_cycle[k], boundary_cycle[k]),
             (pair_cycle[e][k] > boundary_cycle[k]) ? 100.0 * pair_beats[e][k] / (pair_cycle[e][k] - boundary_cycle[k]) : 0.0,
             late_slots[e][k]);
+        $display(
+            "FIGURE slice %0d %s eye: first row pair ends %s cycles before the slot of its first row's last pixel, its own reads %0.1f%% of the cycles to it (%0.1f%% of the bus's beats), %0d cycles waiting for the address channel, %0d at the read limit",
+            k, e == 0 ? "left" : "right", since(last_slot_cycle[k], pair_cycle[e][k]),
+            (span > 0) ? 100.0 * pair_eye_beats[e][k] / span : 0.0,
+            (pair_beats[e][k] > 0) ? 100.0 * pair_eye_beats[e][k] / pair_beats[e][k] : 0.0,
+            pair_eye_waits[e][k], pair_full[e][k]);
+        $display(
+            "FIGURE slice %0d %s eye: first ray %s, then %0d cycles out of credits, %0d tag held, %0d latency FIFO full, %0d head waiting for fills, %0d head waiting for the stream",
+            k, e == 0 ? "left" : "right", since(ray_cycle[e][k], boundary_cycle[k]),
+            stall_count[e][k][0], stall_count[e][k][1], stall_count[e][k][2], stall_count[e][k][3],
+            stall_count[e][k][4]);
       end
     end
   endtask
