@@ -20,9 +20,33 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - The overload test does not check the skip rule (``top_recovery_overload``)
      - The stall tests check the bound of section 14 of the specification on the flight measured before a stall, and that once a row without a background slot has ended only row pairs whose first slot has passed are skipped. Under overload each eye falls behind and recovers many times in a frame, and the stream shows neither when a row pair was judged nor whether the eye was behind then, so the overload test checks only that whole row pairs follow each late one. In ``make test-top_recovery_stall_data`` both eyes are in time again from row 128 or earlier (3,513 slots filled left, 3,033 right), against row 140 for a ray generator that skips only the row pairs whose first slot has passed.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
-     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses a few slots at the end of the first row of some slices that meet the panel, between rows 800 and 1,120 at revision e1fe61b (the first near pixel (1723, 800)). That gives 5 underflow cycles and 463 background slots (468 counted by the block, with the slots of the runs) against a target of 0, where revision 147ab0e gave 8 and 499. The left eye has none, and every one of the 7,372,332 produced pixels is within 1 LSB of the model. The origin formed by the transform table and the read master's eye priority cut the figures from 32 underflow cycles and 5,095 background slots, and cleared them in ``make test-top_full_width`` (rows 576 to 703 of the same scene), but the eye written last still has too little head start on some slices. The run used 2,556 s of processor time and about 1.5 GB.
-   * - The eye written last keeps little margin at full width (``make test-top_full_width``)
-     - The test passes, but at revision 147ab0e the right eye's first row pair ended 164 to 235 cycles before the slot of its first row's last pixel, and the left eye's, which gives up bus share to the right, 86 to 765 cycles before it. The first row pair of a slice misses on most lines and is produced at 0.80 to 0.88 pixels per clock, so the lead's head start of 1,515 cycles (interface specification, section 8.4) holds only with the read master's priority for the eye written last.
+     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses a few slots at the end of the first row of some slices that meet the panel, between rows 800 and 1,120 (the first near pixel (1723, 800)). At revision e1fe61b that gave 5 underflow cycles and 463 background slots (468 counted by the block, with the slots of the runs) against a target of 0, where revision 147ab0e gave 8 and 499. The left eye has none, and every one of the 7,372,332 produced pixels is within 1 LSB of the model. The run used 2,556 s of processor time and about 1.5 GB. The design's RTL is unchanged since then, and the cause is given in the next item. ``make test-top_full_width_row800`` runs the slices of rows 800 to 927 in about 300 s of processor time. It passes, because its first slice follows a vertical blank and its slices see other head poses than those of the full-size frame, but its right eye ends the row pair of rows 800 and 801 only 116 cycles before the slot of pixel (1919, 800), and that of rows 896 and 897 only 30 cycles before its own.
+   * - The eye written last keeps little margin at full width (``make test-top_full_width``, ``make test-top_full_width_row800``, ``make test-top_full_width_row928``)
+     - The tests pass, but the right eye ends the first row pair of a slice only just before the slot of its first row's last pixel. The margins in cycles are given in the following table.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Rows
+            - Right eye
+            - Left eye
+            - Make target
+          * - 576 to 703
+            - 171 to 209
+            - 124 to 719
+            - ``make test-top_full_width``
+          * - 800 to 927
+            - 30 to 229
+            - 345 to 833
+            - ``make test-top_full_width_row800``
+          * - 928 to 1,055
+            - 59 to 264
+            - 230 to 1,096
+            - ``make test-top_full_width_row928``
+
+       The right eye's transforms are written 804 cycles after the left eye's, so its first ray comes at 1,780 cycles from the boundary against 976. Both eyes then produce the row pair at 0.74 to 0.92 pixels per clock from the first pixel, where the texel fetch alone keeps 1 pixel per clock at 425 cycles of latency (``make test-fetch_default``). While both eyes fetch, the read master sits at its 128 outstanding reads for 579 to 1,670 cycles from a slice's boundary to the right eye's row pair end. The right eye's lanes then wait 199 to 803 cycles for the address channel although they go first, its latency FIFO is full for 255 to 488 cycles and its head waits for fills for 765 to 1,010 cycles. The right eye still receives only 46.6 to 49.9% of the read beats up to its row pair's end, because the memory serves the IDs that have data ready in turn, whatever the order of the addresses.
+
+       Several changes of the read master were tried and measured with ``make test-top_full_width_row928`` or ``make test-top_full_width_row800``, and none was kept. Holding the other eye to 64 outstanding reads in the window left the smallest right-eye margin at 16 and 40 cycles. Holding it to 16 made the left eye underflow in the first row of the first slice. Favouring the eye whose latency FIFO head lies further back, with the other eye held to 16 reads or kept out of the last 32 or 64 read slots, made one eye or both underflow within the first three slices, with or without a dead band of 64 columns. A latency FIFO of 1,024 pixels moved the waits to the tag stage, which was then held for up to 1,184 cycles, and on rows 928 to 1,055 the right eye's margin fell to 21 cycles. The bus and the read limit are shared while both eyes fetch, so a fix needs more head start for the eye written last (the setup writes the left eye first) or fewer bytes per pixel in the first row pair. Neither was made.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
      - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because one top-level build under coverage generates about 330 MB of C++ and took 431 s of processor time (``top_quad_world``, whose run then took 66 s). The 37 top-level tests need 33 builds, about four hours of processor time in all. ``make coverage-full`` runs the whole suite, and it was not run. The figures of the CI set are given in ``doc/test_plan.rst``.
    * - One mutant is waived (``make mutants``)

@@ -217,8 +217,12 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Use case 4, R6
    * - top_full_width
      - The scene of top_full_frame on rows 576 to 703 of the full-size frame, shown as a 1920 x 128 display with V_TOTAL 140, the same lead, pose window and memory
-     - Zero underflow cycles and every pixel against the model, with the time from each slice's boundary to each eye's transforms, first cell, first pixel and whole first row pair, and the bus occupancy up to it
+     - Zero underflow cycles and every pixel against the model. For each slice and eye it prints the time from the boundary to the transforms, first cell, first ray, first pixel and whole first row pair, the margin from the row pair's end to the slot of its first row's last pixel, the eye's share of the read beats, the cycles its lanes waited for the address channel and the read master sat at 128 reads, and the cycles its fetch waited for credits, the tag stage, a full latency FIFO, fills and the stream
      - Full-size frame, use case 2 at full width, V3
+   * - top_full_width_row800
+     - As top_full_width on rows 800 to 927 (FIRST_ROW 800), where the right eye of the full-size frame first underflows
+     - As top_full_width
+     - Full-size frame, use case 2 at full width
    * - top_lod_clamp
      - A panel at about seven pixels per texel, and a far panel with three levels
      - Level clamped at both ends, a line pinned by many quads
@@ -358,7 +362,7 @@ A stall must fill slots in at least two row pairs (one for the short stalls), no
      - A whole row pair after the first filled one in each overloaded frame, counters and events per frame, the third frame clean
      - R10
 
-The test in the following table is registered in ``dv/tests_long.list``, which ``make test`` does not read. It runs alone with ``make test-top_full_frame``.
+The tests in the following table are registered in ``dv/tests_long.list``, which ``make test`` does not read. Each runs alone with ``make test-NAME``.
 
 .. list-table::
    :header-rows: 1
@@ -370,6 +374,10 @@ The test in the following table is registered in ``dv/tests_long.list``, which `
    * - top_full_frame
      - 1920 x 1920 per eye on the 2,000 x 1,950 timing at the default build, LEAD_LINES 2 and LEAD_CYCLES 343 (a lead of 4,500 cycles), an opaque RGBA8 wall over both eyes and a translucent RGB10A2 panel over about half of each eye's width, both at about 0.9 level-0 texels per pixel at the lens centre, latency 100 to 425, one frame
      - Every pixel of one full-size frame against the model, zero underflow cycles, bus figures and pose latency at full width, with a PROGRESS line every 160 rows
+     - Full-size frame, use case 2 at full width
+   * - top_full_width_row928
+     - As top_full_width on rows 928 to 1,055 (FIRST_ROW 928)
+     - As top_full_width
      - Full-size frame, use case 2 at full width
 
 5. Cover Points
