@@ -44,7 +44,7 @@ Every failing test, missed target, open check and missing feature is listed in t
             - 230 to 1,096
             - ``make test-top_full_width_row928``
 
-       The right eye's transforms are written 804 cycles after the left eye's, so its first ray comes at 1,780 cycles from the boundary against 976. Both eyes then produce the row pair at 0.74 to 0.92 pixels per clock from the first pixel, where the texel fetch alone keeps 1 pixel per clock at 425 cycles of latency (``make test-fetch_default``). While both eyes fetch, the read master sits at its 128 outstanding reads for 579 to 1,670 cycles from a slice's boundary to the right eye's row pair end. The right eye's lanes then wait 199 to 803 cycles for the address channel although they go first, its latency FIFO is full for 255 to 488 cycles and its head waits for fills for 765 to 1,010 cycles. The right eye still receives only 46.6 to 49.9% of the read beats up to its row pair's end, because the memory serves the IDs that have data ready in turn, whatever the order of the addresses.
+       The right eye's transforms are written 804 cycles after the left eye's, so its first ray comes at 1,780 cycles from the boundary against 976. Both eyes then produce the row pair at 0.74 to 0.92 pixels per clock from the first pixel, where the texel fetch alone keeps 1 pixel per clock at 425 cycles of latency (``make test-fetch_default``). While both eyes fetch, the read master sits at its 128 outstanding reads for 579 to 1,670 cycles from a slice's boundary to the right eye's row pair end. The right eye's lanes then wait 199 to 803 cycles for the address channel although they go first, its latency FIFO is full for 255 to 488 cycles, its head waits for fills for 765 to 1,010 cycles, and its ray generator is out of skid buffer credits for 1,700 to 2,324 cycles. The right eye still receives only 46.6 to 49.9% of the read beats up to its row pair's end, because the memory serves the IDs that have data ready in turn, whatever the order of the addresses.
 
        Several changes of the read master were tried and measured with ``make test-top_full_width_row928`` or ``make test-top_full_width_row800``, and none was kept. Holding the other eye to 64 outstanding reads in the window left the smallest right-eye margin at 16 and 40 cycles. Holding it to 16 made the left eye underflow in the first row of the first slice. Favouring the eye whose latency FIFO head lies further back, with the other eye held to 16 reads or kept out of the last 32 or 64 read slots, made one eye or both underflow within the first three slices, with or without a dead band of 64 columns. A latency FIFO of 1,024 pixels moved the waits to the tag stage, which was then held for up to 1,184 cycles, and on rows 928 to 1,055 the right eye's margin fell to 21 cycles. The bus and the read limit are shared while both eyes fetch, so a fix needs more head start for the eye written last (the setup writes the left eye first) or fewer bytes per pixel in the first row pair. Neither was made.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
