@@ -13,6 +13,14 @@ Every failing test, missed target, open check and missing feature is listed in t
 
    * - Item
      - Reason
+   * - Wrong pixels in slice 1 of the first frame after an immediate take at a new display size (``top_ctl_random_s2``, a known failure)
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, seed 2, the engine is stopped, the display size 160 x 128 and new grids are committed, and ENABLE rises at line 268 of 276, so frame 3 is skipped and frame 4 is produced. During frame 3, layer 3 is rewritten and committed (line 5), ENABLE falls at line 27 and rises at line 38, and the pose source skips windows. In frame 4, and only in rows 32 to 63 (slice 1), lane 1 of the left eye samples layer 3 at pixel (59, 32) where the model finds it missed (u 2.76, v -5.72), and pixels are wrong by up to 497 LSB (right eye columns 42 to 82, left eye columns 56 to 91), for example right eye pixel (49, 32) 0x139774F9 against the background 0x048EEE05. Over the run 99.50% of 254,215 pixels are within 1 LSB (``make test-top_ctl_random_s2 KNOWN_TIMEOUT=1800``), and frames 5 onwards match the model. The same steps at 256 x 256 with a moved panel committed in the skipped frame, with and without the ENABLE toggle, gave no wrong pixel, so the fault needs more of the sequence and was not isolated. This is data corruption.
+   * - A core reset released with the strobe of line 0 leaves the next frame without TLAST (``top_ctl_reset_core``, a known failure)
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, seed 1, a core reset in a take that holds a COMMIT (line 256) and one in blanking (line 273) are each released so that the core's first cycle holds the strobe of line 0 and the first slot of row 0. That frame cannot be produced and must show the background with TLAST on each row's last pixel. Instead the first slots of row 0 carry 0x00000000 in place of the background, TLAST is missing on pixel (255, r), and TUSER is missing on pixel (0, 0) of the next frame, whose pixels all match the model (1,238 errors in ``make test-top_ctl_reset_core KNOWN_TIMEOUT=1800``). The run with the blanking point alone (``+points=blanking``) counted 68 such slots in each eye and TLAST missing in every row of the frame but rows 15, 31 and each sixteenth row after them. The next frame also underflows as in the item on an immediate take after slice 0's boundary. The same was seen at the default build. The framing errors reach the display pipe, so this is a fault of the block.
+   * - After a core reset released with the strobe of line 41, no slot is served until the next line start (``top_ctl_reset_core_line41``, a known failure)
+     - The interface specification (section 3) serves an access in the first cycle after a reset normally. At 4 layers, 2 lanes, 8 KiB and 256 pixels, seed 3, a core reset asserted during a FRAMES read 5 cycles after the strobe of line 40 (cycle 119,792) was released in the cycle that holds the strobe of line 41 and the first slot of row 41 (cycle 120,135). Both streams then left TREADY unanswered for 350 cycles, until the strobe of line 42, and served every slot after it (``make test-top_ctl_reset_core_line41 KNOWN_TIMEOUT=1800``). In ``top_ctl_reset_core_mid`` three releases in the cycle of the strobe of line 41, after resets asserted elsewhere in the line, were served at once, so the condition is narrower than a release with a strobe and was not isolated.
+   * - An immediate take after slice 0's boundary makes the frame after the skipped one underflow (``top_ctl_enable_late`` and ``top_ctl_display_size``, known failures)
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, with one panel and the bus 0.4% busy, ENABLE is raised at line 268 of 276 while the engine is stopped. The next frame is skipped as specified, and the frame after it fills slot (0, 0) of both eyes with the background. The left eye then stays behind for 1,755 slots, 27 underflow cycles, with 1,728 slots of the panel lost, and the right eye fills 2 slots (``make test-top_ctl_enable_late KNOWN_TIMEOUT=1800``, seed 2). With a new display size of 192 x 160 and new grids in the same commit, the streams have 1 and 3 underflow cycles and the UNDERFLOW counters reach 2,690 and 3,614 (``make test-top_ctl_display_size KNOWN_TIMEOUT=1800``, seed 1). The random control tests fill slot (0, 0) in the same way in every frame produced after such a take, at the default build as well (``make test-top_ctl_random_s3``), where the test passes because it counts the fills and does not require none. ENABLE raised at line 60 while stopped (``top_enable_toggle``) gives no underflow.
    * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. Full rate is measured at 32 and 64 KiB and with three lanes.
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
@@ -65,25 +73,35 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The detailed router was killed for lack of memory on the shared machine, and the flow was resumed from its saved global route with the same settings. A run of ``make pnr-slv_binner`` straight through was not made. The layout proof of the routed netlist against the joined netlist of the parts then passed (``doc/synthesis.rst``, section 8.4).
    * - The binner laid out from its parts is 46% larger than when synthesized whole
      - Synthesis cannot simplify across the borders of the twelve proved parts, so the joined netlist keeps 158,647 tie cells and 16,198 registers more than the binner synthesized whole, and the layout holds 965,309 cells and 122,097 um2 against 659,275 and 97,347 um2 (``doc/synthesis.rst``, section 7). The flat netlist is not proved from the RTL.
-   * - The block grew by 0.59 million cells, not traced to its units (``make synth-top``)
-     - At revision 49acba6 the block synthesizes to 3,171,808 cells with 843,749 registers, against 2,582,195 cells and 686,424 registers at an earlier revision. The growth was not broken down by unit (``doc/synthesis.rst``, section 5).
+   * - The binner builds the eye terms of a cylinder twice in the block (``make synth-top``)
+     - Each arc pipeline of the binner's range test forms its own copy of the eye terms, which synthesis of the whole block does not merge, about 24,700 registers and 54,300 cells in the two binners. Forming them once was measured at revision a495a06 (3,123,135 cells against 3,171,808) and taken out again, because the binner's layout and its proof would have had to be run again (``doc/synthesis.rst``, section 9.4).
    * - Lane proof without an answer at the default budget on a loaded machine (``make pnr-slv_lane``)
      - The lane's synthesis proof gave no answer within the default budget of 1,800 s under ``make pnr-slv_lane`` on a machine with about 2 GB free and a load of about 25, although it took 159 s with a peak of 5.9 GB when run again on the same layout (``make equiv-slv_lane EQUIV_BUDGET=3000``). Under load the target can therefore fail with no difference found, and ``equiv.txt`` of the unit tells which proof gave no answer (``doc/synthesis.rst``, section 8.3).
    * - Register file macros read with a changed abstract
      - The platform's LEFs of the register file macros leave M4 open for 0.1 um inside the side edges beside the signal pins, and routing there left thousands of violations (5,662 in the stream output). The layout reads copies whose M4 obstruction covers the whole macro, as the platform's RAM macros do. The real macros' abstracts decide whether this holds.
    * - Simulator restarts under load
      - Some top-level runs print a note of the simulator starting anew after an internal fault and then take twice their processor time or more. It was seen with the machine loaded far beyond its core count, and once with a load of about 12 and one compile thread, where ``top_full_width`` ran past 19 minutes. Tests therefore compile on two threads and have a limit of 1,800 s. No run of ``make test`` in ``.ci/run`` at revision e1fe61b started anew. The cause lies in the simulator and is not known.
+   * - The full-size frame's pose window may exceed the pose-to-pixel bound by two cycles (``make test-top_full_frame``)
+     - The full-size frame runs with POSE_WINDOW 500 (the register's reset value) and a lead of 4,500 cycles. Its window begins one line before its boundary, so by the placement rule of section 8.3 of the specification it can last 501 cycles, and the handshake-to-pixel time can reach 5,002 cycles against the use case's 5,000. The figure is derived from the rule and not measured at full size. ``top_uc2_pose_latency`` measures at most 3,733 cycles on its 256 x 256 display. A window of 498 cycles keeps the bound, and the reset value was not changed.
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
    * - CI needs about two hours on two cores (``.ci/run``)
      - ``.ci/run`` passed at revision e1fe61b in 2,560 s with ``NPROC=6`` and other jobs beside it on the 8 cores, against an aim of about 30 minutes, and used 14,200 s of processor time. Two cores therefore need at least about 7,100 s, at the two-hour limit of CI rather than well within it. The figure is derived and not measured on two cores. The test step used 7,455 s and coverage 6,038 s (``doc/build.rst``).
    * - The texel fetch's reread check fails under the coverage build (``fetch_default`` in ``make coverage``)
      - Under Verilator the layer at 0 degrees of the rolled-layer phase was read 1.07 times per line against the test's own limit of 1.05, where the simulator's run of the same test measures 1.04 and passes. The two simulators draw different random texel footprints. The coverage step reports the failing run and does not fail on it. The limit was not changed.
-   * - A one-cycle pose window that starts in the line before its boundary never opens (``top_limits_window``, a known failure)
-     - With POSE_WINDOW 1 and LEAD_CYCLES 0, ``pose_ready`` stayed low before all eight boundaries of the produced frame, where the specification raises it in cycle b - 1. The window is placed at an offset after an earlier line start, found from the measured line length. The test's display gives lines of 348 and 349 core cycles (its slots come at 351/425 of the core clock), so when the line before the boundary is one cycle shorter than the measured length, the offset of 348 is never reached. A window of two cycles from the same line start (``top_limits_levels``) and a window of one cycle inside the boundary's own line (POSE_WINDOW 1, LEAD_CYCLES 600) were opened as specified. The specification now states that a window which begins in an earlier line than its boundary must be longer than the number of line starts between them, so this case lies outside the specified use. The test stays a known failure, because the placement was not made exact.
    * - A quad 2^25 m wide or wider is missing from cells of the right eye (``top_limits_wide``, a known failure)
      - A quad 2^126 m wide and 0.8 m high, 3 m from the viewer and turned 15 degrees about its vertical axis, shows the background instead of the quad in part of the right eye, from pixel (245, 123) onwards at seed 1 in the simulator (88.9% of pixels within 1 LSB against a target of 99.9%), and from pixel (252, 124) at seed 3, the registered seed, in the coverage run under Verilator. No lane sampled the quad in those pixels, which points to the cell listing rather than the intersection. The same scene passed at widths of 2^8 and 2^20 m (``+wide_exponent``) and failed at 2^25, 2^30, 2^40, 2^50, 2^75 and 2^100 m. The specification now limits a quad's width and height to 2^20 m, so the test's scene lies outside the specified range. It stays in the suite as a known failure, because the limit was set after the failure was found and the binner's listing of wider quads was not made conservative.
    * - The invariants of the tag pipeline proof have no concurrent assertion
      - They close the induction and compare the design with the harness's own shadow of every line and queue entry, which no checker keeps, so the simulator does not check them. The properties they support are asserted in ``slv_fetch_tag_check`` (``doc/formal.rst``, section 6).
    * - Three stream order properties are checked by testbench code, not by concurrent assertions
      - a_slot_user, a_slot_last and a_slot_pixel need the display's position and the pixel that each slot should carry, which only the top-level and stream output testbenches hold (``doc/formal.rst``, section 6).
+   * - The first frame produced after ENABLE rises is misplaced or underflows when the display has passed line H since the core reset (``top_geo_display_start_last`` and nine more ``top_geo_display`` tests, known failures)
+     - With the display's first strobe at line 255 of a 290-line frame and ENABLE written at line 257, both streams of the first produced frame are 15 rows late at seed 7 (``make test-top_geo_display_start_last``). Slot (0, 0) carries a pixel without TUSER, pixel (0, 0) goes out with TUSER in slot (0, 15), the block counts 3,840 underflow slots per eye, and the stream output's assertion a_read_own_pixel finds row 3 in the buffer location that slot (0, 0) reads. The pixels are therefore shown in the wrong slots. The next frame begins with four rows of background, the first of them in slot (0, 0) without TUSER, and is correct after them (``top_geo_display_start_last_frames2``). The frame is placed late in the same way with ENABLE written at line 270, with V_TOTAL 300, with the display started at line 200 and ENABLE at line 257, on a 544 x 96 display with V_TOTAL 110 started at line 95 and enabled at line 97, where the offset is 3,552 slots, and on a 96 x 480 display at MAX_LAYERS 4, LANES_PER_EYE 3 and CACHE_KIB 16 started at line 477 and enabled at line 479, one line of 155 cycles before its line H, where the offset is 3,968 slots (``top_geo_display_tall_start_active``). With the display started in the blanking at line 260 of 276 and ENABLE written at line 200 two frames later, the first produced frame fills about 7,300 slots per eye with the background, from slot (0, 0) on, and its other pixels match the model (``top_geo_display_enable_after_idle_frames``, and the same with V_TOTAL 300 in ``top_geo_display_vtotal300_idle_frames``). Every run in which ENABLE was written at least 1,300 cycles before the display's first line H passed (``top_geo_display_start_active``, ``top_geo_display_enable_before_take_point``, ``top_geo_display_vtotal290`` and ``top_geo_display_wide``). The other top-level tests start the display at line 250 and enable the engine at line 252, before its first line H, so none of them meets the case, although a display that runs for frames before the engine is enabled always does.
+   * - Slots before the first take carry zero and no TLAST (``top_geo_display_enable_after_idle_frame``, ``top_geo_display_enable_after_idle_frames``)
+     - In the frames before the first take after a core reset, every slot carries 0x00000000, and no slot of column 255 carries TLAST, where the testbench expects the committed BACKGROUND and TLAST on the display's last column. Slots after the immediate take at line 200 of that frame still carried zero, the first of them pixel (6, 200) in ``top_geo_display_enable_after_idle_frames``. The block appears to use its cleared active copy, whose width and background are zero. The specification does not say which width and background the stream uses before the first take, and the testbench takes the committed copy. Both tests fail on the first produced frame as well (previous item).
+   * - A texture whose neighbouring texels differ by nearly the full range breaks the 3 LSB bound (``top_geo_texture_sharp``, a known failure)
+     - With texels drawn at random from the codes 0 to 3 and 244 to 255, 11 of 131,072 pixels were 4 to 6 LSB from the model at seed 1 (``make test-top_geo_texture_sharp KNOWN_TIMEOUT=900``), while every texel position was within 1/256 texel of it and every level matched. One more pixel was 80 LSB off for the reason of the next item. A filter weight that is 1/256 off moves the sample by (T1 - T0)/256, which is 4 LSB of the 10-bit output for texels at 0 and 1. The specification allows 1/64 texel, up to 16 LSB on such a texture, and also asks for every pixel within 3 LSB, so the two bounds cannot both hold for textures of this contrast. The same scene with smooth texel profiles through the same codes passes (``top_geo_texture``). The specification does not yet state the texel contrast for which the pixel bound holds.
+   * - The reference model keeps one alternative per layer and pixel (``top_geo_texture_sharp``)
+     - Where a hit lies within 1/128 texel of a layer's edge and its LOD within 1/8 of a level boundary, the model accepts the miss as the layer's alternative and drops the other level. In ``top_geo_texture_sharp`` pixel (160, 102) of the right eye has the one-texel layer with thirteen levels of different colours near its edge at an LOD of 3.0018, and the block's result is 80 LSB from both accepted values. The block's level there was not probed, because the lane check skips samples near an edge. A test whose layers change colour strongly from level to level can therefore fail where the block is right. The model was not changed.
+   * - Use case 1 underflows at CACHE_KIB 8 with four lanes (``top_geo_uc1_hits_cache8``, a known failure)
+     - Four random panels of use case 1 at seed 10 give 19 and 13 underflow cycles and 1,330 and 1,243 background slots in the left and right eyes against a target of 0, at 1.09 bytes per pixel and 4.6% bus occupancy. Every produced pixel is within 1 LSB of the model. The bus is nearly idle, so the slots are lost in the texel fetch, whose 16-line slices at this build serialize misses on memory latency (first item of this table). With three lanes at 8 KiB (21-line slices) the scenes of ``top_geo_texture_layers8`` and ``top_geo_binner_scene_layers4`` have no underflow.

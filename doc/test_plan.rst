@@ -145,7 +145,7 @@ The checks in the following table run in every top-level test. A check that fail
    * - Frames not produced
      - Every slot carries the background
    * - Pose window
-     - While the engine runs, ``pose_ready`` is high exactly for the cycles b - POSE_WINDOW to b - 1 before each boundary b
+     - While the engine runs, ``pose_ready`` is high in one run of cycles that ends at b - 1 before each boundary b. The run starts exactly at b - POSE_WINDOW where POSE_WINDOW is at most LEAD_CYCLES, and within two cycles of it otherwise
    * - AXI read address
      - ARLEN 3, ARSIZE 5, ARBURST 1, ARCACHE 0b0011, other attributes zero, line-aligned address, used IDs only, request held until accepted, at most 128 outstanding
    * - Core reset
@@ -311,6 +311,22 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Both resets held from time zero with every flop unknown, then 2,000 cycles with the environment's models idle and the display model giving line strobes from line 250, also run on the netlist (``make gates``)
      - ``pose_ready``, ARVALID, RREADY, each stream's TVALID, TUSER and TLAST, PREADY, PSLVERR and ``irq`` known in and after reset
      - Reset from unknown state
+   * - top_ctl_random, top_ctl_random_s2, top_ctl_random_s3
+     - Seeds 1 and 2 at 4 layers, 2 lanes, 8 KiB and 256 pixels, and seed 3 at the default build, five frames of random register traffic with ARREADY withheld in 20% and R idle in 10% of cycles. Layer entries are rewritten whole or in one byte of CTRL, the background is written under random strobes, COMMIT is written plain, with bit 0 clear or with byte lane 0 disabled, ENABLE is toggled, the pose source skips windows or pauses, pending writes run from a take point on, and two new display sizes are taken at an immediate take in the last lines of blanking
+     - Every pixel against the model, the pending copy read back against a register model after strobed writes at addresses with random low bits, PSLVERR on read-only and unmapped offsets and on layer entries past MAX_LAYERS with nothing changed, counters never falling, each IRQ_STATUS bit set when its counter moved after the bit was cleared, kept until cleared and set only after its counter moved, ``irq`` high while an enabled bit is set, STATUS in mid-frame, pending writes from the take point on completed within 4 pclk cycles, counters at the end. UNDERFLOW counts must match the slots that the streams filled, and fills are not themselves an error
+     - Registers, commit, ENABLE, late pose, display size
+   * - top_ctl_reset_core, top_ctl_reset_core_mid, top_ctl_reset_core_line41
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, core resets in random order at points chosen by ``+points``: during an R burst, in a pose handshake, in the access phase of a FRAMES read, in blanking after the take point, and while a take holds a COMMIT. ARREADY is withheld in 20% and R idle in 10% of cycles. Each reset is released where both display sinks ask for a slot, with an APB write and reads and a pose offer in that cycle. top_ctl_reset_core resets in blanking and in the take, so it releases with the strobe of line 0. top_ctl_reset_core_mid releases in the cycle of a line start from line 40 on, and top_ctl_reset_core_line41 at the first slot asked for from line 40 on, which at its seed is the first slot of line 41
+     - ``pose_ready``, ARVALID, RREADY and TVALID low from the second cycle of the reset, the pending copy kept and readable, counter reads at once with zero and a read waiting at the reset completing with zero, the held COMMIT completed, STATUS.CORE_READY clear, the slot asked for in the first cycle after the release served within eight cycles, the frames after each release against the model
+     - R11, R15, S4
+   * - top_ctl_reset_apb
+     - As top_ctl_reset_core with APB resets at the same points except the held COMMIT, each followed by programming the block again once the engine has stopped
+     - PREADY high and the cut read not completed, registers at their reset values in the first cycle after the release, the frame in production and a frame already taken produced in full, background after them, production resumed
+     - R14, R15
+   * - top_ctl_enable_late, top_ctl_display_size
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, one panel, the engine stopped and ENABLE raised at line 268 of 276, after slice 0's boundary, so the next frame is skipped. top_ctl_display_size commits 192 x 160 and new grids first, and the display follows from its next line 0
+     - The skipped frame shows the background, and the frame after it is produced with no underflow cycle and no slot filled
+     - Immediate take, display size
 
 The stream output's unit testbench has a restart mode, selected by the plusarg ``+restart=N``. Slots passed over by the display leave the stream behind, so the next line 0 restarts it, and the next frame's first N rows are produced too late for their slots. The testbench records when each pixel reaches the stream. A slot reached inside a run must carry its pixel if the pixel was there four cycles before the slot was reached, and the background if it came four cycles after or later. The restart tests are listed in the following table.
 
@@ -379,6 +395,60 @@ The tests in the following table are registered in ``dv/tests_long.list``, which
      - As top_full_width on rows 928 to 1,055 (FIRST_ROW 928)
      - As top_full_width
      - Full-size frame, use case 2 at full width
+
+The geometry tests of the following table take the block to the limits of its display, lens grid, textures and layer geometry. Each of them also checks every lane sample against its layer's image (``tb_geom_image_check``), and checks that every pixel and layer that the model keeps for certain and hits inside, away from an edge, received a lane sample (``tb_geo_hits_pkg``). Only the eyes that filled no slot with the background are checked this way, and a missing sample is accepted under a kept opaque quad of higher priority, because the model keeps layers whose cull is in doubt. This makes the binner's listing visible at the lanes, where the pixel check cannot see a layer whose texels are transparent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Configuration
+     - What it checks
+     - Covers
+   * - top_geo_display_wide
+     - A 544 x 96 display (18 grid points per row, a row pitch of 256 bytes) with 576 slots per line, V_TOTAL 120, LEAD_LINES 6 and LEAD_CYCLES 0, a wall around the viewer, two random panels and a head-locked RGB10A2 panel
+     - Every check of section 3 on a display wider than 256 and only three slices high
+     - Display sizes, grid layout
+   * - top_geo_display_cell
+     - A display of one cell (32 x 32) with 64 slots per line, V_TOTAL 120 and LEAD_LINES 40, the same scene
+     - One slice and one cell per frame, produced in full
+     - Display sizes
+   * - top_geo_display_tall
+     - A 96 x 480 display with 128 slots per line and V_TOTAL 540 at MAX_LAYERS 4, LANES_PER_EYE 3, CACHE_KIB 16 and MAX_WIDTH 256
+     - Fifteen slices of three cells, at a build of three lanes and a 16 KiB cache
+     - Display sizes, parameter ranges
+   * - top_geo_display_wide_lens, top_geo_display_narrow_lens
+     - Lens grids of 86 degrees half field with k1 = 3 (tangents up to 109.7), and of 3 degrees with k1 = -0.2 and the x tangents negated, which mirrors the view
+     - Cell bounds, levels and texel positions with grids near the binner's tangent clamp, at strong magnification, and with cells whose corner order is mirrored
+     - Distortion grid at its limits
+   * - top_geo_display_start_active, top_geo_display_vtotal290, top_geo_display_enable_before_take_point
+     - The display started at line 100 and the engine enabled two lines later, V_TOTAL 290 with the display started in the blanking, and V_TOTAL 290 with the display started at line 200 and the engine enabled at line 250
+     - The first frame produced after the display's first strobe, with ENABLE rising before the display's first line H
+     - Display timing
+   * - top_geo_display_start_last, top_geo_display_start_last_enable_late, top_geo_display_start_last_frames2, top_geo_display_vtotal300_start_last, top_geo_display_enable_after_take_point, top_geo_display_wide_start_last, top_geo_display_tall_start_active
+     - The display started at line 255 of 290 or 300 lines and the engine enabled at line 257 or 270, for one or two frames, the display started at line 200 and the engine enabled at line 257, the 544 x 96 display with V_TOTAL 110 started at line 95 and enabled at line 97, and the 96 x 480 display with V_TOTAL 530 started at line 477
+     - The first produced frame when ENABLE rises after, or shortly before, the display's first line H. Known failures, ``doc/known_issues.rst``.
+     - Display timing
+   * - top_geo_display_enable_after_idle_frame, top_geo_display_enable_after_idle_frames, top_geo_display_vtotal300_idle_frames
+     - The display started in the blanking and run for one or two whole frames before ENABLE is written, at V_TOTAL 290, 276 and 300
+     - The slots of the idle frames, and the first produced frame. Known failures, ``doc/known_issues.rst``.
+     - Display timing, start-up
+   * - top_geo_texture, top_geo_texture_layers8
+     - Eight quads at 16 and at 8 layers (the latter at LANES_PER_EYE 3 and CACHE_KIB 8): a backdrop with a 4096 x 4 texture and 13 levels, a 4 x 4096 sRGB texture with straight alpha, a texture one texel wide with LEVELS written as 0, a 1 x 1 texture with 13 levels at LOD_BIAS +7.9375, a premultiplied RGBA8 panel whose colour exceeds its alpha, a panel with texture alpha ignored at LOD_BIAS -8, a one-level sRGB panel, and a panel of the reserved format. Texel codes run over smooth profiles through 0, 1, 2, 3 and 252 to 255 (0 to 3 and 1020 to 1023 for RGB10A2, with its four alpha codes), at most 28 codes apart between neighbours.
+     - Every check of section 3, every layer sampled, the blend's clamp at 1023 over a background of 1023 blue
+     - Formats and alpha modes at their limits, level clamps, texture sizes
+   * - top_geo_texture_sharp
+     - As top_geo_texture with texels drawn at random from the codes near 0 and 1, so neighbours differ by up to the full range
+     - As above. Known failure, ``doc/known_issues.rst``.
+     - Pixel tolerance against texel tolerance
+   * - top_geo_binner_scene, top_geo_binner_scene_s2, top_geo_binner_scene_layers8, top_geo_binner_scene_layers4, top_geo_binner_scene_lanes2
+     - Per seed, every layer drawn from these kinds: quads 0.4 to 6% of their distance across anywhere in the view and beyond its sides, quads within 2.5 degrees of edge-on, head-locked quads whose plane passes 3 to 6 mm beside an eye, quads behind the viewer, steep quads that cross the near plane, quads of the largest size (2^20 m) seen as a floor or a wall, thin poles seen from outside, and head-locked cylinders whose surface passes 1 to 3 cm inside or outside the head centre. At 16 and 8 layers, six translucent panels in a stack near the centre of the view, every other one head-locked, so that many cells list five or more. Builds: the default, seed 2, MAX_LAYERS 8 with CACHE_KIB 64, MAX_LAYERS 4 with LANES_PER_EYE 3, CACHE_KIB 8 and MAX_WIDTH 256, and LANES_PER_EYE 2 with CACHE_KIB 16
+     - Every check of section 3, the drop counters against the model's drop range, every kept hit sampled. Below four lanes, cells with more layers than lanes run at half rate and the streams may underflow, so only the slots not filled are compared, as in top_mixed_random.
+     - Binner invariant, quad and cylinder corner cases, fifth layer at 8 and 16 layers, parameter ranges
+   * - top_geo_uc1_hits, top_geo_uc1_hits_layers4, top_geo_uc1_hits_cache8
+     - The scene of top_uc1_world_panels at seeds 8, 9 and 10, at the default build, at MAX_LAYERS 4, CACHE_KIB 16 and MAX_WIDTH 256 with four lanes, and at CACHE_KIB 8 with four lanes (a known failure, ``doc/known_issues.rst``)
+     - Every check of section 3, with the texel position of every lane sample, every kept hit sampled
+     - Use case 1, binner invariant, parameter ranges
 
 5. Cover Points
 ===============
@@ -516,12 +586,12 @@ The tests in the following table were written for the missed points. Each checks
      - Blend saturation
    * - top_limits_levels
      - LEVELS 15 with LOD bias 6.5 on a 128 x 128 texture that holds fifteen levels, a 64 x 64 RGB10A2 chain at the largest bias, POSE_WINDOW 2 with LEAD_CYCLES 0, the first line strobe 70,000 cycles after the reset, one frame
-     - Pixels and lane levels against the model, the pose window in the last two cycles before every boundary, all counters
-     - Level count above LEVEL_LIMIT, line counter at its limit, pose window search below one cycle
+     - Pixels and lane levels against the model, a pose window that ends in the cycle before every boundary and lasts two or three cycles, all counters
+     - Level count above LEVEL_LIMIT, line counter at its limit, pose window counted from the line before its boundary
    * - top_limits_window
      - As top_limits_levels with POSE_WINDOW 1 and the display started at once
-     - A one-cycle pose window before every boundary (a known failure)
-     - Pose window search below one cycle
+     - A pose window that ends in the cycle before every boundary and lasts one or two cycles, with lines of 348 and 349 cycles
+     - One-cycle window counted from the line before its boundary
    * - top_limits_wide
      - A quad 2^126 m wide and 0.8 m high across the view beside the two layers of top_limits_levels, POSE_WINDOW 500, LEAD_CYCLES 600
      - Pixels against the model (a known failure)
@@ -561,9 +631,9 @@ Gaps in coverage are closed with tests. The binner tests of the table above were
      - The default arm of the pose word write, and the branch past the right eye's pose words in the read and the write
      - Defensive. The word index of a pose is always 0 to 6, and the decoder passes only the mapped global words to these functions. Unmapped offsets are checked by ``regs_cdc``.
    * - slv_frame_ctrl.sv
-     - 165
-     - The pose window search that ends still below one cycle
-     - The search stops after 31 lines, so it ends below one cycle only for POSE_WINDOW above LEAD_CYCLES plus 31 line lengths. The rule of section 8.3 of the specification, POSE_WINDOW plus the lead within 5,000 cycles, excludes that for any line of at least 157 cycles.
+     - 176 (165 at e1fe61b)
+     - The pose window search that ends still before a line start
+     - The search stops after 31 lines, so it ends before a line start only for POSE_WINDOW above LEAD_CYCLES + 31 N_S. Section 8.3 of the specification keeps POSE_WINDOW at most 31 N_S, which excludes that.
    * - slv_lane_level.sv
      - 598
      - The guard of the level offset read against a level index at or past LEVEL_LIMIT
@@ -573,7 +643,7 @@ Gaps in coverage are closed with tests. The binner tests of the table above were
      - A bilinear weight of zero
      - Unreachable. The weights of section 6.2 of the specification lie between 1/64 and 63/64, so no product of two of them is zero.
    * - slv_frame_ctrl.sv
-     - 483
+     - 534 (483 at e1fe61b)
      - The take waiting for the frame start
      - Reachable only at the top level, with a take point that comes while the slice setup runs. ``top_limits_small`` was aimed at it and does not reach it (``make coverage COVER_TESTS=top_limits_small``). Its frame of one slice is produced only after that slice's setup, and the take point waits for the frame, so it never falls inside a setup. No test yet.
    * - slv_binner.sv
