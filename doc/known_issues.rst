@@ -30,7 +30,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
      - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses a few slots at the end of the first row of some slices that meet the panel, between rows 800 and 1,120 (the first near pixel (1723, 800)). At revision e1fe61b that gave 5 underflow cycles and 463 background slots (468 counted by the block, with the slots of the runs) against a target of 0, where revision 147ab0e gave 8 and 499. The left eye has none, and every one of the 7,372,332 produced pixels is within 1 LSB of the model. The run used 2,556 s of processor time and about 1.5 GB. The design's RTL is unchanged since then, and ``make test-top_full_frame`` at revision f0a9c34 gave the same figures in 2,618 s of processor time, with further misses near (1731, 928) and (1842, 1120). The cause is given in the next item. ``make test-top_full_width_row800`` runs the slices of rows 800 to 927 in about 300 s of processor time. It passes, because its first slice follows a vertical blank and its slices see other head poses than those of the full-size frame, but its right eye ends the row pair of rows 800 and 801 only 116 cycles before the slot of pixel (1919, 800), and that of rows 896 and 897 only 30 cycles before its own.
    * - The eye written last keeps little margin at full width (``make test-top_full_width``, ``make test-top_full_width_row800``, ``make test-top_full_width_row928``)
-     - The tests pass, but the right eye ends the first row pair of a slice only just before the slot of its first row's last pixel. The margins in cycles are given in the following table.
+     - The tests pass, but the right eye ends the first row pair of a slice only just before the slot of its first row's last pixel. The margins in cycles at revision f0a9c34 are given in the following table.
 
        .. list-table::
           :header-rows: 1
