@@ -136,7 +136,7 @@ The block has no write channels. AXI write signals are absent and the interconne
 
 Each reset may be asserted asynchronously and must be released synchronously to its own clock.
 
-A core reset (``rst_n`` low) clears all core state: caches, FIFOs, transform tables, counters and the active configuration. While ``rst_n`` is low, ``pose_ready``, ``axi_arvalid``, ``axi_rready``, ``left_tvalid`` and ``right_tvalid`` are low and the core accepts no transfer. The memory slave and interconnect must be reset with the core, as AXI requires. The register file keeps its contents. After the reset ends, the core fetches the committed configuration at once (section 7.3) and resumes with the first frame that it can produce whole (section 8.2).
+A core reset (``rst_n`` low) clears all core state (caches, FIFOs, transform tables and counters) and returns the active configuration to the reset values of the registers. While ``rst_n`` is low, ``pose_ready``, ``axi_arvalid``, ``axi_rready``, ``left_tvalid`` and ``right_tvalid`` are low and the core accepts no transfer. The memory slave and interconnect must be reset with the core, as AXI requires. The register file keeps its contents. After the reset ends, the core fetches the committed configuration at once (section 7.3) and resumes with the first frame that it can produce whole (section 8.2).
 
 An APB reset (``presetn`` low) returns every register, the pending copy and the committed copy to their reset values, which clear ENABLE. ``apb_pready`` is high and no transfer completes while ``presetn`` is low. The core is not reset. It finishes the frame in production and then stops, because ENABLE has fallen. A configuration copy that was in progress when ``presetn`` fell is discarded (section 7.3).
 
@@ -407,7 +407,7 @@ The ray of pixel (c, r) in the cell of points (i, j) to (i + 1, j + 1), i = floo
 7.1 Copies
 ----------
 
-Shadowed registers have three copies. Software writes the pending copy. A write of 1 to COMMIT copies the whole pending copy into the committed copy in one pclk cycle. The core copies the committed copy into its active copy at each take point. ENABLE is not shadowed and crosses to the core as a synchronized level.
+Shadowed registers have three copies. Software writes the pending copy. A write of 1 to COMMIT copies the whole pending copy into the committed copy in one pclk cycle. The core copies the committed copy into its active copy at each take point. A core reset returns the active copy to the reset values of section 5. ENABLE is not shadowed and crosses to the core as a synchronized level.
 
 7.2 Commit During a Take
 ------------------------
@@ -683,6 +683,8 @@ After a stall that begins while the eye is in time, the flight in use is therefo
 A line 0 that comes while the stream is still behind in the previous frame restarts it at slot (0, 0). A beat already offered stays on the port, as AXI4-Stream requires, and goes to slot (0, 0). Otherwise slot (0, 0) receives the background at once. While a frame is in production, slot (0, 0) counts as an underflow, and the background given to it begins a run in the same way as an underflow cycle, so each following slot whose pixel is not yet there receives the background at once.
 
 While the engine produces no frame (ENABLE low, or a frame skipped after an immediate take), every slot receives the background colour and nothing is counted.
+
+Until the first take after a core reset, the stream is therefore framed by the reset values, as a display of 256 x 256 pixels with TLAST on column 255, and every slot carries background 0. A display of another size may raise TREADY in lines that the stream takes for blanking, and each such slot receives the background one cycle after its TREADY. It may also end an active line while the stream still offers a beat for a slot beyond it. That beat stays on the port and goes to the next slot the display asks for, which is slot (0, 0) if the first take comes before the display's next active line, and the stream then restarts at line 0 as described above.
 
 15. Requests That Meet
 ======================

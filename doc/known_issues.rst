@@ -67,8 +67,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - They close the induction and compare the design with the harness's own shadow of every line and queue entry, which no checker keeps, so the simulator does not check them. The properties they support are asserted in ``slv_fetch_tag_check`` (``doc/formal.rst``, section 6).
    * - Three stream order properties are checked by testbench code, not by concurrent assertions
      - a_slot_user, a_slot_last and a_slot_pixel need the display's position and the pixel that each slot should carry, which only the top-level and stream output testbenches hold (``doc/formal.rst``, section 6).
-   * - The first frame produced after ENABLE rises is misplaced or underflows when the display has passed line H since the core reset (``top_geo_display_start_last`` and nine more ``top_geo_display`` tests, known failures)
-     - With the display's first strobe at line 255 of a 290-line frame and ENABLE written at line 257, both streams of the first produced frame are 15 rows late at seed 7 (``make test-top_geo_display_start_last``). Slot (0, 0) carries a pixel without TUSER, pixel (0, 0) goes out with TUSER in slot (0, 15), the block counts 3,840 underflow slots per eye, and the stream output's assertion a_read_own_pixel finds row 3 in the buffer location that slot (0, 0) reads. The pixels are therefore shown in the wrong slots. The next frame begins with four rows of background, the first of them in slot (0, 0) without TUSER, and is correct after them (``top_geo_display_start_last_frames2``). The frame is placed late in the same way with ENABLE written at line 270, with V_TOTAL 300, with the display started at line 200 and ENABLE at line 257, on a 544 x 96 display with V_TOTAL 110 started at line 95 and enabled at line 97, where the offset is 3,552 slots, and on a 96 x 480 display at MAX_LAYERS 4, LANES_PER_EYE 3 and CACHE_KIB 16 started at line 477 and enabled at line 479, one line of 155 cycles before its line H, where the offset is 3,968 slots (``top_geo_display_tall_start_active``). With the display started in the blanking at line 260 of 276 and ENABLE written at line 200 two frames later, the first produced frame fills about 7,300 slots per eye with the background, from slot (0, 0) on, and its other pixels match the model (``top_geo_display_enable_after_idle_frames``, and the same with V_TOTAL 300 in ``top_geo_display_vtotal300_idle_frames``). Every run in which ENABLE was written at least 1,300 cycles before the display's first line H passed (``top_geo_display_start_active``, ``top_geo_display_enable_before_take_point``, ``top_geo_display_vtotal290`` and ``top_geo_display_wide``). The other top-level tests start the display at line 250 and enable the engine at line 252, before its first line H, so none of them meets the case, although a display that runs for frames before the engine is enabled always does.
+   * - A display of another size than the reset size, started in its active area before the first take, leaves a beat in slot (0, 0) of the first produced frame (``top_geo_display_wide_start_last``, a known failure)
+     - Until the first take after a core reset the streams are framed by the registers' reset values, a display of 256 x 256 pixels (interface specification, section 14). On a 544 x 96 display with V_TOTAL 110, started at line 95 and enabled at line 97, the stream takes line 96 for an active line and offers a beat for its first slot, which the display never takes. That beat, background 0 without TUSER, fills slot (0, 0) of the first produced frame in both eyes at seed 1, and every other pixel matches the model (``make test-top_geo_display_wide_start_last``). AXI4-Stream does not allow the beat to be withdrawn, so the specification allows this case.
    * - Slots before the first take carry zero and no TLAST (``top_geo_display_enable_after_idle_frame``, ``top_geo_display_enable_after_idle_frames``)
      - In the frames before the first take after a core reset, every slot carries 0x00000000, and no slot of column 255 carries TLAST, where the testbench expects the committed BACKGROUND and TLAST on the display's last column. Slots after the immediate take at line 200 of that frame still carried zero, the first of them pixel (6, 200) in ``top_geo_display_enable_after_idle_frames``. The block appears to use its cleared active copy, whose width and background are zero. The specification does not say which width and background the stream uses before the first take, and the testbench takes the committed copy. Both tests fail on the first produced frame as well (previous item).
    * - A texture whose neighbouring texels differ by nearly the full range breaks the 3 LSB bound (``top_geo_texture_sharp``, a known failure)

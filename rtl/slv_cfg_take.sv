@@ -192,12 +192,14 @@ module slv_cfg_take
   // ---------------------------------------------------------------------------
   // Active copy
   // ---------------------------------------------------------------------------
+  // The streams are framed by the active copy before the first take too, so
+  // its global part leaves reset with the registers' reset values
   slv_global_cfg_t                  active_global_q;
   slv_layer_cfg_t  [MAX_LAYERS-1:0] active_layer_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_global_q <= '0;
+      active_global_q <= GLOBAL_CFG_RESET;
       active_layer_q  <= '0;
     end else if (commit_active) begin
       active_global_q <= shadow_global_q;

@@ -242,6 +242,28 @@ package slv_pkg;
     slv_pose_t [EYES-1:0]             eye_pose;
   } slv_global_cfg_t;
 
+  // Reset values of the shadowed global registers
+  localparam slv_global_cfg_t GLOBAL_CFG_RESET = '{
+      width: COORD_W'(256),
+      height: COORD_W'(256),
+      v_total: COORD_W'(300),
+      lead_lines: 8'd2,
+      lead_cycles: 16'd0,
+      pose_window: 16'd500,
+      background: '0,
+      grid_base: '0,
+      eye_pose: '{
+          '{
+              orientation: '{x: FP32_ZERO, y: FP32_ZERO, z: FP32_ZERO, w: FP32_ONE},
+              position: '0
+          },
+          '{
+              orientation: '{x: FP32_ZERO, y: FP32_ZERO, z: FP32_ZERO, w: FP32_ONE},
+              position: '0
+          }
+      }
+  };
+
   typedef struct packed {
     slv_global_cfg_t general;
     slv_layer_cfg_t [LAYER_LIMIT-1:0] layer;

@@ -65,27 +65,6 @@ module slv_regs
   localparam logic [WORD_W-1:0] WORD_COUNTER = REG_COUNTER_BASE[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] POSE_WORDS = WORD_W'(7);
 
-  localparam slv_global_cfg_t GLOBAL_RESET = '{
-      width: COORD_W'(256),
-      height: COORD_W'(256),
-      v_total: COORD_W'(300),
-      lead_lines: 8'd2,
-      lead_cycles: 16'd0,
-      pose_window: 16'd500,
-      background: '0,
-      grid_base: '0,
-      eye_pose: '{
-          '{
-              orientation: '{x: FP32_ZERO, y: FP32_ZERO, z: FP32_ZERO, w: FP32_ONE},
-              position: '0
-          },
-          '{
-              orientation: '{x: FP32_ZERO, y: FP32_ZERO, z: FP32_ZERO, w: FP32_ONE},
-              position: '0
-          }
-      }
-  };
-
   typedef enum logic [3:0] {
     ACCESS_NONE,
     ACCESS_ID,
@@ -498,7 +477,7 @@ module slv_regs
   // ---------------------------------------------------------------------------
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
-      pending_global_q <= GLOBAL_RESET;
+      pending_global_q <= GLOBAL_CFG_RESET;
     end else if (write_fire && (kind_q == ACCESS_GLOBAL)) begin
       pending_global_q <= global_write(pending_global_q, word_q, merged_data);
     end
@@ -516,7 +495,7 @@ module slv_regs
 
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
-      committed_global_q <= GLOBAL_RESET;
+      committed_global_q <= GLOBAL_CFG_RESET;
       committed_layer_q  <= '0;
     end else if (commit_fire) begin
       committed_global_q <= pending_global_q;

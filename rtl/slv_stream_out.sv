@@ -74,6 +74,7 @@ module slv_stream_out
   logic          [   COORD_W-1:0] issue_row_ahead;
   logic                           underflow_run;
 
+  logic                           idle_active;
   logic                           line_zero;
   logic                           line_resync;
   logic                           line_blank;
@@ -103,11 +104,14 @@ module slv_stream_out
   logic                           fetch_valid;
 
   // Active lines other than 0 place a stream that has lost its position, and
-  // blanking lines tell it that line 0 comes next.
+  // blanking lines tell it that line 0 comes next. A stream with no frame in
+  // production is placed at every line, so that a display size changed by an
+  // immediate take applies from the next line start.
+  assign idle_active = (state == STREAM_ACTIVE) && !live;
   assign line_zero = disp_line_start && (disp_line_index == '0);
-  assign line_resync = disp_line_start && (state != STREAM_ACTIVE) && (disp_line_index != '0)
-      && (disp_line_index < cdc_eye_global.height);
-  assign line_blank = disp_line_start && (state == STREAM_WAIT)
+  assign line_resync = disp_line_start && ((state != STREAM_ACTIVE) || idle_active)
+      && (disp_line_index != '0) && (disp_line_index < cdc_eye_global.height);
+  assign line_blank = disp_line_start && ((state == STREAM_WAIT) || idle_active)
       && (disp_line_index >= cdc_eye_global.height);
   assign line_event = line_zero || line_resync || line_blank;
 
@@ -157,6 +161,9 @@ module slv_stream_out
       end
     end else if (frame_done) begin
       state    <= STREAM_ARMED;
+      last_col <= cdc_eye_global.width - COORD_W'(1);
+      last_row <= cdc_eye_global.height - COORD_W'(1);
+    end else if (state != STREAM_ACTIVE) begin
       last_col <= cdc_eye_global.width - COORD_W'(1);
       last_row <= cdc_eye_global.height - COORD_W'(1);
     end
@@ -388,7 +395,10 @@ module slv_stream_out
 
   // Within a run each missing slot takes the background as it is reached,
   // one per clock, so a lost row cannot overrun the line. An armed stream
-  // only prepares pixels that are already there. A restart with nothing on
+  // only prepares pixels that are already there, and only while TREADY is
+  // low. A TREADY before line 0 belongs to a slot that the stream did not
+  // place, such as one of a display larger than the active copy before the
+  // first take, and takes a filler. A restart with nothing on
   // the port gives slot (0, 0) the background at once. One that keeps a beat
   // leaves a missing pixel (1, 0) to the next cycle, because slot (0, 0)
   // already takes this cycle's underflow count.
@@ -413,8 +423,8 @@ module slv_stream_out
         issue_pixel = restart_present && (state != STREAM_ACTIVE);
       end
     end else if (!line_event) begin
-      issue_filler = (state == STREAM_WAIT) && axis_tready && !axis_tvalid;
-      issue_pixel  = (state == STREAM_ARMED) && buffer_out_present && queue_credit;
+      issue_filler = (state != STREAM_ACTIVE) && axis_tready && !axis_tvalid;
+      issue_pixel  = (state == STREAM_ARMED) && buffer_out_present && queue_credit && !axis_tready;
     end
   end
 

@@ -248,8 +248,11 @@ package slv_tb_sb_pkg;
         background_slots[e]  = 0;
         background_either[e] = 0;
       end
+      // The active copy leaves reset with the registers' reset values, so the
+      // streams show background 0 until the first take
       timing = new();
       timing.decode(committed, max_layers);
+      timing.background = '0;
     endfunction
 
     function void set_enable(input bit value);

@@ -283,6 +283,13 @@ module tb_regs;
   endfunction
 
   // Build the configuration that the committed words describe
+  // Active copy after a core reset: the registers' reset values, no layers
+  function automatic slv_cfg_t reset_active();
+    slv_cfg_t cfg = '0;
+    cfg.general = GLOBAL_CFG_RESET;
+    return cfg;
+  endfunction
+
   function automatic slv_cfg_t cfg_of(logic [31:0] words[MAP_WORDS]);
     /* verilator no_inline_task */
     slv_cfg_t cfg = '0;
@@ -1209,7 +1216,8 @@ module tb_regs;
         end
       join
       wait fork;
-      check(cdc_core_active === '0, "active copy not cleared by a core reset during a take");
+      check(cdc_core_active === reset_active(),
+            "active copy not returned to the reset values by a core reset during a take");
       settle();
       check(regs_cdc_committed === cfg_of(committed_model),
             "committed copy after a core reset during a take");
@@ -1288,7 +1296,8 @@ module tb_regs;
       end
     join
     events_on = 1'b0;
-    check(cdc_core_active === '0, "active copy not cleared by the core reset");
+    check(cdc_core_active === reset_active(),
+          "active copy not returned to the reset values by the core reset");
     // Every register kept its value
     for (int unsigned addr = 'h20; addr < 'h100; addr += 4) begin
       if (spec_of(addr).kind == KIND_SHADOW) check_word(APB_ADDR_W'(addr), "after core reset");

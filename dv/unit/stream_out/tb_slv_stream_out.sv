@@ -156,6 +156,12 @@ module tb_slv_stream_out;
   int unsigned slots_lost = 0;
   int unsigned relocks = 0;
 
+  // Display taller than the configured height: lines from HEIGHT on raise
+  // TREADY as well, which the stream must answer with bare fillers
+  int          extra_lines = 0;
+  bit          extra_line_now = 1'b0;
+  int unsigned extra_beats = 0;
+
   // Arrival cycle of every pixel at the stream, by frame and position. A slot
   // reached inside a run must show its pixel if it was there by then.
   localparam int PRESENT_MARGIN = 4;
@@ -286,6 +292,18 @@ module tb_slv_stream_out;
           end
         end
       end
+      if (extra_line_now) begin
+        extra_beats++;
+        if ((axis_tuser !== 1'b0) || (axis_tlast !== 1'b0) || (data != BACKGROUND)) begin
+          fail($sformatf(
+               "beat %h TUSER %b TLAST %b in line %0d beyond the height",
+               data,
+               axis_tuser,
+               axis_tlast,
+               display_line
+               ));
+        end
+      end
       last_transfer = longint'(cycle);
     end
   end
@@ -349,7 +367,11 @@ module tb_slv_stream_out;
     if (verbose) begin
       $display("tb_slv_stream_out: line %0d at cycle %0d", line, start);
     end
-    if (line < HEIGHT) begin
+    extra_line_now = (line >= HEIGHT) && (line < HEIGHT + extra_lines);
+    if (extra_line_now) begin
+      display_checked = 1'b0;
+    end
+    if (line < HEIGHT + extra_lines) begin
       for (int col = 0; col < WIDTH; col++) begin
         due = start + SLOT_DELAY + (col * 121) / 100;
         while (int'(cycle) < due) begin
@@ -862,6 +884,23 @@ module tb_slv_stream_out;
     check_counts("frame after that one", 0, 0);
     $display("tb_slv_stream_out: %0d slots passed over by the display, %0d relocks", slots_lost,
              relocks);
+
+    // Two lines beyond the height with no take, as from a display larger
+    // than the active copy before the first take, then a stopped frame and
+    // the frame from its take
+    extra_lines = 2;
+    run_frame(1'b0);
+    extra_lines = 0;
+    extra_line_now = 1'b0;
+    if (extra_beats != 2 * WIDTH) begin
+      fail($sformatf(
+           "%0d beats in the lines beyond the height, expected %0d", extra_beats, 2 * WIDTH));
+    end
+    frame_eye_running = 1'b0;
+    run_frame(1'b1);
+    frame_eye_running = 1'b1;
+    run_frame(1'b1);
+    check_counts("frame after lines beyond the height", 0, 0);
     finish_test();
   end
 
