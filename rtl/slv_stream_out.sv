@@ -75,6 +75,7 @@ module slv_stream_out
   logic                           underflow_run;
 
   logic                           idle_active;
+  logic                           finished_live;
   logic                           line_zero;
   logic                           line_resync;
   logic                           line_blank;
@@ -300,10 +301,16 @@ module slv_stream_out
   // A pixel whose slot has been decided is dropped, and so is one released
   // before a line 0 that moved the stream back. Until line 0 only rows 0 to
   // 2 enter, so a restart at slot (0, 0) finds no row overwritten.
+  //
+  // Only a finished frame that was produced can leave late pixels. A frame
+  // that was not produced may have taken the parity of an immediate take
+  // whose frame comes next, as when the take follows slice 0's boundary.
+  assign finished_live = (state == STREAM_ARMED) && live;
+
   always_comb begin
     if (state != STREAM_ACTIVE) begin
       write_accept = blend_out_valid && (blend_out_tag.frame == current_frame)
-          && !((state == STREAM_ARMED) && (blend_out_tag.frame == frame))
+          && !(finished_live && (blend_out_tag.frame == frame))
           && (blend_out_tag.row < COORD_W'(PIXEL_BUFFER_ROWS));
     end else begin
       write_accept = blend_out_valid && (blend_out_tag.frame == current_frame)
@@ -323,7 +330,7 @@ module slv_stream_out
   always_comb begin
     logic head_late;
     head_late = (fetch_out_head_tag.frame != current_frame)
-        || ((state == STREAM_ARMED) && (fetch_out_head_tag.frame == frame));
+        || (finished_live && (fetch_out_head_tag.frame == frame));
     if (state != STREAM_ACTIVE) begin
       out_fetch_ready = fetch_out_head_valid
           && (head_late || (fetch_out_head_tag.row < COORD_W'(PIXEL_BUFFER_ROWS)));

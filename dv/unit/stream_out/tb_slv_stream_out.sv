@@ -20,7 +20,7 @@ module tb_slv_stream_out;
   localparam int unsigned SINGLE_MOST = (H_BLANK >= 2 * WIDTH) ? 1 : 3 * WIDTH;
   localparam int unsigned TAKE_DELAY = 40;
   localparam int unsigned PIPE_LATENCY = 24;
-  localparam int unsigned WATCHDOG = 40 * V_TOTAL * LINE_CYCLES;
+  localparam int unsigned WATCHDOG = 48 * V_TOTAL * LINE_CYCLES;
   localparam logic [PIXEL_W-1:0] BACKGROUND = '1;
 
   // ---------------------------------------------------------------------------
@@ -884,6 +884,19 @@ module tb_slv_stream_out;
     check_counts("frame after that one", 0, 0);
     $display("tb_slv_stream_out: %0d slots passed over by the display, %0d relocks", slots_lost,
              relocks);
+
+    // A take whose frame comes after one that is not produced, as when
+    // ENABLE rises after slice 0's boundary. The stopped frame shows the new
+    // parity, and the pixels of the next frame must not count as its own.
+    late_start = (HEIGHT + 2) * LINE_CYCLES;
+    run_frame(1'b1);
+    check_counts("frame before the early take", 0, 0);
+    frame_eye_running = 1'b0;
+    run_frame(1'b0);
+    check_counts("stopped frame with the parity of the next", 0, 0);
+    frame_eye_running = 1'b1;
+    run_frame(1'b1);
+    check_counts("frame from the early take", 0, 0);
 
     // Two lines beyond the height with no take, as from a display larger
     // than the active copy before the first take, then a stopped frame and
