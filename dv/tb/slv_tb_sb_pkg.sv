@@ -49,6 +49,11 @@ package slv_tb_sb_pkg;
     int                    boundary_slice;
     longint                take_cycle;
 
+    // The active copy changes when an immediate take completes, some hundred
+    // cycles after ENABLE, so the old background stays valid for a line
+    logic           [29:0] old_background;
+    int                    old_background_lines;
+
     // Pose port
     tb_pose_t              latched;
     tb_pose_t              offered;
@@ -253,6 +258,7 @@ package slv_tb_sb_pkg;
       timing = new();
       timing.decode(committed, max_layers);
       timing.background = '0;
+      old_background_lines = 0;
     endfunction
 
     function void set_enable(input bit value);
@@ -267,7 +273,9 @@ package slv_tb_sb_pkg;
       longint    distance;
       cfg = new();
       cfg.decode(committed, max_layers);
-      timing  = cfg;
+      old_background = timing.background;
+      old_background_lines = 2;
+      timing = cfg;
       running = 1;
       expect_frames++;
       take_cycle = cycle;
@@ -330,6 +338,7 @@ package slv_tb_sb_pkg;
       last_line_start = cycle;
       display_frame = frame;
       display_line = line;
+      if (old_background_lines > 0) old_background_lines--;
       if (line == 0) begin
         if (mode_of(frame) == MODE_PRODUCED && frame_cfg.exists(frame)) timing = frame_cfg[frame];
         retire(frame - 1);
@@ -516,7 +525,8 @@ package slv_tb_sb_pkg;
       if (data[31:30] !== 2'b00)
         error($sformatf("eye %0d pixel (%0d, %0d): TDATA[31:30] set", eye, col, row));
       if (mode == MODE_IDLE) begin
-        if (data[29:0] !== timing.background)
+        if (data[29:0] !== timing.background
+            && !(old_background_lines > 0 && data[29:0] === old_background))
           error($sformatf(
                 "eye %0d frame %0d pixel (%0d, %0d): 0x%08h in a frame not produced, expected background 0x%08h",
                 eye,
