@@ -15,8 +15,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Reason
    * - A core reset released with the strobe of line 0 leaves the next frame without TLAST (``top_ctl_reset_core``, a known failure)
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, seed 1, a core reset in a take that holds a COMMIT (line 256) and one in blanking (line 273) are each released so that the core's first cycle holds the strobe of line 0 and the first slot of row 0. That frame cannot be produced and must show the background with TLAST on each row's last pixel. Instead the first slots of row 0 carry 0x00000000 in place of the background, TLAST is missing on pixel (255, r), and TUSER is missing on pixel (0, 0) of the next frame, whose pixels all match the model (1,238 errors in ``make test-top_ctl_reset_core KNOWN_TIMEOUT=1800``). The run with the blanking point alone (``+points=blanking``) counted 68 such slots in each eye and TLAST missing in every row of the frame but rows 15, 31 and each sixteenth row after them. The next frame also underflows as in the item on an immediate take after slice 0's boundary. The same was seen at the default build. The framing errors reach the display pipe, so this is a fault of the block.
-   * - An immediate take after slice 0's boundary makes the frame after the skipped one underflow (``top_ctl_enable_late`` and ``top_ctl_display_size``, known failures)
-     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, with one panel and the bus 0.4% busy, ENABLE is raised at line 268 of 276 while the engine is stopped. The next frame is skipped as specified, and the frame after it fills slot (0, 0) of both eyes with the background. The left eye then stays behind for 1,755 slots, 27 underflow cycles, with 1,728 slots of the panel lost, and the right eye fills 2 slots (``top_ctl_enable_late``, seed 2). With a new display size of 192 x 160 and new grids in the same commit, the streams have 1 and 3 underflow cycles and the UNDERFLOW counters reach 2,690 and 3,614 (``top_ctl_display_size``, seed 1). ENABLE raised at line 60 while stopped (``top_enable_toggle``) gives no underflow.
    * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. Full rate is measured at 32 and 64 KiB and with three lanes.
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
