@@ -13,8 +13,6 @@ Every failing test, missed target, open check and missing feature is listed in t
 
    * - Item
      - Reason
-   * - A core reset released with the strobe of line 0 leaves the next frame without TLAST (``top_ctl_reset_core``, a known failure)
-     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, seed 1, a core reset in a take that holds a COMMIT (line 256) and one in blanking (line 273) are each released so that the core's first cycle holds the strobe of line 0 and the first slot of row 0. That frame cannot be produced and must show the background with TLAST on each row's last pixel. Instead the first slots of row 0 carry 0x00000000 in place of the background, TLAST is missing on pixel (255, r), and TUSER is missing on pixel (0, 0) of the next frame, whose pixels all match the model (1,238 errors in ``make test-top_ctl_reset_core KNOWN_TIMEOUT=1800``). The run with the blanking point alone (``+points=blanking``) counted 68 such slots in each eye and TLAST missing in every row of the frame but rows 15, 31 and each sixteenth row after them. The next frame also underflows as in the item on an immediate take after slice 0's boundary. The same was seen at the default build. The framing errors reach the display pipe, so this is a fault of the block.
    * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. Full rate is measured at 32 and 64 KiB and with three lanes.
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
