@@ -282,6 +282,12 @@ module slv_stream_out_check
   ))))
   else $error("%m: beats from before line 0 kept past the restart");
 
+  // A slot the stream did not place gets a bare background beat at once
+  a_filler_bare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_filler |=> axis_tvalid && !axis_tuser && !axis_tlast)
+  else $error("%m: filler not offered in the next cycle, or offered with TUSER or TLAST");
+
   // Beats of earlier slots are always among those held
   a_stale_held :
   assert property (@(posedge clk) disable iff (!rst_n)
