@@ -423,7 +423,7 @@ The geometry tests of the following table take the block to the limits of its di
      - Display timing
    * - top_geo_display_enable_after_idle_frame, top_geo_display_enable_after_idle_frames, top_geo_display_vtotal300_idle_frames
      - The display started in the blanking and run for one or two whole frames before ENABLE is written, at V_TOTAL 290, 276 and 300
-     - The slots of the idle frames, and the first produced frame. Known failures, ``doc/known_issues.rst``.
+     - The slots of the idle frames, background 0 framed by the reset values, and the first produced frame
      - Display timing, start-up
    * - top_geo_texture, top_geo_texture_layers8
      - Eight quads at 16 and at 8 layers (the latter at LANES_PER_EYE 3 and CACHE_KIB 8): a backdrop with a 4096 x 4 texture and 13 levels, a 4 x 4096 sRGB texture with straight alpha, a texture one texel wide with LEVELS written as 0, a 1 x 1 texture with 13 levels at LOD_BIAS +7.9375, a premultiplied RGBA8 panel whose colour exceeds its alpha, a panel with texture alpha ignored at LOD_BIAS -8, a one-level sRGB panel, and a panel of the reserved format. Texel codes run over smooth profiles through 0, 1, 2, 3 and 252 to 255 (0 to 3 and 1020 to 1023 for RGB10A2, with its four alpha codes), at most 28 codes apart between neighbours.
