@@ -74,6 +74,7 @@ module slv_stream_out
   logic          [   COORD_W-1:0] issue_row_ahead;
   logic                           underflow_run;
 
+  logic                           size_taken_q;
   logic                           idle_active;
   logic                           finished_live;
   logic                           line_zero;
@@ -108,11 +109,25 @@ module slv_stream_out
   // blanking lines tell it that line 0 comes next. A stream with no frame in
   // production is placed at every line, so that a display size changed by an
   // immediate take applies from the next line start.
+  //
+  // Until the first take after a reset the active copy holds the reset size,
+  // not the display's, so only line 0 places the stream. A display started
+  // in its blanking then finds no beat offered for a line it never shows.
+  // The first take flips the frame parity from its reset value.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_taken_q <= 1'b0;
+    end else if (frame_eye_frame_parity) begin
+      size_taken_q <= 1'b1;
+    end
+  end
+
   assign idle_active = (state == STREAM_ACTIVE) && !live;
   assign line_zero = disp_line_start && (disp_line_index == '0);
-  assign line_resync = disp_line_start && ((state != STREAM_ACTIVE) || idle_active)
+  assign line_resync = disp_line_start && size_taken_q
+      && ((state != STREAM_ACTIVE) || idle_active)
       && (disp_line_index != '0) && (disp_line_index < cdc_eye_global.height);
-  assign line_blank = disp_line_start && ((state == STREAM_WAIT) || idle_active)
+  assign line_blank = disp_line_start && size_taken_q && ((state == STREAM_WAIT) || idle_active)
       && (disp_line_index >= cdc_eye_global.height);
   assign line_event = line_zero || line_resync || line_blank;
 
