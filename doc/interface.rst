@@ -684,7 +684,7 @@ A line 0 that comes while the stream is still behind in the previous frame resta
 
 While the engine produces no frame (ENABLE low, or a frame skipped after an immediate take), every slot receives the background colour and nothing is counted.
 
-Until the first take after a core reset, the active copy holds the reset values (section 7.1), so the stream frames the display as 256 x 256 pixels with TLAST on column 255 from the first line 0, and every slot carries background 0. Before that line 0 the stream answers each TREADY with background 0 in the next cycle, without TUSER and TLAST. A display of another size may raise TREADY in lines that the stream takes for blanking, and each such slot receives the background one cycle after its TREADY. A display of another width may also end an active line while the stream still offers a beat for a slot beyond it. That beat stays on the port and goes to the next slot that the display asks for. If that slot is slot (0, 0) of a produced frame, the stream restarts at line 0 as described above.
+Until the first take after a core reset, the active copy holds the reset values (section 7.1). Before the first line 0 the stream then answers each TREADY with background 0 in the next cycle, without TUSER and TLAST. From that line 0 it frames the display as 256 x 256 pixels with TLAST on column 255, and every slot carries background 0. From the first line start after the take, the stream is placed by the new active copy as described above. A display of another size may raise TREADY in lines that the stream takes for blanking, and each such slot receives the background one cycle after its TREADY. A display of another width may also end an active line while the stream still offers a beat for a slot beyond it. That beat stays on the port and goes to the next slot that the display asks for. If that slot is slot (0, 0) of a produced frame, the stream restarts at line 0 as described above.
 
 15. Requests That Meet
 ======================
