@@ -61,7 +61,5 @@ Every failing test, missed target, open check and missing feature is listed in t
      - They close the induction and compare the design with the harness's own shadow of every line and queue entry, which no checker keeps, so the simulator does not check them. The properties they support are asserted in ``slv_fetch_tag_check`` (``doc/formal.rst``, section 6).
    * - Three stream order properties are checked by testbench code, not by concurrent assertions
      - a_slot_user, a_slot_last and a_slot_pixel need the display's position and the pixel that each slot should carry, which only the top-level and stream output testbenches hold (``doc/formal.rst``, section 6).
-   * - A display of another size than the reset size, started in its active area before the first take, leaves a beat in slot (0, 0) of the first produced frame (``top_geo_display_wide_start_last``, a known failure)
-     - Until the first take after a core reset the streams are framed by the registers' reset values, a display of 256 x 256 pixels (interface specification, section 14). On a 544 x 96 display with V_TOTAL 110, started at line 95 and enabled at line 97, the stream takes line 96 for an active line and offers a beat for its first slot, which the display never takes. That beat, background 0 without TUSER, fills slot (0, 0) of the first produced frame in both eyes at seed 1 and counts once in each UNDERFLOW counter, and every other pixel is within 1 LSB of the model (``make test-top_geo_display_wide_start_last``). AXI4-Stream does not allow the beat to be withdrawn, so the specification allows this case.
    * - A texture whose neighbouring texels differ by nearly the full range breaks the 3 LSB bound (``top_geo_texture_sharp``, a known failure)
      - With texels drawn at random from the codes 0 to 3 and 244 to 255, 13 of 131,072 pixels were 4 to 6 LSB from the model at seed 1, while every texel position was within 1/256 texel of it and every level matched. A filter weight that is 1/256 off moves the sample by (T1 - T0)/256, which is 4 LSB of the 10-bit output for texels at 0 and 1. The specification allows 1/64 texel, up to 16 LSB on such a texture, and also asks for every pixel within 3 LSB, so the two bounds cannot both hold for textures of this contrast. The same scene with smooth texel profiles through the same codes passes (``top_geo_texture``). The specification does not yet state the texel contrast for which the pixel bound holds.

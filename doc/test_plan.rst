@@ -419,7 +419,7 @@ The geometry tests of the following table take the block to the limits of its di
      - Display timing
    * - top_geo_display_start_last, top_geo_display_start_last_enable_late, top_geo_display_start_last_frames2, top_geo_display_vtotal300_start_last, top_geo_display_enable_after_take_point, top_geo_display_wide_start_last, top_geo_display_tall_start_active
      - The display started at line 255 of 290 or 300 lines and the engine enabled at line 257 or 270, for one or two frames, the display started at line 200 and the engine enabled at line 257, the 544 x 96 display with V_TOTAL 110 started at line 95 and enabled at line 97, and the 96 x 480 display with V_TOTAL 530 started at line 477
-     - The first produced frame when ENABLE rises after, or shortly before, the display's first line H. top_geo_display_wide_start_last is a known failure (``doc/known_issues.rst``).
+     - The first produced frame when ENABLE rises after, or shortly before, the display's first line H
      - Display timing
    * - top_geo_display_enable_after_idle_frame, top_geo_display_enable_after_idle_frames, top_geo_display_vtotal300_idle_frames
      - The display started in the blanking and run for one or two whole frames before ENABLE is written, at V_TOTAL 290, 276 and 300
