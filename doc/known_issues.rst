@@ -15,12 +15,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Reason
    * - Wrong pixels in slice 1 of the first frame after an immediate take at a new display size (``top_ctl_random_s2``, a known failure)
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, seed 2, the engine is stopped, the display size 160 x 128 and new grids are committed, and ENABLE rises at line 268 of 276, so frame 3 is skipped and frame 4 is produced. During frame 3, layer 3 is rewritten and committed (line 5), ENABLE falls at line 27 and rises at line 38, and the pose source skips windows. In frame 4, and only in rows 32 to 63 (slice 1), lane 1 of the left eye samples layer 3 at pixel (59, 32) where the model finds it missed (u 2.76, v -5.72), and pixels are wrong by up to 497 LSB (right eye columns 42 to 82, left eye columns 56 to 91), for example right eye pixel (49, 32) 0x139774F9 against the background 0x048EEE05. Over the run 99.50% of 254,215 pixels are within 1 LSB (``make test-top_ctl_random_s2 KNOWN_TIMEOUT=1800``), and frames 5 onwards match the model. The same steps at 256 x 256 with a moved panel committed in the skipped frame, with and without the ENABLE toggle, gave no wrong pixel, so the fault needs more of the sequence and was not isolated. This is data corruption.
-   * - A core reset released with the strobe of line 0 leaves the next frame without TLAST (``top_ctl_reset_core``, a known failure)
-     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, seed 1, a core reset in a take that holds a COMMIT (line 256) and one in blanking (line 273) are each released so that the core's first cycle holds the strobe of line 0 and the first slot of row 0. That frame cannot be produced and must show the background with TLAST on each row's last pixel. Instead the first slots of row 0 carry 0x00000000 in place of the background, TLAST is missing on pixel (255, r), and TUSER is missing on pixel (0, 0) of the next frame, whose pixels all match the model (1,238 errors in ``make test-top_ctl_reset_core KNOWN_TIMEOUT=1800``). The run with the blanking point alone (``+points=blanking``) counted 68 such slots in each eye and TLAST missing in every row of the frame but rows 15, 31 and each sixteenth row after them. The next frame also underflows as in the item on an immediate take after slice 0's boundary. The same was seen at the default build. The framing errors reach the display pipe, so this is a fault of the block.
-   * - After a core reset released with the strobe of line 41, no slot is served until the next line start (``top_ctl_reset_core_line41``, a known failure)
-     - The interface specification (section 3) serves an access in the first cycle after a reset normally. At 4 layers, 2 lanes, 8 KiB and 256 pixels, seed 3, a core reset asserted during a FRAMES read 5 cycles after the strobe of line 40 (cycle 119,792) was released in the cycle that holds the strobe of line 41 and the first slot of row 41 (cycle 120,135). Both streams then left TREADY unanswered for 350 cycles, until the strobe of line 42, and served every slot after it (``make test-top_ctl_reset_core_line41 KNOWN_TIMEOUT=1800``). In ``top_ctl_reset_core_mid`` three releases in the cycle of the strobe of line 41, after resets asserted elsewhere in the line, were served at once, so the condition is narrower than a release with a strobe and was not isolated.
-   * - An immediate take after slice 0's boundary makes the frame after the skipped one underflow (``top_ctl_enable_late`` and ``top_ctl_display_size``, known failures)
-     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, with one panel and the bus 0.4% busy, ENABLE is raised at line 268 of 276 while the engine is stopped. The next frame is skipped as specified, and the frame after it fills slot (0, 0) of both eyes with the background. The left eye then stays behind for 1,755 slots, 27 underflow cycles, with 1,728 slots of the panel lost, and the right eye fills 2 slots (``make test-top_ctl_enable_late KNOWN_TIMEOUT=1800``, seed 2). With a new display size of 192 x 160 and new grids in the same commit, the streams have 1 and 3 underflow cycles and the UNDERFLOW counters reach 2,690 and 3,614 (``make test-top_ctl_display_size KNOWN_TIMEOUT=1800``, seed 1). The random control tests fill slot (0, 0) in the same way in every frame produced after such a take, at the default build as well (``make test-top_ctl_random_s3``), where the test passes because it counts the fills and does not require none. ENABLE raised at line 60 while stopped (``top_enable_toggle``) gives no underflow.
    * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. Full rate is measured at 32 and 64 KiB and with three lanes.
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
@@ -95,10 +89,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - They close the induction and compare the design with the harness's own shadow of every line and queue entry, which no checker keeps, so the simulator does not check them. The properties they support are asserted in ``slv_fetch_tag_check`` (``doc/formal.rst``, section 6).
    * - Three stream order properties are checked by testbench code, not by concurrent assertions
      - a_slot_user, a_slot_last and a_slot_pixel need the display's position and the pixel that each slot should carry, which only the top-level and stream output testbenches hold (``doc/formal.rst``, section 6).
-   * - The first frame produced after ENABLE rises is misplaced or underflows when the display has passed line H since the core reset (``top_geo_display_start_last`` and nine more ``top_geo_display`` tests, known failures)
-     - With the display's first strobe at line 255 of a 290-line frame and ENABLE written at line 257, both streams of the first produced frame are 15 rows late at seed 7 (``make test-top_geo_display_start_last``). Slot (0, 0) carries a pixel without TUSER, pixel (0, 0) goes out with TUSER in slot (0, 15), the block counts 3,840 underflow slots per eye, and the stream output's assertion a_read_own_pixel finds row 3 in the buffer location that slot (0, 0) reads. The pixels are therefore shown in the wrong slots. The next frame begins with four rows of background, the first of them in slot (0, 0) without TUSER, and is correct after them (``top_geo_display_start_last_frames2``). The frame is placed late in the same way with ENABLE written at line 270, with V_TOTAL 300, with the display started at line 200 and ENABLE at line 257, on a 544 x 96 display with V_TOTAL 110 started at line 95 and enabled at line 97, where the offset is 3,552 slots, and on a 96 x 480 display at MAX_LAYERS 4, LANES_PER_EYE 3 and CACHE_KIB 16 started at line 477 and enabled at line 479, one line of 155 cycles before its line H, where the offset is 3,968 slots (``top_geo_display_tall_start_active``). With the display started in the blanking at line 260 of 276 and ENABLE written at line 200 two frames later, the first produced frame fills about 7,300 slots per eye with the background, from slot (0, 0) on, and its other pixels match the model (``top_geo_display_enable_after_idle_frames``, and the same with V_TOTAL 300 in ``top_geo_display_vtotal300_idle_frames``). Every run in which ENABLE was written at least 1,300 cycles before the display's first line H passed (``top_geo_display_start_active``, ``top_geo_display_enable_before_take_point``, ``top_geo_display_vtotal290`` and ``top_geo_display_wide``). The other top-level tests start the display at line 250 and enable the engine at line 252, before its first line H, so none of them meets the case, although a display that runs for frames before the engine is enabled always does.
-   * - Slots before the first take carry zero and no TLAST (``top_geo_display_enable_after_idle_frame``, ``top_geo_display_enable_after_idle_frames``)
-     - In the frames before the first take after a core reset, every slot carries 0x00000000, and no slot of column 255 carries TLAST, where the testbench expects the committed BACKGROUND and TLAST on the display's last column. Slots after the immediate take at line 200 of that frame still carried zero, the first of them pixel (6, 200) in ``top_geo_display_enable_after_idle_frames``. The block appears to use its cleared active copy, whose width and background are zero. The specification does not say which width and background the stream uses before the first take, and the testbench takes the committed copy. Both tests fail on the first produced frame as well (previous item).
    * - A texture whose neighbouring texels differ by nearly the full range breaks the 3 LSB bound (``top_geo_texture_sharp``, a known failure)
      - With texels drawn at random from the codes 0 to 3 and 244 to 255, 11 of 131,072 pixels were 4 to 6 LSB from the model at seed 1 (``make test-top_geo_texture_sharp KNOWN_TIMEOUT=900``), while every texel position was within 1/256 texel of it and every level matched. One more pixel was 80 LSB off for the reason of the next item. A filter weight that is 1/256 off moves the sample by (T1 - T0)/256, which is 4 LSB of the 10-bit output for texels at 0 and 1. The specification allows 1/64 texel, up to 16 LSB on such a texture, and also asks for every pixel within 3 LSB, so the two bounds cannot both hold for textures of this contrast. The same scene with smooth texel profiles through the same codes passes (``top_geo_texture``). The specification does not yet state the texel contrast for which the pixel bound holds.
    * - The reference model keeps one alternative per layer and pixel (``top_geo_texture_sharp``)

@@ -74,6 +74,9 @@ module slv_stream_out
   logic          [   COORD_W-1:0] issue_row_ahead;
   logic                           underflow_run;
 
+  logic                           size_taken_q;
+  logic                           idle_active;
+  logic                           finished_live;
   logic                           line_zero;
   logic                           line_resync;
   logic                           line_blank;
@@ -103,11 +106,28 @@ module slv_stream_out
   logic                           fetch_valid;
 
   // Active lines other than 0 place a stream that has lost its position, and
-  // blanking lines tell it that line 0 comes next.
+  // blanking lines tell it that line 0 comes next. A stream with no frame in
+  // production is placed at every line, so that a display size changed by an
+  // immediate take applies from the next line start.
+  //
+  // Until the first take after a reset the active copy holds the reset size,
+  // not the display's, so only line 0 places the stream. A display started
+  // in its blanking then finds no beat offered for a line it never shows.
+  // The first take flips the frame parity from its reset value.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_taken_q <= 1'b0;
+    end else if (frame_eye_frame_parity) begin
+      size_taken_q <= 1'b1;
+    end
+  end
+
+  assign idle_active = (state == STREAM_ACTIVE) && !live;
   assign line_zero = disp_line_start && (disp_line_index == '0);
-  assign line_resync = disp_line_start && (state != STREAM_ACTIVE) && (disp_line_index != '0)
-      && (disp_line_index < cdc_eye_global.height);
-  assign line_blank = disp_line_start && (state == STREAM_WAIT)
+  assign line_resync = disp_line_start && size_taken_q
+      && ((state != STREAM_ACTIVE) || idle_active)
+      && (disp_line_index != '0) && (disp_line_index < cdc_eye_global.height);
+  assign line_blank = disp_line_start && size_taken_q && ((state == STREAM_WAIT) || idle_active)
       && (disp_line_index >= cdc_eye_global.height);
   assign line_event = line_zero || line_resync || line_blank;
 
@@ -157,6 +177,9 @@ module slv_stream_out
       end
     end else if (frame_done) begin
       state    <= STREAM_ARMED;
+      last_col <= cdc_eye_global.width - COORD_W'(1);
+      last_row <= cdc_eye_global.height - COORD_W'(1);
+    end else if (state != STREAM_ACTIVE) begin
       last_col <= cdc_eye_global.width - COORD_W'(1);
       last_row <= cdc_eye_global.height - COORD_W'(1);
     end
@@ -293,10 +316,16 @@ module slv_stream_out
   // A pixel whose slot has been decided is dropped, and so is one released
   // before a line 0 that moved the stream back. Until line 0 only rows 0 to
   // 2 enter, so a restart at slot (0, 0) finds no row overwritten.
+  //
+  // Only a finished frame that was produced can leave late pixels. A frame
+  // that was not produced may have taken the parity of an immediate take
+  // whose frame comes next, as when the take follows slice 0's boundary.
+  assign finished_live = (state == STREAM_ARMED) && live;
+
   always_comb begin
     if (state != STREAM_ACTIVE) begin
       write_accept = blend_out_valid && (blend_out_tag.frame == current_frame)
-          && !((state == STREAM_ARMED) && (blend_out_tag.frame == frame))
+          && !(finished_live && (blend_out_tag.frame == frame))
           && (blend_out_tag.row < COORD_W'(PIXEL_BUFFER_ROWS));
     end else begin
       write_accept = blend_out_valid && (blend_out_tag.frame == current_frame)
@@ -316,7 +345,7 @@ module slv_stream_out
   always_comb begin
     logic head_late;
     head_late = (fetch_out_head_tag.frame != current_frame)
-        || ((state == STREAM_ARMED) && (fetch_out_head_tag.frame == frame));
+        || (finished_live && (fetch_out_head_tag.frame == frame));
     if (state != STREAM_ACTIVE) begin
       out_fetch_ready = fetch_out_head_valid
           && (head_late || (fetch_out_head_tag.row < COORD_W'(PIXEL_BUFFER_ROWS)));
@@ -388,7 +417,10 @@ module slv_stream_out
 
   // Within a run each missing slot takes the background as it is reached,
   // one per clock, so a lost row cannot overrun the line. An armed stream
-  // only prepares pixels that are already there. A restart with nothing on
+  // only prepares pixels that are already there, and only while TREADY is
+  // low. A TREADY before line 0 belongs to a slot that the stream did not
+  // place, such as one of a display larger than the active copy before the
+  // first take, and takes a filler. A restart with nothing on
   // the port gives slot (0, 0) the background at once. One that keeps a beat
   // leaves a missing pixel (1, 0) to the next cycle, because slot (0, 0)
   // already takes this cycle's underflow count.
@@ -413,8 +445,8 @@ module slv_stream_out
         issue_pixel = restart_present && (state != STREAM_ACTIVE);
       end
     end else if (!line_event) begin
-      issue_filler = (state == STREAM_WAIT) && axis_tready && !axis_tvalid;
-      issue_pixel  = (state == STREAM_ARMED) && buffer_out_present && queue_credit;
+      issue_filler = (state != STREAM_ACTIVE) && axis_tready && !axis_tvalid;
+      issue_pixel  = (state == STREAM_ARMED) && buffer_out_present && queue_credit && !axis_tready;
     end
   end
 
