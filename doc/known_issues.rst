@@ -14,7 +14,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Item
      - Reason
    * - Wrong pixels in slice 1 of the first frame after an immediate take at a new display size (``top_ctl_random_s2``, a known failure)
-     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, seed 2, the engine is stopped, the display size 160 x 128 and new grids are committed, and ENABLE rises at line 268 of 276, so frame 3 is skipped and frame 4 is produced. During frame 3, layer 3 is rewritten and committed (line 5), ENABLE falls at line 27 and rises at line 38, and the pose source skips windows. In frame 4, and only in rows 32 to 63 (slice 1), lane 1 of the left eye samples layer 3 at pixel (59, 32) where the model finds it missed (u 2.76, v -5.72), and pixels are wrong by up to 497 LSB (right eye columns 42 to 82, left eye columns 56 to 91), for example right eye pixel (49, 32) 0x139774F9 against the background 0x048EEE05. Over the run 99.50% of 254,215 pixels are within 1 LSB (``make test-top_ctl_random_s2 KNOWN_TIMEOUT=1800``), and frames 5 onwards match the model. The same steps at 256 x 256 with a moved panel committed in the skipped frame, with and without the ENABLE toggle, gave no wrong pixel, so the fault needs more of the sequence and was not isolated. This is data corruption.
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, seed 2, the engine is stopped, the display size 160 x 128 and new grids are committed, and ENABLE rises at line 268 of 276, so frame 3 is skipped and frame 4 is produced. During frame 3, layer 3 is rewritten and committed (line 5), ENABLE falls at line 27 and rises at line 38, and the pose source skips windows. In frame 4, and only in rows 32 to 63 (slice 1), lane 1 of the left eye samples layer 3 at pixel (59, 32) where the model finds it missed (u 2.76, v -5.72), and pixels are wrong by up to 497 LSB (right eye columns 42 to 82, left eye columns 56 to 91), for example right eye pixel (49, 32) 0x139774F9 against the background 0x048EEE05. Over the run 99.50% of 254,215 pixels are within 1 LSB (``make test-top_ctl_random_s2 KNOWN_TIMEOUT=1800``), and frames 5 onwards match the model. The same steps at 256 x 256 with a moved panel committed in the skipped frame, with and without the ENABLE toggle, gave no wrong pixel, so the fault needs more of the sequence and was not isolated. The fixes of the stream output and configuration crossing at frame start did not change it: at revision 841c1eb the same run still reports layer 3 sampled at right eye pixel (49, 32) where the model finds a miss (u 3.30, v -6.11). Whether the RTL or the reference model's reading of the skipped frame's commit and pose is wrong was not found. Until then it is taken as data corruption.
    * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. Full rate is measured at 32 and 64 KiB and with three lanes.
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
