@@ -449,17 +449,17 @@ The routed units are listed in the following table, as measured by ``make layout
      - 4,790
      - 22
      - 0
-     - 107
+     - 220
    * - ``slv_cfg_cdc``
-     - 79,707
+     - 79,507
      - 0
-     - 11,396
-     - 886
-     - 58
-     - 1,423
+     - 11,379
+     - 900
+     - 55
+     - 1,412
      - 19
      - 0
-     - 222
+     - 401
    * - ``slv_grid_fetch``
      - 116,213
      - 0
@@ -491,15 +491,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 46
    * - ``slv_stream_out``
-     - 9,325
+     - 8,992
      - 45
-     - 13,895
-     - 293
-     - 30
-     - 856
-     - 21
+     - 13,917
+     - 265
+     - 68
+     - 788
+     - 20
      - 0
-     - 75
+     - 115
    * - ``slv_setup``
      - 26,507
      - 12
@@ -579,7 +579,7 @@ The lane's earlier layout, with ports timed from the ideal edge, had 216,761 cel
 
 The grid fetch's earlier layout, with ports timed from the ideal edge, had 140,273 cells and 19,086 um2. Its hold repair now inserted one buffer, and the core is at 48% utilization after routing, from 45% at floorplan.
 
-The ray generator and the stream output were laid out again at revision e0d4984, after the issue stage's wait for trusted record flags, the pixel buffer's run rule and the row pair flight rule after a stall (``make pnr-slv_raygen PNR_CORES=2`` and ``make pnr-slv_stream_out PNR_CORES=2``), and the table holds those figures. Both routed netlists were proved equal to their RTL, in 18 s and 4 s. At an earlier revision with the flight rule alone, the first proof of the stream output was stopped after 17 minutes without an answer, and the same proof run again passed. In synthesis the ray generator's wire slack was -129 ps at that revision, against -133 ps before, and the stream output's -295 ps, against -71 ps, on a path from ``disp_line_index`` through the line decode to the enable of the flight's sample registers, although the change adds only the flag that records whether the eye was behind. Routed, the stream output has 293 ps of setup slack at the slow corner.
+The stream output, register file and crossing were laid out again at revision 841c1eb, after the frame start fixes (the active copy's reset values, the stream's placement before the first take and after an immediate take, and the late-pixel rule of a frame that was not produced), with ``make pnr-<unit> PNR_CORES=2``, and the table holds those figures. The register file's logic did not change (its reset constant moved to the package) and it gave the same cells and slacks. All three routed netlists were proved equal to their RTL. The ray generator and the stream output were laid out again at revision e0d4984, after the issue stage's wait for trusted record flags, the pixel buffer's run rule and the row pair flight rule after a stall (``make pnr-slv_raygen PNR_CORES=2`` and ``make pnr-slv_stream_out PNR_CORES=2``), and the table holds those figures. Both routed netlists were proved equal to their RTL, in 18 s and 4 s. At an earlier revision with the flight rule alone, the first proof of the stream output was stopped after 17 minutes without an answer, and the same proof run again passed. In synthesis the ray generator's wire slack was -129 ps at that revision, against -133 ps before, and the stream output's -295 ps, against -71 ps, on a path from ``disp_line_index`` through the line decode to the enable of the flight's sample registers, although the change adds only the flag that records whether the eye was behind. Routed, the stream output has 293 ps of setup slack at the slow corner.
 
 The binner is laid out from the netlists of its twelve proved parts joined into one design (section 8.4), not from a synthesis of the whole unit, so that every cell of the layout lies inside a border that the proofs keep. The joined netlist holds 673,686 cells and the 12 register file macros, with every floating-point unit counted at each of its instances. Its layout took 28 minutes on four threads, with a peak of 8.6 GB in detailed routing. The figures are given in the following table next to those of the earlier layout of the binner synthesized whole, which had 512,858 cells before layout. Both come from the binner's RTL of revision 54fbb8c, the revision that took the binner's delay lines from the library module, and the layout from the parts was run at revision 847ec51.
 
@@ -737,15 +737,15 @@ The routed netlist of every layout in section 7 was proved equal to its RTL by t
      - Equivalent
      - 8
    * - ``slv_regs``
-     - 147ab0e
+     - 841c1eb
      - Equivalent
      - Equivalent
-     - 25
+     - 35
    * - ``slv_cfg_cdc``
-     - 147ab0e
+     - 841c1eb
      - Equivalent
      - Equivalent
-     - 36
+     - 39
    * - ``slv_setup``
      - e35d05c
      - Equivalent
@@ -792,10 +792,10 @@ The routed netlist of every layout in section 7 was proved equal to its RTL by t
      - Equivalent
      - 22
    * - ``slv_stream_out``
-     - e0d4984
+     - 841c1eb
      - Equivalent
      - Equivalent
-     - 4
+     - 9
    * - ``slv_binner``
      - 847ec51
      - Equivalent in twelve parts (section 8.4)
