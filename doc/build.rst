@@ -197,7 +197,7 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
 
 ``.ci/run`` installs the Debian packages that it and the Makefile need (among them python3, ccache and git) if any of their commands is missing, stops with a clear message if one of the preinstalled design tools or of the open proof and coverage tools is absent, and runs ``make -k`` on ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in turn, so every step runs even after another one has failed. It prints the time of each step and of the whole run, works with an empty or unset ``HOME``, exits with a non-zero status on any failure and repeats the test totals (``N passed, M failed``) as its last line.
 
-``.ci/run`` passed on a clean clone with an empty ``HOME`` at revision e1fe61b, with ``NPROC=6`` and a gate-level run and the full-size frame beside it on the 8 cores, with the figures of the following table. The processor time is that of the whole run, measured by ``/usr/bin/time``, and the test and coverage figures are the sums that their steps print.
+``.ci/run`` was run on a clean clone with an empty ``HOME`` at revision 841c1eb, on the 8 cores with the layout of three units beside it for its first 15 minutes, with the figures of the following table. The processor time is that of the whole run, measured by ``/usr/bin/time``, and the test and coverage figures are the sums that their steps print. Every step passed but mutants, which stopped at row 36, whose line of the stream output the frame start fixes had changed. That row left the table, row 38 was drawn in its place and caught (``dv/mutants.sh run 38``), and ``.ci/run`` was started again at revision daa5b8b.
 
 .. list-table::
    :header-rows: 1
@@ -206,28 +206,28 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
      - Wall time
      - Processor time
    * - lint
-     - 67 s
+     - 75 s
      - Not measured alone
-   * - test (117 passed, 3 known failures)
-     - 1,041 s
-     - 7,455 s, of which 7,242 s in the 55 top-level tests (10 to 298 s each, 132 s at the median)
+   * - test (136 passed, 5 known failures)
+     - 1,186 s
+     - 7,593 s, the longest test 300 s
    * - elab
-     - 6 s
+     - 4 s
      - Not measured alone
    * - coverage (55 builds and 69 runs)
-     - 1,277 s
-     - 4,807 s of builds and 1,231 s of runs
+     - 706 s
+     - 3,034 s of builds and 1,030 s of runs
    * - formal
-     - 121 s
+     - 133 s
      - Not measured alone
    * - mutants
      - 48 s
      - Not measured alone
    * - Whole run
-     - 2,560 s
-     - 14,200 s (12,531 s user and 1,670 s system)
+     - 2,152 s
+     - 12,475 s (12,013 s user and 462 s system)
 
-From its processor time, the run needs at least about 7,100 s on 2 cores, close to the two-hour limit of CI, a figure derived and not measured. The simulator started no run anew. In that run each test compiled on two threads, which had cut ``top_quad_world`` from 124 to 137 s of processor time with the simulator's default to 104 s, and unit coverage builds compiled at ``-O0``, which had cut the build and run of ``binner_lanes4`` from 440 s to 268 s. An earlier ``make test NPROC=4`` with one compile thread used 5,777 s of processor time, and 1,498 s of it in four top-level runs that the simulator started anew after an internal fault. Section 7 gives the figures at one compile thread, the default since.
+From its processor time, the run needs at least about 6,240 s on 2 cores, 1 hour 44 minutes, within the two-hour limit of CI but not well within it, a figure derived and not measured. Further seeds, builds and display starts of the tests added with it run from ``dv/tests_long.list`` and not in CI (``doc/test_plan.rst``). The coverage builds ran on 6 jobs, the most that the free memory held (section 4.3). At revision e1fe61b, with two compile threads per test and coverage points in the testbench too, ``.ci/run`` had passed in 2,560 s with ``NPROC=6`` and 14,200 s of processor time (test 7,455 s for 117 tests, coverage 4,807 s of builds and 1,231 s of runs). Section 7 gives the effect of each change.
 
 7. Processor Time
 =================

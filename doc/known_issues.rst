@@ -83,8 +83,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The full-size frame runs with POSE_WINDOW 500 (the register's reset value) and a lead of 4,500 cycles. Its window begins one line before its boundary, so by the placement rule of section 8.3 of the specification it can last 501 cycles, and the handshake-to-pixel time can reach 5,002 cycles against the use case's 5,000. The figure is derived from the rule and not measured at full size. ``top_uc2_pose_latency`` measures at most 3,733 cycles on its 256 x 256 display. A window of 498 cycles keeps the bound, and the reset value was not changed.
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
-   * - CI needs about two hours on two cores (``.ci/run``)
-     - ``.ci/run`` passed at revision e1fe61b in 2,560 s with ``NPROC=6`` and other jobs beside it on the 8 cores, against an aim of half an hour, and used 14,200 s of processor time, of which 7,455 s in the test step and 6,038 s in coverage. Since then each test compiles on one thread and the coverage builds carry points in the design alone. ``make test NPROC=3`` then used 6,471 s on the loaded machine, and the coverage build of ``binner_lanes4`` fell from 345 s to 300 s. ``make coverage`` and ``.ci/run`` were not run in full after the changes. From these figures the run of that suite would use about 12,700 s, so two cores need at least about 1 hour 46 minutes. The 29 top-level tests registered since add about 2,100 s, which brings two cores to about 2 hours 3 minutes, past the two-hour limit. Both figures are derived and not measured (``doc/build.rst``, section 7).
+   * - CI needs about 1 hour 44 minutes on two cores (``.ci/run``)
+     - ``.ci/run`` at revision 841c1eb took 2,152 s on the 8 cores with other jobs beside it for part of the run, against an aim of half an hour, and used 12,475 s of processor time, 7,593 s of it in the test step (136 tests) and 4,064 s in coverage. Two cores therefore need at least about 6,240 s, within the two-hour limit of CI but not well within it. The figure is derived and not measured on two cores (``doc/build.rst``, section 6). Further seeds, builds and display starts of the newest tests run from ``dv/tests_long.list`` for this reason.
    * - The texel fetch's reread check fails under the coverage build (``fetch_default`` in ``make coverage``)
      - Under Verilator the layer at 0 degrees of the rolled-layer phase was read 1.07 times per line against the test's own limit of 1.05, where the simulator's run of the same test measures 1.04 and passes. The two simulators draw different random texel footprints. The coverage step reports the failing run and does not fail on it. The limit was not changed.
    * - A quad 2^25 m wide or wider is missing from cells of the right eye (``top_limits_wide``, a known failure)

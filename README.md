@@ -106,7 +106,7 @@ The block is laid out unit by unit. Its 3.17 million cells and over 350 macros w
 
 The test command is `make -k lint test elab coverage formal mutants`, which `.ci/run` runs one step at a time to time each. The tools that run each step and their versions are listed in `tools/README.rst`.
 
-`make test` used 6,471 s of processor time with one compile thread per test (`make test NPROC=3` on a shared machine with a load of about 20), so it needs at least about 14 minutes on eight cores and 54 on two. The whole of `.ci/run` is expected to need about 1 hour 46 minutes on two cores for that suite and about 2 hours 3 minutes with the 29 top-level tests registered since, figures derived from the step figures and not measured. The step times and how they were measured are given in `doc/build.rst`, sections 6 and 7.
+`.ci/run` took 2,152 s on eight cores at revision 841c1eb and used 12,475 s of processor time (7,593 s in `make test`, 4,064 s in `make coverage`), so two cores need at least about 1 hour 44 minutes, a figure derived and not measured. The step times and how they were measured are given in `doc/build.rst`, sections 6 and 7.
 
 | Target | Step |
 | --- | --- |
