@@ -147,7 +147,7 @@ Both clock-domain crossings use four-phase request and acknowledge handshakes. A
 
 All geometry is IEEE 754 single precision (FP32). Arithmetic rounds to nearest even and flushes subnormal inputs and results to zero. Lengths are in metres.
 
-Spaces are right-handed with x to the right, y up, and z toward the viewer, so a view looks along -z. A pose is an orientation quaternion (x, y, z, w) of unit length and a position. The pose of A in B maps a point of A's space into B's space, p_B = R(q) p_A + t, with the usual rotation matrix of a unit quaternion. The head pose on the pose port is the head's pose in world space. The eye pose registers hold each eye's pose in head space. A world-locked layer's pose is given in world space and a head-locked layer's pose in head space.
+Spaces are right-handed with x to the right, y up, and z toward the viewer, so a view looks along -z. A pose is an orientation quaternion (x, y, z, w) of unit length and a position. The pose of A in B maps a point of A's space into B's space, p_B = R(q) p_A + t, with the usual rotation matrix of a unit quaternion. The head pose on the pose port is the head's pose in world space. Eye space has the axes of head space and its origin at the eye, whose position in head space the eye position registers hold. An eye's own orientation, such as a canted display's, is carried by the ray directions of its distortion grid (section 6.2). A world-locked layer's pose is given in world space and a head-locked layer's pose in head space.
 
 A pixel ray is given by its tangent pair (x, y). Its direction in eye space is (x, y, -1).
 
@@ -222,7 +222,7 @@ The global registers are listed in the following table. Registers marked S are s
    * - 0x030
      - POSE_WINDOW
      - RW S
-     - 500
+     - 400
      - [15:0] pose window length in core cycles
    * - 0x034
      - BACKGROUND
@@ -239,15 +239,15 @@ The global registers are listed in the following table. Registers marked S are s
      - RW S
      - 0
      - As for the left eye
-   * - 0x060 to 0x078
-     - EYE_POSE_LEFT
+   * - 0x070 to 0x078
+     - EYE_POSITION_LEFT
      - RW S
-     - identity
-     - Seven FP32 words: quaternion x, y, z, w, position x, y, z (w resets to 0x3F800000)
-   * - 0x080 to 0x098
-     - EYE_POSE_RIGHT
+     - 0
+     - Three FP32 words: position x, y, z of the eye in head space
+   * - 0x090 to 0x098
+     - EYE_POSITION_RIGHT
      - RW S
-     - identity
+     - 0
      - As for the left eye
    * - 0x100 to 0x124
      - Counters
@@ -395,7 +395,7 @@ Each mip level is stored as tiles of 4 rows by 8 texels, 128 bytes each, in tile
 6.2 Distortion Grids
 --------------------
 
-Each eye has a grid of P = W / 32 + 1 points per row and H / 32 + 1 rows. Point (i, j) is the tangent pair of the ray through display position (32 i, 32 j), a pixel corner. It is stored as two FP32 words, x then y, at byte GRID_BASE + j S + 8 i, where the row pitch S = 128 ceil(P / 16) bytes. GRID_BASE is 128-byte aligned.
+Each eye has a grid of P = W / 32 + 1 points per row and H / 32 + 1 rows. Point (i, j) is the tangent pair in eye space (section 4) of the ray through display position (32 i, 32 j), a pixel corner, so the grid holds the eye's orientation in the head as well as the lens. It is stored as two FP32 words, x then y, at byte GRID_BASE + j S + 8 i, where the row pitch S = 128 ceil(P / 16) bytes. GRID_BASE is 128-byte aligned.
 
 The ray of pixel (c, r) in the cell of points (i, j) to (i + 1, j + 1), i = floor(c / 32) and j = floor(r / 32), is the bilinear interpolation of the four corner tangent pairs with weights a = (c - 32 i + 0.5) / 32 and b = (r - 32 j + 0.5) / 32:
 
@@ -463,7 +463,7 @@ The time from the latched handshake to the first pixel slot of its slice is at m
 
 Setup for slice k writes transform bank k mod 2. It starts at the boundary if that bank is free, which is when both eyes have finished slice k - 2. Otherwise it starts when the bank frees and uses the newest slice pose, and the boundary counts one late slice. At most one setup waits. A boundary that passes while a setup is already waiting also counts one late slice and is otherwise ignored.
 
-The setup runs the full program of the build's MAX_LAYERS whatever the number of enabled layers, and writes the left eye's transforms before the right eye's. For each layer and eye it writes the scaled layer-from-eye transform used by the lanes, and the unscaled rotation and translation used by the binner. The transform table forms the layer origin in eye space from the latter as it stores the entry, which takes 25 cycles after the entry's last word. An eye counts as written when its last entry is stored. The time from the setup's start to that point for each eye was measured by the make targets in the following table.
+The setup runs the full program of the build's MAX_LAYERS whatever the number of enabled layers, and works layer by layer. Eye space has the head's axes, so a layer's rotation is formed once for both eyes, and both eyes' entries of a layer are written together. For each layer and eye it writes the scaled layer-from-eye transform used by the lanes, and the unscaled rotation and translation used by the binner. The transform table forms the layer origin in eye space from the latter as it stores the entry, which takes 25 cycles after the entry's last word. An eye counts as written when its last entry is stored. The time from the setup's start to that point for each eye was measured by the make targets in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -515,7 +515,7 @@ The head start assumes that the first row pair is produced at one pixel per cloc
 9.1 Layer Transforms
 --------------------
 
-For every enabled layer and eye, the setup forms a layer-from-eye transform M = S A^-1 H E, where E is the eye pose in head space, H the slice's head pose in world space (the identity for head-locked layers), A the layer pose, and S a fixed scaling of the layer's own space. For a quad of width w, height h and level 0 size W0 x H0 texels, S maps layer point (x, y, z) to (u, v, z) = (W0 (x / w + 1/2), H0 (1/2 - y / h), z). For a cylinder of radius r, central angle θ and aspect ratio a, S maps (x, y, z) to (x / r, v, z / r) with v = H0 (1/2 - y a / (r θ)).
+For every enabled layer and eye, the setup forms a layer-from-eye transform M = S A^-1 H E, where E is the translation by the eye's position in head space, H the slice's head pose in world space (the identity for head-locked layers), A the layer pose, and S a fixed scaling of the layer's own space. For a quad of width w, height h and level 0 size W0 x H0 texels, S maps layer point (x, y, z) to (u, v, z) = (W0 (x / w + 1/2), H0 (1/2 - y / h), z). For a cylinder of radius r, central angle θ and aspect ratio a, S maps (x, y, z) to (x / r, v, z / r) with v = H0 (1/2 - y a / (r θ)).
 
 The transform has an accuracy of 1e-6 relative to the largest element of its row.
 
@@ -545,7 +545,7 @@ The level of each pixel on surface s is the level-0 LOD λ = log2(L_s) + LOD_BIA
 9.5 Texel Position
 ------------------
 
-At level L the bilinear footprint starts at s_x = u 2^-L - 1/2 and s_y = v 2^-L - 1/2. These are rounded to fixed point with 8 fraction bits. The footprint's top-left texel is x = floor(s_x) with fraction f_x, and likewise y and f_y. Clamping to the edge: if x < 0, then x = 0 and f_x = 0. If x >= W_L - 1, then x = W_L - 1 and f_x = 0. The same holds for y with H_L. The footprint's texels are (x, y), (x + 1, y), (x, y + 1) and (x + 1, y + 1), and a texel whose weight is zero is not read. A test accepts a texel position within 1/64 texel of the reference.
+At level L the bilinear footprint starts at s_x = u 2^-L - 1/2 and s_y = v 2^-L - 1/2. These are rounded to fixed point with 10 fraction bits. The footprint's top-left texel is x = floor(s_x) with fraction f_x, and likewise y and f_y. Clamping to the edge: if x < 0, then x = 0 and f_x = 0. If x >= W_L - 1, then x = W_L - 1 and f_x = 0. The same holds for y with H_L. The footprint's texels are (x, y), (x + 1, y), (x, y + 1) and (x + 1, y + 1), and a texel whose weight is zero is not read. A test accepts a texel position within 1/64 texel of the reference.
 
 10. Binning
 ===========
@@ -601,7 +601,7 @@ A texel is decoded to linear values in [0, 1]. RGBA8 channels are c / 255. RGBA8
 11.2 Filter
 -----------
 
-The sample is the bilinear combination of the four footprint texels with weights w_x = f_x / 256 and w_y = f_y / 256:
+The sample is the bilinear combination of the four footprint texels with weights w_x = f_x / 1024 and w_y = f_y / 1024:
 
     S = (1 - w_x)(1 - w_y) T(x, y) + w_x (1 - w_y) T(x + 1, y) + (1 - w_x) w_y T(x, y + 1) + w_x w_y T(x + 1, y + 1).
 
