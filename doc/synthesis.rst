@@ -56,45 +56,18 @@ RAMs above 4,096 bits are built from the 1R1W register file macros, because synt
 
 The RAMs that map to macros at the default build are listed in the following table.
 
-.. list-table::
-   :header-rows: 1
-
-   * - RAM
-     - Words x bits
-     - Instances
-     - Macros each
-   * - Setup register files
-     - 512 x 32
-     - 3
-     - 4 x ``fakeregfile_128x64``
-   * - Transform table
-     - 32 x 384
-     - 10
-     - 9 x ``fakeregfile_32x46``
-   * - Binner cell lists
-     - 128 x 57
-     - 2
-     - 1 x ``fakeregfile_128x64``
-   * - Binner layer records
-     - 16 x 466
-     - 2
-     - 11 x ``fakeregfile_32x46``
-   * - Texel cache banks
-     - 128 x 128
-     - 32
-     - 2 x ``fakeregfile_128x64``
-   * - Texel fetch skid FIFO
-     - 256 x 406
-     - 2
-     - 14 x ``fakeregfile_128x64``
-   * - Latency FIFO
-     - 512 x 326
-     - 2
-     - 24 x ``fakeregfile_128x64``
-   * - Pixel buffer
-     - 5,760 x 30
-     - 2
-     - 45 x ``fakeregfile_128x64``
+=====================  ============  =========  ===========================
+RAM                    Words x bits  Instances  Macros each
+=====================  ============  =========  ===========================
+Setup register files   512 x 32      3          4 x ``fakeregfile_128x64``
+Transform table        32 x 384      10         9 x ``fakeregfile_32x46``
+Binner cell lists      128 x 57      2          1 x ``fakeregfile_128x64``
+Binner layer records   16 x 466      2          11 x ``fakeregfile_32x46``
+Texel cache banks      128 x 128     32         2 x ``fakeregfile_128x64``
+Texel fetch skid FIFO  256 x 406     2          14 x ``fakeregfile_128x64``
+Latency FIFO           512 x 326     2          24 x ``fakeregfile_128x64``
+Pixel buffer           5,760 x 30    2          45 x ``fakeregfile_128x64``
+=====================  ============  =========  ===========================
 
 3. Constraints
 ==============
@@ -110,29 +83,19 @@ In layout, the port delays are counted from the clock pin of one register of the
 
 The flow settings are given in the following table.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Setting
-     - Value
-   * - Core utilization
-     - 45%, unless the next table says otherwise
-   * - Placement density
-     - 0.60
-   * - Core aspect ratio and margin
-     - 1, 2 um
-   * - Macro halo
-     - 10 um
-   * - Register file LEFs
-     - Copies with M4 obstructed over the whole macro
-   * - Corners
-     - WC for optimization, WC and BC for timing and hold repair
-   * - Hold slack margin
-     - 20 ps
-   * - Pin layers
-     - M4 and M5, unless the next table says otherwise
-   * - Port delay reference
-     - Clock pin of one register of the unit (section 3)
+============================  =========================================================
+Setting                       Value
+============================  =========================================================
+Core utilization              45%, unless the next table says otherwise
+Placement density             0.60
+Core aspect ratio and margin  1, 2 um
+Macro halo                    10 um
+Register file LEFs            Copies with M4 obstructed over the whole macro
+Corners                       WC for optimization, WC and BC for timing and hold repair
+Hold slack margin             20 ps
+Pin layers                    M4 and M5, unless the next table says otherwise
+Port delay reference          Clock pin of one register of the unit (section 3)
+============================  =========================================================
 
 Every signal pin of a register file macro lies on M4 at one side edge, next to the ends of the macro's M4 supply straps. The platform's LEFs of these macros leave M4 open for 0.1 um inside both side edges, and the router put wires there, which left thousands of violations beside the macros. The layout therefore reads copies of the three LEFs whose M4 obstruction covers the whole macro, as the platform's RAM macros do. ``syn/syn.mk`` writes them into ``build/pnr/macros`` and fails if a LEF has no such obstruction.
 
@@ -196,121 +159,25 @@ The binner's synthesis proof as one design grows past 6.6 GB, so the binner is p
 
 The synthesis results at 2,350 ps are given in the following table. The first row is the whole block (``make synth-top``), and the other rows are the units built alone (``make synth-<unit>``). The wire and pin slacks are the worst over all endpoints of ``clk`` in the two timings of section 1.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Design
-     - Cells
-     - Area (um2)
-     - Estimated slack (ps)
-     - Wire slack (ps)
-     - Pin slack (ps)
-     - Revision
-   * - ``slv_top``
-     - 3,171,808
-     - 587,575
-     - 25
-     - -347
-     - 170
-     - 49acba6
-   * - ``slv_setup``
-     - 17,334
-     - 5,511
-     - 53
-     - -66
-     - 284
-     - db41347
-   * - ``slv_frame_ctrl``
-     - 3,420
-     - 557
-     - 140
-     - 68
-     - 262
-     - db41347
-   * - ``slv_lane``
-     - 140,783
-     - 24,880
-     - 5
-     - -238
-     - 167
-     - db41347
-   * - ``slv_texel_fetch``
-     - 193,680
-     - 47,537
-     - 12
-     - -0.5
-     - 526
-     - db41347
-   * - ``slv_axi_read``
-     - 1,623
-     - 271
-     - 127
-     - 377
-     - 287
-     - db41347
-   * - ``slv_binner``
-     - 512,858
-     - 84,721
-     - 17
-     - -342
-     - 154
-     - fafab3f
-   * - ``slv_raygen``
-     - 28,671
-     - 4,308
-     - 17
-     - -109
-     - 193
-     - db41347
-   * - ``slv_filter``
-     - 28,657
-     - 3,835
-     - 4
-     - -93
-     - 224
-     - db41347
-   * - ``slv_blend``
-     - 18,429
-     - 2,708
-     - 2
-     - -98
-     - 242
-     - db41347
-   * - ``slv_stream_out``
-     - 3,331
-     - 12,856
-     - 36
-     - -179
-     - 236
-     - db41347
-   * - ``slv_regs``
-     - 46,611
-     - 8,178
-     - 4,312
-     - no ``clk``
-     - 4,549
-     - db41347
-   * - ``slv_cfg_cdc``
-     - 57,208
-     - 9,581
-     - 578
-     - 508
-     - 788
-     - db41347
-   * - ``slv_grid_fetch``
-     - 105,962
-     - 16,114
-     - 278
-     - 212
-     - 495
-     - db41347
-   * - ``slv_xform_table``
-     - 11,743
-     - 5,169
-     - 3
-     - -66
-     - 240
-     - db41347
+===================  =========  ==========  ====================  ===============  ==============  ========
+Design               Cells      Area (um2)  Estimated slack (ps)  Wire slack (ps)  Pin slack (ps)  Revision
+===================  =========  ==========  ====================  ===============  ==============  ========
+``slv_top``          3,171,808  587,575     25                    -347             170             49acba6
+``slv_setup``        17,334     5,511       53                    -66              284             db41347
+``slv_frame_ctrl``   3,420      557         140                   68               262             db41347
+``slv_lane``         140,783    24,880      5                     -238             167             db41347
+``slv_texel_fetch``  193,680    47,537      12                    -0.5             526             db41347
+``slv_axi_read``     1,623      271         127                   377              287             db41347
+``slv_binner``       512,858    84,721      17                    -342             154             fafab3f
+``slv_raygen``       28,671     4,308       17                    -109             193             db41347
+``slv_filter``       28,657     3,835       4                     -93              224             db41347
+``slv_blend``        18,429     2,708       2                     -98              242             db41347
+``slv_stream_out``   3,331      12,856      36                    -179             236             db41347
+``slv_regs``         46,611     8,178       4,312                 no ``clk``       4,549           db41347
+``slv_cfg_cdc``      57,208     9,581       578                   508              788             db41347
+``slv_grid_fetch``   105,962    16,114      278                   212              495             db41347
+``slv_xform_table``  11,743     5,169       3                     -66              240             db41347
+===================  =========  ==========  ====================  ===============  ==============  ========
 
 The block holds 843,749 registers and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``), and its synthesis took 832 s on four threads and 11.0 GB of memory. Every design meets the clock by the layout estimate and has positive slack with pin loads alone. The negative wire slacks are listed in ``doc/known_issues.rst``.
 
@@ -319,143 +186,23 @@ The block holds 843,749 registers and 356 macros (244 ``fakeregfile_128x64`` and
 
 The routed units are listed in the following table, each measured by ``make pnr-<unit>`` at the revision given, with ``PNR_CORES=2`` unless stated. Cells are the standard cells after layout without taps and fill, so they include the buffers, tie cells and clock tree that layout adds, and the area is that of the cells and macros. Slack is the worst over all paths at each corner, with the extracted parasitics. Every unit listed has every net routed and no router DRC violation, and its routed netlist was proved equal to its RTL by both proofs of section 5 at that revision.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Macros
-     - Area (um2)
-     - Setup WC (ps)
-     - Hold WC (ps)
-     - Setup BC (ps)
-     - Hold BC (ps)
-     - Revision
-   * - ``slv_frame_ctrl``
-     - 4,271
-     - 0
-     - 640
-     - 380
-     - 66
-     - 832
-     - 19
-     - 4695720
-   * - ``slv_regs``
-     - 58,737
-     - 0
-     - 9,158
-     - 4,629
-     - 74
-     - 4,790
-     - 22
-     - 841c1eb
-   * - ``slv_cfg_cdc``
-     - 79,507
-     - 0
-     - 11,379
-     - 900
-     - 55
-     - 1,412
-     - 19
-     - 841c1eb
-   * - ``slv_grid_fetch``
-     - 116,213
-     - 0
-     - 17,155
-     - 739
-     - 67
-     - 1,264
-     - 20
-     - 147ab0e
-   * - ``slv_texel_fetch``
-     - 216,614
-     - 70
-     - 50,604
-     - 660
-     - 18
-     - 1,229
-     - 19
-     - 147ab0e
-   * - ``slv_axi_read``
-     - 2,638
-     - 0
-     - 351
-     - 510
-     - 71
-     - 827
-     - 22
-     - e35d05c
-   * - ``slv_stream_out``
-     - 8,992
-     - 45
-     - 13,917
-     - 265
-     - 68
-     - 788
-     - 20
-     - 841c1eb
-   * - ``slv_setup``
-     - 26,507
-     - 12
-     - 6,389
-     - 528
-     - 55
-     - 1,426
-     - 14
-     - e35d05c
-   * - ``slv_raygen``
-     - 32,049
-     - 0
-     - 4,641
-     - 334
-     - 59
-     - 945
-     - 18
-     - e0d4984
-   * - ``slv_lane``
-     - 207,385
-     - 0
-     - 30,316
-     - 213
-     - 34
-     - 988
-     - 14
-     - 147ab0e
-   * - ``slv_filter``
-     - 30,575
-     - 0
-     - 4,037
-     - 198
-     - 66
-     - 1,284
-     - 20
-     - 147ab0e
-   * - ``slv_blend``
-     - 20,163
-     - 0
-     - 2,887
-     - 279
-     - 65
-     - 1,317
-     - 19
-     - 147ab0e
-   * - ``slv_xform_table``
-     - 17,435
-     - 45
-     - 6,571
-     - 278
-     - 47
-     - 1,260
-     - 19
-     - 480647d
-   * - ``slv_binner``
-     - 965,309
-     - 12
-     - 122,097
-     - 190
-     - 44
-     - 962
-     - 11
-     - 847ec51
+===================  =======  ======  ==========  =============  ============  =============  ============  ========
+Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Revision
+===================  =======  ======  ==========  =============  ============  =============  ============  ========
+``slv_frame_ctrl``   4,271    0       640         380            66            832            19            4695720
+``slv_regs``         58,737   0       9,158       4,629          74            4,790          22            841c1eb
+``slv_cfg_cdc``      79,507   0       11,379      900            55            1,412          19            841c1eb
+``slv_grid_fetch``   116,213  0       17,155      739            67            1,264          20            147ab0e
+``slv_texel_fetch``  216,614  70      50,604      660            18            1,229          19            147ab0e
+``slv_axi_read``     2,638    0       351         510            71            827            22            e35d05c
+``slv_stream_out``   8,992    45      13,917      265            68            788            20            841c1eb
+``slv_setup``        26,507   12      6,389       528            55            1,426          14            e35d05c
+``slv_raygen``       32,049   0       4,641       334            59            945            18            e0d4984
+``slv_lane``         207,385  0       30,316      213            34            988            14            147ab0e
+``slv_filter``       30,575   0       4,037       198            66            1,284          20            147ab0e
+``slv_blend``        20,163   0       2,887       279            65            1,317          19            147ab0e
+``slv_xform_table``  17,435   45      6,571       278            47            1,260          19            480647d
+``slv_binner``       965,309  12      122,097     190            44            962            11            847ec51
+===================  =======  ======  ==========  =============  ============  =============  ============  ========
 
 The binner was laid out with ``PNR_CORES=4`` and the transform table with ``PNR_CORES=1``. The register file's setup slack is large because its ports are timed to ``pclk``.
