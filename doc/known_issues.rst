@@ -98,4 +98,4 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - The reference model keeps one alternative per layer and pixel (``top_geo_texture_sharp``)
      - Where a hit lies within 1/128 texel of a layer's edge and its LOD within 1/8 of a level boundary, the model accepts the miss as the layer's alternative and drops the other level. In ``top_geo_texture_sharp`` pixel (160, 102) of the right eye has the one-texel layer with thirteen levels of different colours near its edge at an LOD of 3.0018, and the block's result is 80 LSB from both accepted values. The block's level there was not probed, because the lane check skips samples near an edge. A test whose layers change colour strongly from level to level can therefore fail where the block is right. The model was not changed.
    * - Use case 1 underflows at CACHE_KIB 8 with four lanes (``top_geo_uc1_hits_cache8``, a known failure)
-     - Four random panels of use case 1 at seed 10 give 19 and 13 underflow cycles in the left and right eyes against a target of 0, at 4.6% bus occupancy, with every produced pixel within 1 LSB. The slots are lost in the texel fetch, whose 16-line slices at this build serialize misses on memory latency (second item of this table), so a build at 8 KiB and four lanes shows background slots on ordinary scenes. Three lanes at 8 KiB (21-line slices) show none in ``top_geo_texture_layers8`` and ``top_geo_binner_scene_layers4``.
+     - Four random panels of use case 1 at seed 10 give 19 and 13 underflow cycles in the left and right eyes against a target of 0, at 4.6% bus occupancy, with every produced pixel within 1 LSB. The slots are lost in the texel fetch, whose 16-line slices at this build serialize misses on memory latency (the item on CACHE_KIB 8 above), so a build at 8 KiB and four lanes shows background slots on ordinary scenes. Three lanes at 8 KiB (21-line slices) show none in ``top_geo_texture_layers8`` and ``top_geo_binner_scene_layers4``.
