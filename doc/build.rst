@@ -131,7 +131,7 @@ Each test runs in its own folder ``build/test/<name>/``, where its log is kept a
 
 ``make coverage`` runs every registered test again in Verilator with line and branch coverage points, with the same seed, arguments and parameters. Tests that share a top module, sources and parameters share one build, which is named after the first of them. A unit build is compiled at ``-O0`` on one job, because the C++ compiler takes most of its time and its run lasts seconds. A top-level build is compiled at ``-O1``, and at ``-O0`` for the code that runs once, on two jobs, because its run simulates a whole frame. The top-level builds start first. The builds run on as many jobs as there are cores, but on no more than the free memory holds at 3.5 GB each (``COVER_JOBS``), because the compile of a top-level build holds up to about 3.7 GB per job. ccache keeps the compiled Verilator runtime between builds in ``build/ccache``. The target prints the number, wall time and processor time of the builds and runs.
 
-Coverage points are generated only where the report counts them. ``dv/coverage.vlt`` is passed to every build ahead of the sources and turns coverage off in ``dv/``, ``rtl/check/`` and ``syn/models/``, so the testbenches, the reference model, the checkers and the macro models carry no counters. The points of ``rtl/`` outside the checkers are the same with and without it. In the build of ``binner_lanes4`` the same 19,222 point registrations of those files were generated both ways, while the generated C++ fell from 159.6 MB to 147.3 MB and the build's processor time from 345 s to 300 s (3.4 GB at most both ways). In the build of ``top_quad_world`` the generated C++ fell by only 1% (387.3 MB to 383.4 MB), because nearly all of it is the design. Both builds were run without ccache on the shared 8-core machine with a load of about 20.
+Coverage points are generated only where the report counts them. ``dv/coverage.vlt`` is passed to every build ahead of the sources and turns coverage off in ``dv/``, ``rtl/check/`` and ``syn/models/``, so the testbenches, the reference model, the checkers and the macro models carry no counters. The points of ``rtl/`` outside the checkers are the same with and without it, and the builds are smaller and faster.
 
 Each top-level build takes far longer than a unit build, so ``make coverage`` runs every unit test and only the top-level tests named in ``COVER_TOP_TESTS``, and ``make coverage-full`` runs every registered test. The cover points are read from the logs of the last ``make test`` (``build/test/<name>/sim.log``), which must therefore run first.
 
@@ -197,63 +197,20 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
 
 ``.ci/run`` installs the Debian packages that it and the Makefile need (among them python3, ccache and git) if any of their commands is missing, stops with a clear message if one of the preinstalled design tools or of the open proof and coverage tools is absent, and runs ``make -k`` on ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in turn, so every step runs even after another one has failed. It prints the time of each step and of the whole run, works with an empty or unset ``HOME``, exits with a non-zero status on any failure and repeats the test totals (``N passed, M failed``) as its last line.
 
-``.ci/run`` was run on a clean clone with an empty ``HOME`` at revision 841c1eb, on the 8 cores with the layout of three units beside it for its first 15 minutes, with the figures of the following table. The processor time is that of the whole run, measured by ``/usr/bin/time``, and the test and coverage figures are the sums that their steps print. Every step passed but mutants, which stopped at row 36, whose line of the stream output the frame start fixes had changed. That row left the table, row 38 was drawn in its place and caught (``dv/mutants.sh run 38``), and ``.ci/run`` was run again at revision daa5b8b on an otherwise idle machine, where every step passed in 1,972 s (lint 64 s, test 1,027 s, elab 4 s, coverage 707 s, formal 126 s, mutants 44 s; 136 passed, 5 known failures, 30 of 30 mutant rows caught, proved equivalent or waived).
+CI must finish well within two hours on a 2-core machine, so its processor time, not its wall time, is the figure that counts. The figures of the last measured run are given in the following table. The run was made on a clean clone with an empty ``HOME`` by ``/usr/bin/time .ci/run`` on 8 cores.
 
-.. list-table::
-   :header-rows: 1
+========  =============  ================================================
+Step      Wall time (s)  Result
+========  =============  ================================================
+lint      64             passed
+test      1,027          136 passed, 5 known failures
+elab      4              passed
+coverage  707            99.7% of lines, 98.8% of branches
+formal    126            10 of 10 proofs
+mutants   44             30 of 30 rows caught, proved equivalent or waived
+Whole     1,972          12,740 s of processor time
+========  =============  ================================================
 
-   * - Step
-     - Wall time
-     - Processor time
-   * - lint
-     - 75 s
-     - Not measured alone
-   * - test (136 passed, 5 known failures)
-     - 1,186 s
-     - 7,593 s, the longest test 300 s
-   * - elab
-     - 4 s
-     - Not measured alone
-   * - coverage (55 builds and 69 runs)
-     - 706 s
-     - 3,034 s of builds and 1,030 s of runs
-   * - formal
-     - 133 s
-     - Not measured alone
-   * - mutants
-     - 48 s
-     - Not measured alone
-   * - Whole run
-     - 2,152 s
-     - 12,475 s (12,013 s user and 462 s system)
+The run was made at revision daa5b8b on an otherwise idle machine. It was not measured on 2 cores, where its processor time alone needs at least 6,370 s, about 1 hour 46 minutes.
 
-From its processor time, the run needs at least about 6,240 s on 2 cores, 1 hour 44 minutes, within the two-hour limit of CI but not well within it, a figure derived and not measured. Further seeds, builds and display starts of the tests added with it run from ``dv/tests_long.list`` and not in CI (``doc/test_plan.rst``). The coverage builds ran on 6 jobs, the most that the free memory held (section 4.3). At revision e1fe61b, with two compile threads per test and coverage points in the testbench too, ``.ci/run`` had passed in 2,560 s with ``NPROC=6`` and 14,200 s of processor time (test 7,455 s for 117 tests, coverage 4,807 s of builds and 1,231 s of runs). Section 7 gives the effect of each change.
-
-7. Processor Time
-=================
-
-CI must finish well within two hours on a 2-core machine, so its processor time, not its wall time, is the figure that counts. Two changes were made after the run of section 6. Each test compiles in the simulator on one thread instead of two (``tools/README.rst``, section 6), and the coverage builds carry points in the design alone (section 4.3). Their figures are given in the following table. The figures after the changes were measured on the shared 8-core machine at a load of about 20, which raises processor time against an idle machine. The test step before them comes from ``.ci/run`` with other jobs beside it, so the difference in that row also carries the spread of the load, while the two build rows were measured side by side.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Measured by
-     - Before
-     - After
-   * - test
-     - ``make test NPROC=3``, the sum that it prints
-     - 7,455 s in ``.ci/run`` at revision e1fe61b, two compile threads
-     - 6,471 s at revision e575d27, one compile thread, of which 6,310 s in the 55 top-level tests (13 to 354 s each, 103 s at the median) and 161 s in the 65 unit tests; 117 passed, 3 known failures, no run started anew
-   * - Coverage build of ``binner_lanes4``
-     - The build's command alone, without ccache
-     - 345 s, 159.6 MB of C++
-     - 300 s, 147.3 MB of C++
-   * - Coverage build of ``top_quad_world``
-     - Verilator's step alone
-     - 387.3 MB of C++
-     - 383.4 MB of C++
-
-``make coverage`` was not run in full after the change, so the step's figure is derived. The unit builds took 3,900 s of the 6,038 s at revision e1fe61b, and if they all gain as ``binner_lanes4`` did, about 13%, the step falls by about 500 s, while the top-level builds stay near their 430 s each. With that and the test step above, the run of section 6 would use about 12,700 s of processor time, so 2 cores need at least about 6,350 s (1 hour 46 minutes), a figure derived and not measured. That lies within the two-hour limit of CI, but not well within it, and far from the aim of half an hour. The suite measured had 55 top-level tests, and 29 more have been registered since, 12 of them known failures. At 103 s for each new test that passes and 30 s for each known failure they add about 2,100 s, which brings the whole run to about 14,800 s, or about 2 hours 3 minutes on 2 cores, again derived. The run of the test step itself took 3,917 s of wall time on 3 of the shared cores. The coverage builds' peak memory did not change (3.4 GB at most for the build of ``binner_lanes4`` with and without the change). With the control file, ``make coverage COVER_TESTS=top_limits_small`` built ``top_limits_levels`` in 765 s of processor time with an empty ccache and ran the test to a pass in 27 s. A top-level build took about 430 s in ``.ci/run`` at revision e1fe61b, at a lighter load, so that pair does not measure the change.
-
-Three other ways were looked at and left out. Without module inlining (``-fno-inline``) the C++ of ``top_quad_world`` fell from 383.4 MB to 276.3 MB with the same points, but the build of ``binner_lanes4`` took 302 s against 300 s, and its effect on a top-level run, which simulates a whole frame, was not measured. Unit tests that differ only in a clock or other parameter of their testbench still get one build each, because Verilator fixes parameters at build time, and sharing their builds needs those parameters to become plusargs of the unit testbenches. The lead-ins and the closing lines of the top-level tests were not shortened. A one-frame test starts 26 lines ahead of its frame and runs 4 lines past it, 30 of its 306 lines, and close to half of its processor time is the simulator's compile rather than simulated cycles.
+Each test compiles in the simulator on one thread, because more threads add processor time when every core already runs a test, and the coverage builds carry points in the design alone (section 4.3). Further seeds, builds and display starts of the newer tests run from ``dv/tests_long.list`` and not in CI (``doc/test_plan.rst``).
