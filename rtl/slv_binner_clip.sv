@@ -5,7 +5,10 @@
 module slv_binner_clip
   import slv_pkg::*;
   import slv_binner_pkg::*;
-(
+#(
+    // Second is the edge's direction from first rather than its other end
+    parameter bit ALONG = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -14,7 +17,8 @@ module slv_binner_clip
     input fp32_t [2:0] second,
 
     // first + s (second - first) with s = (z1 + 2^-10) / (z1 - z2), element [1]
-    // is x and [0] is y; meaningful only where the ends lie on either side
+    // is x and [0] is y; meaningful only where the ends lie on either side.
+    // Along an edge, first + s second with s = (z1 + 2^-10) / -z2.
     output fp32_t [1:0] crossing
 );
 
@@ -26,11 +30,15 @@ module slv_binner_clip
   fp32_t       near_depth_late;
   fp32_t [1:0] edge_step_late;
   fp32_t [1:0] base_late;
+  fp32_t [2:0] start;
+
+  // Adding zero leaves the direction exact
+  assign start = ALONG ? {3{FP32_ZERO}} : first;
 
   slv_fp_add u_depth_step (
       .clk(clk),
       .en (1'b1),
-      .a  (first[0]),
+      .a  (start[0]),
       .b  (negate(second[0])),
       .y  (depth_step)
   );
@@ -48,7 +56,7 @@ module slv_binner_clip
         .clk(clk),
         .en (1'b1),
         .a  (second[axis+1]),
-        .b  (negate(first[axis+1])),
+        .b  (negate(start[axis+1])),
         .y  (edge_step[axis])
     );
   end

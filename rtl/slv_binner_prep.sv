@@ -107,50 +107,66 @@ module slv_binner_prep
   assign step_z = ring_index[1] ? in_extent.far_z : in_near_z;
 
   // ---------------------------------------------------------------------------
-  // Corners: O + z Z, then + y Y, then + x X
+  // Corners: O + z Z, then the step shared by both corners, then the other
   // ---------------------------------------------------------------------------
+  // The shared step comes first, so that the middle sum is the edge's
+  // midpoint M, rounded once. The edge plane and the near-plane crossing are
+  // formed from M and the edge's axis, because the corners of an edge
+  // 2^20 m long lose the edge's offset from the eye to rounding.
   // Vector views, element [2] is x, [1] is y and [0] is z
   fp32_t [2:0]      origin;
   fp32_t [2:0]      axis_x;
   fp32_t [2:0]      axis_y;
   fp32_t [2:0]      axis_z;
+  logic             x_first;
+  fp32_t [2:0]      axis_first;
+  fp32_t [1:0]      step_first;
+  fp32_t [2:0]      axis_second;
+  fp32_t [1:0]      step_second;
   fp32_t [2:0]      base;
   fp32_t [1:0][2:0] partial;
   fp32_t [1:0][2:0] corner_point;
-  fp32_t [2:0]      axis_y_late;
-  fp32_t [1:0]      step_y_late;
-  fp32_t [2:0]      axis_x_late;
-  fp32_t [1:0]      step_x_late;
+  fp32_t [2:0]      axis_first_late;
+  fp32_t [1:0]      step_first_late;
+  fp32_t [2:0]      axis_second_late;
+  fp32_t [1:0]      step_second_late;
 
-  assign origin = in_origin;
-  assign axis_x = in_axis_x;
-  assign axis_y = in_axis_y;
-  assign axis_z = in_axis_z;
+  assign origin      = in_origin;
+  assign axis_x      = in_axis_x;
+  assign axis_y      = in_axis_y;
+  assign axis_z      = in_axis_z;
+
+  // Vertical edges: quad phases 1 and 3, and every phase of a cylinder's box
+  assign x_first     = in_cylinder || in_phase[0];
+  assign axis_first  = x_first ? axis_x : axis_y;
+  assign step_first  = x_first ? step_x : step_y;
+  assign axis_second = x_first ? axis_y : axis_x;
+  assign step_second = x_first ? step_y : step_x;
 
   slv_delay #(
       .WIDTH    (96 + 64),
       .LATENCY  (FP_FMA_LATENCY),
       .GATE_DATA(1'b0)
-  ) u_axis_y_delay (
+  ) u_axis_first_delay (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (1'b1),
-      .in_data  ({axis_y, step_y}),
+      .in_data  ({axis_first, step_first}),
       .out_valid(),
-      .out_data ({axis_y_late, step_y_late})
+      .out_data ({axis_first_late, step_first_late})
   );
 
   slv_delay #(
       .WIDTH    (96 + 64),
       .LATENCY  (2 * FP_FMA_LATENCY),
       .GATE_DATA(1'b0)
-  ) u_axis_x_delay (
+  ) u_axis_second_delay (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (1'b1),
-      .in_data  ({axis_x, step_x}),
+      .in_data  ({axis_second, step_second}),
       .out_valid(),
-      .out_data ({axis_x_late, step_x_late})
+      .out_data ({axis_second_late, step_second_late})
   );
 
   for (genvar axis = 0; axis < 3; axis++) begin : g_base
@@ -166,20 +182,20 @@ module slv_binner_prep
 
   for (genvar corner = 0; corner < 2; corner++) begin : g_corner
     for (genvar axis = 0; axis < 3; axis++) begin : g_axis
-      slv_fp_fma u_fma_y (
+      slv_fp_fma u_fma_first (
           .clk(clk),
           .en (1'b1),
-          .a  (step_y_late[corner]),
-          .b  (axis_y_late[axis]),
+          .a  (step_first_late[corner]),
+          .b  (axis_first_late[axis]),
           .c  (base[axis]),
           .y  (partial[corner][axis])
       );
 
-      slv_fp_fma u_fma_x (
+      slv_fp_fma u_fma_second (
           .clk(clk),
           .en (1'b1),
-          .a  (step_x_late[corner]),
-          .b  (axis_x_late[axis]),
+          .a  (step_second_late[corner]),
+          .b  (axis_second_late[axis]),
           .c  (partial[corner][axis]),
           .y  (corner_point[corner][axis])
       );
@@ -213,54 +229,67 @@ module slv_binner_prep
   end
 
   // ---------------------------------------------------------------------------
-  // Edge plane through the eye: N = C_k x C_(k+1)
+  // Edge plane through the eye: N = M x A, from the middle sum
   // ---------------------------------------------------------------------------
-  fp32_t [2:0]      cross_product;
-  fp32_t [2:0]      edge_normal;
-  fp32_t [1:0][2:0] corner_late;
+  // A is the edge's axis, signed as the step from the phase's first corner to
+  // its second, so N has the orientation of C_k x C_(k+1)
+  fp32_t [2:0] edge_middle;
+  fp32_t [2:0] edge_axis;
+  fp32_t [2:0] cross_product;
+  fp32_t [2:0] edge_normal;
+  fp32_t [2:0] middle_late;
+  fp32_t [2:0] edge_axis_late;
+
+  assign edge_middle = partial[0];
+
+  for (genvar axis = 0; axis < 3; axis++) begin : g_edge_axis
+    assign edge_axis[axis] = step_second_late[1][31] ? negate(
+        axis_second_late[axis]
+    ) : axis_second_late[axis];
+  end
 
   slv_delay #(
       .WIDTH    (2 * 96),
       .LATENCY  (FP_MUL_LATENCY),
       .GATE_DATA(1'b0)
-  ) u_corner_mul_delay (
+  ) u_middle_mul_delay (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (1'b1),
-      .in_data  (corner_point),
+      .in_data  ({edge_middle, edge_axis}),
       .out_valid(),
-      .out_data (corner_late)
+      .out_data ({middle_late, edge_axis_late})
   );
 
   slv_fp_mul u_cross_x (
       .clk(clk),
       .en (1'b1),
-      .a  (corner_point[0][0]),
-      .b  (corner_point[1][1]),
+      .a  (edge_middle[0]),
+      .b  (edge_axis[1]),
       .y  (cross_product[2])
   );
 
   slv_fp_mul u_cross_y (
       .clk(clk),
       .en (1'b1),
-      .a  (corner_point[0][2]),
-      .b  (corner_point[1][0]),
+      .a  (edge_middle[2]),
+      .b  (edge_axis[0]),
       .y  (cross_product[1])
   );
 
   slv_fp_mul u_cross_z (
       .clk(clk),
       .en (1'b1),
-      .a  (corner_point[0][1]),
-      .b  (corner_point[1][2]),
+      .a  (edge_middle[1]),
+      .b  (edge_axis[2]),
       .y  (cross_product[0])
   );
 
   slv_fp_fma u_normal_x (
       .clk(clk),
       .en (1'b1),
-      .a  (corner_late[0][1]),
-      .b  (corner_late[1][0]),
+      .a  (middle_late[1]),
+      .b  (edge_axis_late[0]),
       .c  (negate(cross_product[2])),
       .y  (edge_normal[2])
   );
@@ -268,8 +297,8 @@ module slv_binner_prep
   slv_fp_fma u_normal_y (
       .clk(clk),
       .en (1'b1),
-      .a  (corner_late[0][0]),
-      .b  (corner_late[1][2]),
+      .a  (middle_late[0]),
+      .b  (edge_axis_late[2]),
       .c  (negate(cross_product[1])),
       .y  (edge_normal[1])
   );
@@ -277,8 +306,8 @@ module slv_binner_prep
   slv_fp_fma u_normal_z (
       .clk(clk),
       .en (1'b1),
-      .a  (corner_late[0][2]),
-      .b  (corner_late[1][1]),
+      .a  (middle_late[2]),
+      .b  (edge_axis_late[1]),
       .c  (negate(cross_product[0])),
       .y  (edge_normal[0])
   );
@@ -287,22 +316,20 @@ module slv_binner_prep
   // Projections of both corners, near-plane crossings of three edges
   // ---------------------------------------------------------------------------
   // Crossing 0 is the edge between the phase's corners: quad edge k, or a
-  // vertical edge of the box. Crossings 1 and 2 are the box's bottom and top
-  // ring edges from the previous phase's vertex, and 3 and 4 those on to
-  // vertex 0.
+  // vertical edge of the box. It is taken from the middle sum one multiply-add
+  // ahead of the corners and waits for them. Crossings 1 and 2 are the box's
+  // bottom and top ring edges from the previous phase's vertex, and 3 and 4
+  // those on to vertex 0.
   localparam int unsigned CROSSINGS = 5;
 
   fp32_t [          1:0][1:0] projected;
   fp32_t [CROSSINGS-1:0][1:0] crossing_point;
-  fp32_t [CROSSINGS-1:0][2:0] edge_first;
-  fp32_t [CROSSINGS-1:0][2:0] edge_second;
+  fp32_t [          1:0]      middle_crossing;
+  fp32_t [CROSSINGS-1:1][2:0] edge_first;
+  fp32_t [CROSSINGS-1:1][2:0] edge_second;
 
-  assign edge_first = {
-    corner_point[1], corner_point[0], previous_point_q[1], previous_point_q[0], corner_point[0]
-  };
-  assign edge_second = {
-    first_point_q[1], first_point_q[0], corner_point[1], corner_point[0], corner_point[1]
-  };
+  assign edge_first  = {corner_point[1], corner_point[0], previous_point_q[1], previous_point_q[0]};
+  assign edge_second = {first_point_q[1], first_point_q[0], corner_point[1], corner_point[0]};
 
   for (genvar corner = 0; corner < 2; corner++) begin : g_project
     slv_binner_project u_project (
@@ -313,7 +340,30 @@ module slv_binner_prep
     );
   end
 
-  for (genvar edge_index = 0; edge_index < CROSSINGS; edge_index++) begin : g_clip
+  slv_binner_clip #(
+      .ALONG(1'b1)
+  ) u_clip_middle (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .first   (edge_middle),
+      .second  (edge_axis),
+      .crossing(middle_crossing)
+  );
+
+  slv_delay #(
+      .WIDTH    (64),
+      .LATENCY  (FP_FMA_LATENCY),
+      .GATE_DATA(1'b0)
+  ) u_middle_crossing_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (middle_crossing),
+      .out_valid(),
+      .out_data (crossing_point[0])
+  );
+
+  for (genvar edge_index = 1; edge_index < CROSSINGS; edge_index++) begin : g_clip
     slv_binner_clip u_clip (
         .clk     (clk),
         .rst_n   (rst_n),
@@ -480,7 +530,7 @@ module slv_binner_prep
 
   slv_delay #(
       .WIDTH    (96),
-      .LATENCY  (ALIGN_LATENCY - CORNER_LATENCY - PREP_EDGE_LATENCY),
+      .LATENCY  (ALIGN_LATENCY - CORNER_LATENCY + FP_FMA_LATENCY - PREP_EDGE_LATENCY),
       .GATE_DATA(1'b0)
   ) u_edge_align (
       .clk      (clk),
