@@ -1284,6 +1284,270 @@ module tb_binner #(
     endcase
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Quads swept to the limits of their size
+  // ---------------------------------------------------------------------------
+  // Each frame holds four quads, so that none is dropped, placed by a point on
+  // or near an edge, the eye's distance and angle from that point, and the
+  // direction in which the eye sees it. A transform accurate to 2^-20 of the
+  // eye's distance e from the layer origin moves an edge by more than the
+  // margin once e passes 2^10 times the eye's distance from the edge's line,
+  // flips the side of the plane once it passes 2^20 times the distance from
+  // the plane, and moves the near-plane line by more than the margin once e
+  // passes 1 m with the plane within 1/8 m. Draws beyond these are set aside.
+  localparam int unsigned SWEEP_SCENES = 64;
+  localparam int unsigned SWEEP_QUADS = 4;
+  localparam real SWEEP_SIZE_LIMIT = 1048576.0;
+  localparam real SWEEP_CONDITION = 1024.0;
+  localparam real SWEEP_ACCURACY = 1048576.0;
+  localparam real PI = 3.14159265358979;
+
+  // Every draw is kept with +sweep_unbounded
+  bit          sweep_unbounded;
+  int unsigned sweep_drawn = 0;
+  int unsigned sweep_rejected = 0;
+  int unsigned sweep_largest = 0;
+  real         sweep_grid_limit = 1.2;
+
+  function automatic real log_uniform(real low_exponent, real high_exponent);
+    return $pow(2.0, random_real(low_exponent, high_exponent));
+  endfunction
+
+  function automatic void normalize(inout real v[3]);
+    real length;
+    length = $sqrt(v[0] * v[0] + v[1] * v[1] + v[2] * v[2]);
+    for (int k = 0; k < 3; k++) v[k] = v[k] / length;
+  endfunction
+
+  function automatic void cross_product(input real a[3], input real b[3], output real c[3]);
+    c[0] = a[1] * b[2] - a[2] * b[1];
+    c[1] = a[2] * b[0] - a[0] * b[2];
+    c[2] = a[0] * b[1] - a[1] * b[0];
+  endfunction
+
+  // Two unit vectors that complete a right-handed frame with v
+  function automatic void complete_frame(input real v[3], output real second[3],
+                                         output real third[3]);
+    real helper[3];
+    if ($abs(v[0]) < 0.6) helper = '{1.0, 0.0, 0.0};
+    else helper = '{0.0, 1.0, 0.0};
+    cross_product(v, helper, second);
+    normalize(second);
+    cross_product(v, second, third);
+  endfunction
+
+  // Eye-space direction of the quad's chosen point
+  function automatic void sweep_view(output real v[3]);
+    int unsigned kind;
+    real         angle;
+    kind = $urandom_range(9);
+    if (kind < 5) begin
+      // In view
+      v = '{
+          random_real(-sweep_grid_limit, sweep_grid_limit),
+          random_real(-sweep_grid_limit, sweep_grid_limit) / 2.0,
+          -1.0
+      };
+    end else if (kind < 7) begin
+      // Just outside the view
+      v = '{
+          sweep_grid_limit * random_real(1.0, 1.5) * (($urandom_range(1) == 0) ? 1.0 : -1.0),
+          random_real(-sweep_grid_limit, sweep_grid_limit),
+          -1.0
+      };
+    end else if (kind < 9) begin
+      // Far off axis, nearly at right angles to the view
+      angle = random_real(-PI, PI);
+      v = '{$cos(angle), $sin(angle), -random_real(0.0, 0.05)};
+    end else begin
+      // Behind the eye
+      angle = random_real(-PI, PI);
+      v = '{$cos(angle), $sin(angle), random_real(0.0, 2.0)};
+    end
+    normalize(v);
+  endfunction
+
+  task automatic sweep_quad(int layer);
+    real w;
+    real h;
+    real point[3];
+    real eye[3];
+    real distance;
+    real view[3];
+    for (int attempt = 0; attempt < 1000; attempt++) begin
+      int unsigned size_kind;
+      int unsigned angle_kind;
+      real slope;
+      real bearing;
+      real side;
+      real nearest;
+      real origin_distance;
+      size_kind = $urandom_range(5);
+      case (size_kind)
+        0: begin
+          w = SWEEP_SIZE_LIMIT;
+          h = SWEEP_SIZE_LIMIT;
+        end
+        1: begin
+          w = SWEEP_SIZE_LIMIT;
+          h = log_uniform(-6.0, 4.0);
+        end
+        2: begin
+          w = log_uniform(-6.0, 4.0);
+          h = SWEEP_SIZE_LIMIT;
+        end
+        3: begin
+          w = log_uniform(10.0, 20.0);
+          h = log_uniform(-6.0, 20.0);
+        end
+        default: begin
+          w = log_uniform(-6.0, 20.0);
+          h = log_uniform(-6.0, 20.0);
+        end
+      endcase
+      if (w > SWEEP_SIZE_LIMIT) w = SWEEP_SIZE_LIMIT;
+      if (h > SWEEP_SIZE_LIMIT) h = SWEEP_SIZE_LIMIT;
+
+      // A point on an edge, from its middle to a corner, at or beyond a
+      // corner, or inside
+      point[2] = 0.0;
+      case ($urandom_range(
+          3
+      ))
+        0: begin
+          point[0] = random_real(-1.0, 1.0) * log_uniform(-24.0, 0.0) * w / 2.0;
+          point[1] = (($urandom_range(1) == 0) ? 1.0 : -1.0) * h / 2.0;
+        end
+        1: begin
+          point[0] = (($urandom_range(1) == 0) ? 1.0 : -1.0) * w / 2.0;
+          point[1] = random_real(-1.0, 1.0) * log_uniform(-24.0, 0.0) * h / 2.0;
+        end
+        2: begin
+          point[0] = (($urandom_range(1) == 0) ? 1.0 : -1.0) * w / 2.0 * random_real(0.999, 1.001);
+          point[1] = (($urandom_range(1) == 0) ? 1.0 : -1.0) * h / 2.0 * random_real(0.999, 1.001);
+        end
+        default: begin
+          point[0] = random_real(-0.5, 0.5) * w;
+          point[1] = random_real(-0.5, 0.5) * h;
+        end
+      endcase
+
+      // Angle from the normal: facing, grazing, or edge-on to the accuracy
+      // of the transform
+      angle_kind = $urandom_range(3);
+      if (angle_kind == 0) slope = random_real(0.0, 1.4);
+      else if (angle_kind == 3) slope = PI / 2.0;
+      else slope = PI / 2.0 - log_uniform(-20.0, -2.0);
+      bearing = random_real(-PI, PI);
+      side = ($urandom_range(1) == 0) ? 1.0 : -1.0;
+
+      // Distance from the point, down to the near plane
+      sweep_view(view);
+      case ($urandom_range(
+          2
+      ))
+        0: distance = random_real(0.5, 4.0) * NEAR / ((view[2] < -0.1) ? -view[2] : 1.0);
+        1: distance = log_uniform(-8.0, 6.0);
+        default: distance = log_uniform(6.0, 21.0);
+      endcase
+      eye[0] = point[0] + distance * $sin(slope) * $cos(bearing);
+      eye[1] = point[1] + distance * $sin(slope) * $sin(bearing);
+      eye[2] = side * distance * $cos(slope);
+      if (angle_kind == 3) begin
+        eye[2] = side * $sqrt(eye[0] * eye[0] + eye[1] * eye[1]) / SWEEP_ACCURACY *
+            random_real(1.0, 4.0);
+      end
+
+      nearest = 1.0e30;
+      for (int sign = -1; sign <= 1; sign += 2) begin
+        real gap;
+        gap = $sqrt((eye[0] - sign * w / 2.0) ** 2 + eye[2] * eye[2]);
+        if (gap < nearest) nearest = gap;
+        gap = $sqrt((eye[1] - sign * h / 2.0) ** 2 + eye[2] * eye[2]);
+        if (gap < nearest) nearest = gap;
+      end
+      origin_distance = $sqrt(eye[0] * eye[0] + eye[1] * eye[1] + eye[2] * eye[2]);
+      sweep_drawn++;
+      if (sweep_unbounded || (origin_distance <= SWEEP_CONDITION * nearest && $abs(
+              eye[2]
+          ) >= origin_distance / SWEEP_ACCURACY && ($abs(
+              eye[2]
+          ) >= 0.125 || origin_distance <= 1.0))) begin
+        break;
+      end
+      sweep_rejected++;
+    end
+
+    // Rotation that takes the direction from the eye to the point onto the view
+    begin
+      real toward[3];
+      real layer_second[3];
+      real layer_third[3];
+      real eye_second[3];
+      real eye_third[3];
+      real rolled_second[3];
+      real rolled_third[3];
+      real roll;
+      for (int k = 0; k < 3; k++) toward[k] = point[k] - eye[k];
+      normalize(toward);
+      complete_frame(toward, layer_second, layer_third);
+      complete_frame(view, eye_second, eye_third);
+      roll = random_real(-PI, PI);
+      for (int k = 0; k < 3; k++) begin
+        rolled_second[k] = $cos(roll) * eye_second[k] + $sin(roll) * eye_third[k];
+        rolled_third[k]  = -$sin(roll) * eye_second[k] + $cos(roll) * eye_third[k];
+      end
+      for (int column = 0; column < 3; column++) begin
+        for (int k = 0; k < 3; k++) begin
+          axis[layer][column][k] = round_fp(view[k] * toward[column] +
+                                            rolled_second[k] * layer_second[column] +
+                                            rolled_third[k] * layer_third[column]);
+        end
+      end
+    end
+    size_w[layer]   = round_fp(w);
+    size_h[layer]   = round_fp(h);
+    enabled[layer]  = 1'b1;
+    opaque[layer]   = 1'b0;
+    cylinder[layer] = 1'b0;
+    set_eye(layer, eye);
+    $display("sweep layer %0d: %g x %g m, point (%g, %g), eye (%g, %g, %g), view (%g, %g, %g)",
+             layer, size_w[layer], size_h[layer], point[0], point[1], eye[0], eye[1], eye[2],
+             view[0], view[1], view[2]);
+    if (w >= SWEEP_SIZE_LIMIT || h >= SWEEP_SIZE_LIMIT) sweep_largest++;
+  endtask
+
+  // Three frames in four on the display's grid, every fourth on a grid whose
+  // corners reach a tangent of 100, with the top quad opaque in every other
+  // frame
+  task automatic sweep_scene(int unsigned scene);
+    if (scene % 4 == 3) begin
+      make_edge_grid(100.0);
+      sweep_grid_limit = 90.0;
+    end else begin
+      make_grid(0.15);
+      sweep_grid_limit = 1.2;
+    end
+    clear_layers();
+    $display("sweep frame %0d", scene);
+    for (int layer = 0; layer < SWEEP_QUADS; layer++) sweep_quad(layer);
+    opaque[SWEEP_QUADS-1] = scene % 2 == 1;
+
+    // A floor 2^20 m wide whose near edge lies in the eye's plane z = 0, so
+    // that the edge's plane has no x or y component
+    if (scene == 0) begin
+      real along_x[3];
+      real ahead[3];
+      real up[3];
+      real origin[3];
+      along_x = '{1.0, 0.0, 0.0};
+      ahead   = '{0.0, 0.0, -1.0};
+      up      = '{0.0, 1.0, 0.0};
+      origin  = '{0.0, -0.25, -1.0};
+      set_axes(0, along_x, ahead, up, origin, SWEEP_SIZE_LIMIT, 2.0);
+    end
+  endtask
+
   initial begin
     cfg = '0;
     frame_start = 1'b0;
@@ -1555,21 +1819,30 @@ module tb_binner #(
     int unsigned frames;
     int unsigned gap;
     bit          extremes;
+    bit          sweep;
     extremes = $test$plusargs("extremes");
+    sweep = $test$plusargs("sweep") || $test$plusargs("sweep_unbounded");
+    sweep_unbounded = $test$plusargs("sweep_unbounded");
     if (!$value$plusargs("queued_frames=%d", queued_frames)) queued_frames = 0;
     void'($value$plusargs("hold_rows=%d", hold_rows));
-    special_scenes = extremes || queued_frames != 0;
+    special_scenes = extremes || sweep || queued_frames != 0;
     if (special_scenes) begin
-      frames = extremes ? EXTREME_SCENES : queued_frames;
+      frames = extremes ? EXTREME_SCENES : sweep ? SWEEP_SCENES : queued_frames;
       wait (rst_n);
       repeat (5) @(negedge clk);
       for (int unsigned frame = 0; frame < frames; frame++) begin
         gap = 0;
         if (extremes) extreme_scene(frame);
+        else if (sweep) sweep_scene(frame);
         else queued_scene(frame, gap);
         run_frame(gap);
       end
       make_grid(0.15);
+      if (sweep) begin
+        $display("swept quads: %0d, %0d of them %0.0f m wide or high, %0d draws set aside of %0d",
+                 SWEEP_SCENES * SWEEP_QUADS, sweep_largest, SWEEP_SIZE_LIMIT, sweep_rejected,
+                 sweep_drawn);
+      end
       if (queued_frames != 0) begin
         $display("queued slice jobs: %0d offered while the slice before was listed, %0d frames",
                  queued_offers, queued_frames);
