@@ -113,7 +113,7 @@ The binner's record holds the layer's axes and origin in eye space. The origin, 
 
 Each eye has a binner that lists, for every 32 x 32 cell of a slice, the layers that can cover a pixel centre of the cell, by the rule of section 10 of the interface specification. It reads the binner's record of each transform table entry, which holds the layer's axes and origin in eye space in metres (section 4), and the grid's corner tangent pairs.
 
-At the start of a slice every visible layer passes once through a preparation pipeline, one corner phase per clock and four phases per layer. A quad's phase takes two neighbouring corners. It forms the plane through the eye and their edge, projects the first corner and clips the edge at the near plane. A cylinder's phase takes one vertical edge of the box around its arc, both of its corners. It projects both corners and clips the vertical edge, the bottom and top edges to the previous phase's corners and, in the last phase, those back to phase 0, so the twelve edges of the box are clipped over the four phases. The record keeps the bounding box of the projected points and up to five half-planes, in fixed point with 18 fraction bits.
+At the start of a slice every visible layer passes once through a preparation pipeline, one corner phase per clock and four phases per layer. A quad's phase takes two neighbouring corners. It forms the plane through the eye and their edge, projects the first corner and clips the edge at the near plane. Each corner is summed from the origin by multiply-adds, and the step that both corners of the phase share is added first, so that the middle sum is the edge's midpoint M, rounded once. The edge's plane has the normal M x A, where A is the edge's axis signed in the direction of the edge, and the edge is clipped along A from M. Formed from the two corners, the normal of an edge 2^20 m long would be the small difference of products near 2^38 m^2, and the corners' own rounding would exceed the edge's offset from the eye. A cylinder's phase takes one vertical edge of the box around its arc, both of its corners. It projects both corners and clips the vertical edge, the bottom and top edges to the previous phase's corners and, in the last phase, those back to phase 0, so the twelve edges of the box are clipped over the four phases. The record keeps the bounding box of the projected points and up to five half-planes, in fixed point with 18 fraction bits.
 
 The box's half extents and the range test's limits depend only on the layer table. A small pipeline with one reciprocal, four multipliers, one multiply-add and two adders refreshes them for one layer per clock in turn, and a slice waits one full round after a frame start.
 
@@ -140,6 +140,8 @@ The binner's latencies at MAX_LAYERS 16 are given in the following table, as pri
 The box is loose where the arc is wide, because it bounds the sine and cosine of the half angle by their series. In ``make test-binner_outside``, 463 of the 1,720 cell listings of cylinders seen from outside (26.9%) covered no pixel centre of the cell.
 
 The range test is tight for a wall seen from inside. In ``make test-binner_lanes4``, a wall of 3 radians on a radius of 2 m, seen from 0.7 m off its axis and above its rim in twelve views, was listed in 135 of 384 cells, of which 128 had a pixel centre that hit it.
+
+The quad listing is conservative up to the specified size of 2^20 m as far as the layer record's FP32 values allow. With M and A, the offset of an edge from the eye carries a rounding error of about 2^-24 of the eye's distance from the layer origin, and the near-plane line one of about 2^-14 of that distance in tangent. In ``make test-binner_limits``, 256 quads up to 2^20 m, seen facing, grazing and edge-on, from the near plane out to 2^21 m and in or far off the view, were listed in every cell that a pixel centre hits. The test sets aside draws whose eye lies closer to an edge line than 2^-10 of its distance from the origin, closer to the plane than 2^-20 of it, or within 1/8 m of the plane and more than 1 m from the origin, where the transform's own accuracy moves the quad by more than the margin. There the listing can miss cells (``doc/known_issues.rst``).
 
 6. Clock Crossing
 =================

@@ -593,8 +593,8 @@ The tests in the following table were written for the missed points. Each checks
      - A pose window that ends in the cycle before every boundary and lasts one or two cycles, with lines of 348 and 349 cycles
      - One-cycle window counted from the line before its boundary
    * - top_limits_wide
-     - A quad 2^126 m wide and 0.8 m high across the view beside the two layers of top_limits_levels, POSE_WINDOW 500, LEAD_CYCLES 600
-     - Pixels against the model (a known failure)
+     - A quad 2^126 m wide and 0.8 m high across the view beside the two layers of top_limits_levels, POSE_WINDOW 500, LEAD_CYCLES 600. The quad lies beyond the specified 2^20 m.
+     - Pixels against the model
      - Seed exponent at or above SEED_EXP_LIMIT
    * - top_limits_small
      - A 32 x 32 display of one slice, 36 slots a line and V_TOTAL 200, with LEAD_LINES 2, LEAD_CYCLES 0 and POSE_WINDOW 20, three frames
@@ -611,13 +611,21 @@ The tests in the following table were written for the missed points. Each checks
    * - binner_extremes
      - ``tb_binner`` at four lanes with ``+extremes``, four frames. Quads 2^-126 m wide, high or both, and a cylinder of 2^-126 radians, in front of a large quad and a cylinder of 5 radians. Quads through the near plane that contain the eye, so that they cross it at x = 0 and at y = 0, and quads 2^119 m to the side of the eye that cross it beyond the FP32 range once scaled by 2^10. Cylinders of 2.5 to 6.2 radians seen from inside and outside. A grid whose corner tangents reach 128 - 2^-11, with layers that stay within 128.
      - Every cell list against the listing model. Layers that no pixel centre hits, or that lie 2^119 m to the side, are not listed where the model finds them apart from the cell, and the layers behind them are listed.
-     - The zero result of the extent's halving, the clamp of the half angle at one, zero and overflow results of the scaling by 2^10, an edge of zero length, both tangent clamps of a grown cell bound
+     - The zero result of the extent's halving, the clamp of the half angle at one, zero and overflow results of the scaling by 2^10, both tangent clamps of a grown cell bound
    * - binner_queued_rows
      - As binner_queued with ``+hold_rows=50``, four frames. Each slice's last grid row is reported loaded at an offset from the next slice's offer, from 5 cycles before it to 4 cycles after it in turn or 50 cycles after it, so that each slice job waits until about the time the next one arrives.
      - As binner_queued
      - A second slice job queued behind the first (lines 123 and 141 reached)
+   * - binner_limits
+     - ``tb_binner`` at four lanes with ``+sweep``, 64 frames of four quads at seed 10. Each quad is 2^20 m wide, high or both in half of the draws, and otherwise 2^-6 to 2^20 m on each side. It is placed by a point on an edge, whose distance from the edge's middle is drawn evenly in its logarithm from 2^-24 of the half length to all of it, by a point near a corner or by one inside. The eye sees that point at a depth of 0.5 to 4 times the near distance, or from 2^-8 to 2^21 m away, seen facing (0 to 1.4 radians from the normal), grazing (2^-20 to 1/4 radian from the plane) or edge-on (2^-20 to 2^-18 of the eye's distance from the layer origin from the plane). The point is seen in the view, just beyond its sides, nearly at right angles to it or behind the eye, with any roll. Every fourth frame has a grid whose corner tangents reach 100, and the top quad is opaque in every other frame. Frame 0 also holds a floor 2^20 m wide whose near edge lies in the eye's plane z = 0. Draws where the transform's accuracy of 2^-20 of the eye's distance e from the layer origin moves the quad by more than the margin are set aside: e above 2^10 times the eye's distance from an edge line, above 2^20 times its distance from the plane, or above 1 m with the plane within 1/8 m. The test prints each quad and the number set aside, and takes about 13 s of processor time.
+     - Every cell list against the listing model of ``binner_lanes4``: every quad that a pixel centre hits at z <= -2^-10 is listed or dropped (no quad is dropped with four per frame), and none is listed that lies more than twice the margin from the cell
+     - Quad listing at the limits of the specified size, edge planes and near-plane crossings of edges 2^20 m long, an edge plane with no x or y component
+   * - binner_limits_unbounded
+     - As binner_limits with ``+sweep_unbounded``, which keeps every draw (a known failure, ``doc/known_issues.rst``)
+     - As binner_limits
+     - Quad listing beyond the accuracy of the transform
 
-Gaps in coverage are closed with tests. The binner tests of the table above were measured together with ``make coverage COVER_TESTS="binner_queued binner_queued_rows binner_extremes"``, and ``top_limits_small`` alone with ``make coverage COVER_TESTS=top_limits_small``. Both runs stop at the merge of cover points, which needs the log of every registered test from ``make test``, so their line and branch points were read from the runs' point files with ``dv/coverage.py``. The binner tests reach three of the missed points, lines 123 and 141 of ``slv_binner.sv`` (a slice job offered while another waits) and line 530 of ``slv_binner_prep.sv`` (an edge of zero length). ``top_limits_small`` reaches none of the two it was aimed at. The points still missed lie in the files and lines of the following table, each with its reason. None of them is excluded.
+Gaps in coverage are closed with tests. The binner tests of the table above were measured together with ``make coverage COVER_TESTS="binner_queued binner_queued_rows binner_extremes"``, and ``top_limits_small`` alone with ``make coverage COVER_TESTS=top_limits_small``. Both runs stop at the merge of cover points, which needs the log of every registered test from ``make test``, so their line and branch points were read from the runs' point files with ``dv/coverage.py``. The binner tests reach three of the missed points, lines 123 and 141 of ``slv_binner.sv`` (a slice job offered while another waits) and line 530 of ``slv_binner_prep.sv`` (an edge plane with no x or y component, given then by an edge of zero length). An edge of zero length no longer gives such a plane, because the plane is now formed from the edge's midpoint and axis. The floor of ``binner_limits`` gives one instead, and a simulator run of that test with a print on the branch showed it taken in four phases. The coverage run was not repeated. ``top_limits_small`` reaches none of the two it was aimed at. The points still missed lie in the files and lines of the following table, each with its reason. None of them is excluded.
 
 .. list-table::
    :header-rows: 1
