@@ -88,7 +88,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - The texel fetch's reread check fails under the coverage build (``fetch_default`` in ``make coverage``)
      - Under Verilator the layer at 0 degrees of the rolled-layer phase was read 1.07 times per line against the test's own limit of 1.05, where the simulator's run of the same test measures 1.04 and passes. The two simulators draw different random texel footprints. The coverage step reports the failing run and does not fail on it. The limit was not changed.
    * - A quad's cell listing is not conservative where the eye lies very close to an edge line or to the quad's plane far from the layer origin (``binner_limits_unbounded``, a known failure)
-     - The binner forms a quad's edge planes and near-plane crossings in FP32 from the layer origin O and axes of its record, so an edge's offset from the eye carries a rounding error of about 2^-24 times the eye's distance from O. Where the eye lies closer to an edge line than 2^-10 of that distance, closer to the plane than 2^-20 of it, or within 1/8 m of the plane and more than 1 m from O, the error can exceed the margin and a covered cell can be left out. In ``make test-binner_limits_unbounded`` (seed 10) a quad 1.89 m wide and 2^20 m high, seen from 0.1 m beside its left edge and 8e-5 m from its plane with O 103,732 m away (frame 6, layer 1), is hit but not listed in cells 7 of slice 1, 7 of slice 2 and 6 and 7 of slice 3, and 110 such misses occur over the test's 256 quads. The specification limits only the width and height, but its transform accuracy of 1e-6 of the largest element of a row already moves such an edge or plane by more than the margin, so the pixels there are not accurate either. ``make test-binner_limits`` sets these draws aside and passes. On a display of about 90 degrees this needs the eye within a few millimetres of a quad's plane, or within about 1/1,000 of its distance from the quad's centre of an edge line (2 cm for a quad 40 m across).
+     - The binner forms a quad's edge planes and near-plane crossings in FP32 from the layer origin O and axes of its record, so an edge's offset from the eye carries a rounding error of about 2^-24 times the eye's distance from O. Where the eye lies closer to an edge line than 2^-10 of that distance, closer to the plane than 2^-20 of it, or within 1/8 m of the plane and more than 1 m from O, the error can exceed the margin and a covered cell can be left out. In ``make test-binner_limits_unbounded`` (seed 10) a quad 1.89 m wide and 2^20 m high, seen from 0.1 m beside its left edge and 8e-5 m from its plane with O 103,732 m away (frame 6, layer 1), is hit but not listed in cells 7 of slice 1, 7 of slice 2 and 6 and 7 of slice 3, and 110 such misses occur over the test's 256 quads. The test's own model also finds 158 cell and layer pairs both hit and apart there, because at these distances the rounded axes of the record no longer describe one rectangle to within the margin. The specification limits only the width and height, but its transform accuracy of 1e-6 of the largest element of a row already moves such an edge or plane by more than the margin, so the pixels there are not accurate either. ``make test-binner_limits`` sets these draws aside and passes. On a display of about 90 degrees this needs the eye within a few millimetres of a quad's plane, or within about 1/1,000 of its distance from the quad's centre of an edge line (2 cm for a quad 40 m across).
    * - The invariants of the tag pipeline proof have no concurrent assertion
      - They close the induction and compare the design with the harness's own shadow of every line and queue entry, which no checker keeps, so the simulator does not check them. The properties they support are asserted in ``slv_fetch_tag_check`` (``doc/formal.rst``, section 6).
    * - Three stream order properties are checked by testbench code, not by concurrent assertions
