@@ -86,7 +86,7 @@ The model computes every output pixel of a produced frame and, for each kept lay
      - Derivatives per surface across the 2 x 2 quad, ceiling of the LOD, clamp
    * - Texel position
      - 9.5
-     - Fixed point with 8 fraction bits, clamp to the level's edge
+     - Fixed point with 10 fraction bits, clamp to the level's edge
    * - Sampling and filter
      - 6.1, 11.1, 11.2
      - Texels read through the tiled layout, decoded, premultiplied, weighted, rounded to 16 bits
@@ -94,7 +94,7 @@ The model computes every output pixel of a produced frame and, for each kept lay
      - 11.3
      - Over operator from the back, ordered dither, clamp at 1023
 
-Where the specification lets a result vary, the model gives every allowed result and the check takes the closest one. The cases are given in the following table.
+Where the specification lets a result vary, the model gives every allowed result and the check takes the closest one. Each layer of a pixel has its own set of accepted values: its sample at each level that the LOD allows, and no contribution where the hit may count as missed or the binner may drop the layer. The pixel check accepts the blend of every combination of these values, one per layer, over the layers whose set holds more than one value, at most four per pixel and 81 combinations. The cases are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -102,9 +102,9 @@ Where the specification lets a result vary, the model gives every allowed result
    * - Case
      - Rule
    * - LOD within 1/8 of an integer
-     - Either neighbouring level is accepted for that layer and pixel, independently for each such layer of the pixel (up to four)
+     - Either neighbouring level is accepted for that layer and pixel, independently for each such layer of the pixel
    * - Hit within 1/128 texel of a layer edge
-     - The layer may count as hit or missed for that pixel
+     - The layer may count as hit or missed for that pixel. Where its LOD is also within 1/8 of an integer, the hit at either level and the miss are all accepted.
    * - Layer separation from a cell between zero and 2 m
      - The listing may go either way, so the expected drops are a range
    * - More than four layers listed in a cell, with a layer of that band among the four highest
@@ -119,6 +119,8 @@ Where the specification lets a result vary, the model gives every allowed result
      - Culling may go either way, so the lowest expected drop count is zero. The box corners are tested rather than the cell's own corners, because the box of a skewed cell reaches past them.
    * - Slot after an underflow
      - The background or the produced pixel is accepted until the first produced pixel arrives
+
+The unit test ``model_alternatives`` (``dv/unit/model/tb_model_alternatives.sv``) checks these sets on the model's own functions. A one-texel layer with thirteen levels of different colours is hit 0.0015 texel inside its edge at an LOD of 3.0018, and the pixel check must accept level 4, level 3 and the miss, and reject level 5 and a grey. The test also covers a hit just outside the edge, each tolerance alone, a translucent layer in front that varies on its own (nine accepted pixels), and a layer that the binner may drop. Its expected pixels come from the blend and dither rules of the specification.
 
 3. Checks in Every Test
 =======================

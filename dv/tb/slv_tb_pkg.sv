@@ -15,6 +15,9 @@ package slv_tb_pkg;
   localparam real EDGE_SLACK = 1.0 / 128.0;
   localparam real LEVEL_SLACK = 1.0 / 8.0;
   localparam int ALTERNATIVE_LAYERS = 4;
+  localparam int LANE_VALUES = 3;
+  localparam int TEXEL_FRACTION_BITS = 10;
+  localparam real TEXEL_ONE = real'(1 << TEXEL_FRACTION_BITS);
   localparam int REG_WORDS = 'h1400 / 4;
   localparam int T_TAKE = 3000;
   localparam bit [255:0] UNWRITTEN_BEAT = {8{32'hDEAD_BEEF}};
@@ -56,25 +59,21 @@ package slv_tb_pkg;
     real v;
   } tb_hit_t;
 
-  // What one lane should produce for one pixel and layer
+  // What one lane should produce for one pixel and layer. The first of the
+  // accepted premultiplied values is the nominal one, at the level of the
+  // LOD's ceiling and inside or outside as the hit lies.
   typedef struct {
     bit  listed;
     bit  maybe;
     bit  in_rect;
     bit  near_edge;
+    bit  varies;
     int  level;
     real lambda;
     real u;
     real v;
-    real red;
-    real green;
-    real blue;
-    real alpha;
-    real alt_red;
-    real alt_green;
-    real alt_blue;
-    real alt_alpha;
-    bit  alt_valid;
+    int  values;
+    real rgba[LANE_VALUES][4];
   } tb_lane_expect_t;
 
   // ---------------------------------------------------------------------------
@@ -150,6 +149,18 @@ package slv_tb_pkg;
 
   function automatic real log2(input real value);
     return $ln(value) / $ln(2.0);
+  endfunction
+
+  // Largest difference of the three 10-bit channels
+  function automatic int pixel_error(input logic [29:0] a, input logic [29:0] b);
+    int worst, d;
+    worst = 0;
+    for (int k = 0; k < 3; k++) begin
+      d = int'(a[10*k+:10]) - int'(b[10*k+:10]);
+      if (d < 0) d = -d;
+      if (d > worst) worst = d;
+    end
+    return worst;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -535,7 +546,8 @@ package slv_tb_pkg;
     int                     row;
     int                     width;
     logic            [29:0] pixel       [];
-    logic            [29:0] alt_pixel   [];
+    logic            [29:0] alt_pixel   [$ ];
+    int                     first       [];
     int                     alternatives[];
     bit                     ambiguous   [];
     tb_lane_expect_t        lane        [];
@@ -547,10 +559,25 @@ package slv_tb_pkg;
       row = top_row;
       width = display_width;
       pixel = new[2 * display_width];
-      alt_pixel = new[2 * display_width * (1 << ALTERNATIVE_LAYERS)];
+      first = new[2 * display_width];
       alternatives = new[2 * display_width];
       ambiguous = new[2 * display_width];
       lane = new[2 * display_width * LAYER_LIMIT];
+    endfunction
+
+    // Accepted pixel closest to a produced one, and its channel error
+    function int closest(input int index, input logic [29:0] data, output logic [29:0] nearest);
+      int best, error;
+      best = pixel_error(data, pixel[index]);
+      nearest = pixel[index];
+      for (int k = 1; k < alternatives[index]; k++) begin
+        error = pixel_error(data, alt_pixel[first[index]+k]);
+        if (error < best) begin
+          best = error;
+          nearest = alt_pixel[first[index]+k];
+        end
+      end
+      return best;
     endfunction
   endclass
 
@@ -763,19 +790,30 @@ package slv_tb_pkg;
       return level;
     endfunction
 
-    // Texel position of the footprint, fixed point with 8 fraction bits
+    // The other level that an LOD within 1/8 of a level boundary allows, or -1
+    function int other_level(input tb_layer_t layer, input real lambda);
+      int boundary;
+      int level;
+      if (lambda <= -100.0 || fabs(lambda - $floor(lambda + 0.5)) >= LEVEL_SLACK) return -1;
+      boundary = int'($floor(lambda + 0.5));
+      level = level_of(layer, boundary);
+      if (level == level_of(layer, lambda)) level = level_of(layer, boundary + 1);
+      return level;
+    endfunction
+
+    // Texel position of the footprint, fixed point with TEXEL_FRACTION_BITS
     function void footprint(input tb_layer_t layer, input int level, input real u, input real v,
                             output int x, output int y, output int fx, output int fy);
       longint fixed_x, fixed_y;
       int wl, hl;
       wl = level_width(layer.w0, level);
       hl = level_width(layer.h0, level);
-      fixed_x = longint'($floor((u / (2.0 ** level) - 0.5) * 256.0 + 0.5));
-      fixed_y = longint'($floor((v / (2.0 ** level) - 0.5) * 256.0 + 0.5));
-      x = int'(fixed_x >>> 8);
-      fx = int'(fixed_x & 255);
-      y = int'(fixed_y >>> 8);
-      fy = int'(fixed_y & 255);
+      fixed_x = longint'($floor((u / (2.0 ** level) - 0.5) * TEXEL_ONE + 0.5));
+      fixed_y = longint'($floor((v / (2.0 ** level) - 0.5) * TEXEL_ONE + 0.5));
+      x = int'(fixed_x >>> TEXEL_FRACTION_BITS);
+      fx = int'(fixed_x & ((1 << TEXEL_FRACTION_BITS) - 1));
+      y = int'(fixed_y >>> TEXEL_FRACTION_BITS);
+      fy = int'(fixed_y & ((1 << TEXEL_FRACTION_BITS) - 1));
       if (x < 0) begin
         x  = 0;
         fx = 0;
@@ -834,8 +872,8 @@ package slv_tb_pkg;
       int x, y, fx, fy;
       real wx, wy, weight, texel[4];
       footprint(layer, level, u, v, x, y, fx, fy);
-      wx   = fx / 256.0;
-      wy   = fy / 256.0;
+      wx   = fx / TEXEL_ONE;
+      wy   = fy / TEXEL_ONE;
       rgba = '{0.0, 0.0, 0.0, 0.0};
       for (int k = 0; k < 4; k++) begin
         weight = ((k % 2) ? wx : 1.0 - wx) * ((k / 2) ? wy : 1.0 - wy);
@@ -846,6 +884,47 @@ package slv_tb_pkg;
         for (int c = 0; c < 4; c++) rgba[c] += weight * texel[c];
       end
       for (int c = 0; c < 4; c++) rgba[c] = $floor(rgba[c] * 65535.0 + 0.5) / 65535.0;
+    endfunction
+
+    // Append a value unless the lane already accepts it
+    function void accept(inout tb_lane_expect_t wanted, input real rgba[4]);
+      for (int k = 0; k < wanted.values; k++) begin
+        if (wanted.rgba[k] == rgba) return;
+      end
+      wanted.rgba[wanted.values] = rgba;
+      wanted.values++;
+    endfunction
+
+    // Every value that a lane may give for one hit. Near a level boundary
+    // both levels are sampled, and near an edge the hit counts as inside and
+    // as missed, so a hit near both gives up to three values.
+    function void lane_values(input tb_layer_t layer, input tb_hit_t hit, input real lambda,
+                              inout tb_lane_expect_t wanted);
+      real rgba  [4];
+      real none  [4];
+      int  other;
+      none = '{0.0, 0.0, 0.0, 0.0};
+      wanted.in_rect = hit.in_rect;
+      wanted.near_edge = hit.near_edge;
+      wanted.lambda = lambda;
+      wanted.u = hit.u;
+      wanted.v = hit.v;
+      wanted.level = level_of(layer, lambda);
+      wanted.values = 1;
+      wanted.rgba[0] = none;
+      wanted.varies = 0;
+      if (!hit.point || !(hit.in_rect || hit.near_edge)) return;
+      other = other_level(layer, lambda);
+      wanted.varies = hit.near_edge || (other >= 0);
+
+      sample (layer, wanted.level, hit.u, hit.v, rgba);
+      if (hit.in_rect) wanted.rgba[0] = rgba;
+      else accept(wanted, rgba);
+      if (other >= 0) begin
+        sample (layer, other, hit.u, hit.v, rgba);
+        accept(wanted, rgba);
+      end
+      if (hit.in_rect && hit.near_edge) accept(wanted, none);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1201,10 +1280,11 @@ package slv_tb_pkg;
       bit keep[LAYER_LIMIT];
       bit maybe[LAYER_LIMIT];
       tb_hit_t hit[4];
-      real lambda[4], rx, ry, colour[3], rgba[4], alt_rgba[4];
+      real lambda[4], rx, ry;
       bit has_length[4];
-      int c, r, index, level;
+      int c, index;
       tb_lane_expect_t wanted;
+      tb_lane_expect_t lanes  [LAYER_LIMIT];
 
       result = new(frame, eye, top_row, cfg.width);
       for (int n = 0; n < LAYER_LIMIT; n++) begin
@@ -1239,114 +1319,91 @@ package slv_tb_pkg;
               index = (p / 2) * cfg.width + c;
               wanted.listed = 1;
               wanted.maybe = maybe[n];
-              wanted.in_rect = hit[p].in_rect;
-              wanted.near_edge = hit[p].near_edge;
-              wanted.lambda = lambda[p];
-              wanted.u = hit[p].u;
-              wanted.v = hit[p].v;
-              wanted.level = level_of(cfg.layer[n], lambda[p]);
-              wanted.alt_valid = 0;
-              wanted.red = 0.0;
-              wanted.green = 0.0;
-              wanted.blue = 0.0;
-              wanted.alpha = 0.0;
-              wanted.alt_red = 0.0;
-              wanted.alt_green = 0.0;
-              wanted.alt_blue = 0.0;
-              wanted.alt_alpha = 0.0;
-              if (hit[p].in_rect || hit[p].near_edge) begin
-                if (hit[p].point) begin
-                  sample (cfg.layer[n], wanted.level, hit[p].u, hit[p].v, rgba);
-                  if (!hit[p].in_rect) rgba = '{0.0, 0.0, 0.0, 0.0};
-                  alt_rgba = rgba;
-                  // Near a level boundary either level passes
-                  if (lambda[p] > -100.0 && fabs(
-                          lambda[p] - $floor(lambda[p] + 0.5)
-                      ) < LEVEL_SLACK) begin
-                    level = int'($floor(lambda[p] + 0.5));
-                    level = (level_of(cfg.layer[n], lambda[p]) == level_of(cfg.layer[n], level)) ?
-                        level_of(cfg.layer[n], level + 1) : level_of(cfg.layer[n], level);
-                    sample (cfg.layer[n], level, hit[p].u, hit[p].v, alt_rgba);
-                    if (!hit[p].in_rect) alt_rgba = '{0.0, 0.0, 0.0, 0.0};
-                    wanted.alt_valid = 1;
-                  end
-                  if (hit[p].near_edge) begin
-                    sample (cfg.layer[n], wanted.level, hit[p].u, hit[p].v, alt_rgba);
-                    if (hit[p].in_rect) alt_rgba = '{0.0, 0.0, 0.0, 0.0};
-                    wanted.alt_valid = 1;
-                  end
-                  wanted.red = rgba[0];
-                  wanted.green = rgba[1];
-                  wanted.blue = rgba[2];
-                  wanted.alpha = rgba[3];
-                  wanted.alt_red = alt_rgba[0];
-                  wanted.alt_green = alt_rgba[1];
-                  wanted.alt_blue = alt_rgba[2];
-                  wanted.alt_alpha = alt_rgba[3];
-                end
-              end
+              lane_values(cfg.layer[n], hit[p], lambda[p], wanted);
               result.lane[index*LAYER_LIMIT+n] = wanted;
             end
           end
         end
       end
 
-      // Blend back to front over the background. Each layer that may take
-      // either of two values does so on its own, and each layer that may be
-      // kept may also be left out, so every combination of them is an
-      // accepted result.
+      // Blend every accepted combination
       for (int p = 0; p < 2 * cfg.width; p++) begin
-        int either[$];
-        bit either_keep[$];
-        c = p % cfg.width;
-        r = top_row + p / cfg.width;
-        either.delete();
-        either_keep.delete();
-        for (int n = 0; n < LAYER_LIMIT; n++) begin
-          if (result.lane[p*LAYER_LIMIT+n].listed && result.lane[p*LAYER_LIMIT+n].alt_valid
-              && either.size() < ALTERNATIVE_LAYERS) begin
-            either.push_back(n);
-            either_keep.push_back(1'b0);
-          end
-        end
-        for (int n = 0; n < LAYER_LIMIT; n++) begin
-          if (result.lane[p*LAYER_LIMIT+n].maybe && either.size() < ALTERNATIVE_LAYERS) begin
-            either.push_back(n);
-            either_keep.push_back(1'b1);
-          end
-        end
-        result.ambiguous[p] = (either.size() != 0);
-        result.alternatives[p] = 1 << either.size();
-        for (int choice = 0; choice < (1 << either.size()); choice++) begin
-          for (int k = 0; k < 3; k++) colour[k] = cfg.background[10*k+:10] / 1023.0;
-          for (int n = 0; n < LAYER_LIMIT; n++) begin
-            bit other;
-            bit shown;
-            wanted = result.lane[p*LAYER_LIMIT+n];
-            if (!wanted.listed) continue;
-            other = 0;
-            shown = !wanted.maybe;
-            foreach (either[k]) begin
-              if (either[k] == n && choice[k] && !either_keep[k]) other = 1;
-              if (either[k] == n && choice[k] && either_keep[k]) shown = 1;
-            end
-            if (!shown) continue;
-            if (other) begin
-              colour[0] = wanted.alt_red + (1.0 - wanted.alt_alpha) * colour[0];
-              colour[1] = wanted.alt_green + (1.0 - wanted.alt_alpha) * colour[1];
-              colour[2] = wanted.alt_blue + (1.0 - wanted.alt_alpha) * colour[2];
-            end else begin
-              colour[0] = wanted.red + (1.0 - wanted.alpha) * colour[0];
-              colour[1] = wanted.green + (1.0 - wanted.alpha) * colour[1];
-              colour[2] = wanted.blue + (1.0 - wanted.alpha) * colour[2];
-            end
-          end
-          result.alt_pixel[p*(1<<ALTERNATIVE_LAYERS)+choice] = dither(c, r, colour);
-          if (choice == 0) result.pixel[p] = result.alt_pixel[p*(1<<ALTERNATIVE_LAYERS)];
-        end
+        logic [29:0] accepted[$];
+        for (int n = 0; n < LAYER_LIMIT; n++) lanes[n] = result.lane[p*LAYER_LIMIT+n];
+        result.ambiguous[p] =
+            pixel_values(cfg.background, p % cfg.width, top_row + p / cfg.width, lanes, accepted);
+        result.pixel[p] = accepted[0];
+        result.first[p] = result.alt_pixel.size();
+        result.alternatives[p] = accepted.size();
+        foreach (accepted[k]) result.alt_pixel.push_back(accepted[k]);
       end
 
       return result;
+    endfunction
+
+    // Every pixel that the blend may give, the nominal one first. Each layer
+    // takes any of its accepted values on its own, and a layer that the
+    // binner may keep or drop may also be absent, which blends as a miss. The
+    // layers are varied only where they accept more than one value, and at
+    // most ALTERNATIVE_LAYERS of them per pixel, which keeps the count of
+    // combinations at 81 or below. Returns whether any layer may vary.
+    function bit pixel_values(input logic [29:0] background, input int c, input int r,
+                              input tb_lane_expect_t lanes[LAYER_LIMIT],
+                              output logic [29:0] accepted[$]);
+      real option [LAYER_LIMIT][LANE_VALUES+1][4];
+      int  options[LAYER_LIMIT];
+      int  pick   [LAYER_LIMIT];
+      int  varying[$];
+      int  combinations;
+      int  rest;
+      bit  ambiguous;
+      real none   [4];
+      real colour [3];
+      none = '{0.0, 0.0, 0.0, 0.0};
+      ambiguous = 0;
+      combinations = 1;
+      accepted.delete();
+
+      // Distinct values of each listed layer
+      for (int n = 0; n < LAYER_LIMIT; n++) begin
+        options[n] = 0;
+        if (!lanes[n].listed) continue;
+        if (lanes[n].maybe) begin
+          option[n][0] = none;
+          options[n]   = 1;
+        end
+        for (int k = 0; k < lanes[n].values; k++) begin
+          bit known;
+          known = 0;
+          for (int j = 0; j < options[n]; j++) if (option[n][j] == lanes[n].rgba[k]) known = 1;
+          if (known) continue;
+          option[n][options[n]] = lanes[n].rgba[k];
+          options[n]++;
+        end
+        if (lanes[n].varies || lanes[n].maybe) ambiguous = 1;
+        if (options[n] > 1 && varying.size() < ALTERNATIVE_LAYERS) begin
+          varying.push_back(n);
+          combinations *= options[n];
+        end
+      end
+
+      // Back to front over the background
+      for (int choice = 0; choice < combinations; choice++) begin
+        foreach (pick[n]) pick[n] = 0;
+        rest = choice;
+        foreach (varying[k]) begin
+          pick[varying[k]] = rest % options[varying[k]];
+          rest = rest / options[varying[k]];
+        end
+        for (int k = 0; k < 3; k++) colour[k] = background[10*k+:10] / 1023.0;
+        for (int n = 0; n < LAYER_LIMIT; n++) begin
+          if (options[n] == 0) continue;
+          for (int k = 0; k < 3; k++)
+          colour[k] = option[n][pick[n]][k] + (1.0 - option[n][pick[n]][3]) * colour[k];
+        end
+        accepted.push_back(dither(c, r, colour));
+      end
+      return ambiguous;
     endfunction
 
     function longint cell_key(input int frame, input int eye, input int slice,

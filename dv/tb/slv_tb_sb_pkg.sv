@@ -7,6 +7,10 @@ package slv_tb_sb_pkg;
   import slv_pkg::*;
   import slv_tb_pkg::*;
 
+  // The probed lane sample carries its texel fraction in FRAC_W bits, which
+  // are read at their own weight and compared with the model's position
+  localparam real SAMPLE_ONE = real'(1 << FRAC_W);
+
   typedef enum int {
     MODE_IDLE     = 0,
     MODE_PRODUCED = 1,
@@ -500,14 +504,7 @@ package slv_tb_sb_pkg;
     endfunction
 
     function int channel_error(input logic [29:0] a, input logic [29:0] b);
-      int worst, d;
-      worst = 0;
-      for (int k = 0; k < 3; k++) begin
-        d = int'(a[10*k+:10]) - int'(b[10*k+:10]);
-        if (d < 0) d = -d;
-        if (d > worst) worst = d;
-      end
-      return worst;
+      return pixel_error(a, b);
     endfunction
 
     // One transferred pixel, returns 1 when it may be an underflow fill
@@ -518,9 +515,9 @@ package slv_tb_sb_pkg;
       tb_frame_mode_e        mode;
       logic           [29:0] background;
       int                    index;
-      int nominal, alternate, best;
-      int closest;
-      longint key;
+      logic           [29:0] nearest;
+      int                    best;
+      longint                key;
       mode = mode_of(frame);
       if (mode == MODE_IGNORE) return;
       if (data[31:30] !== 2'b00)
@@ -595,16 +592,7 @@ package slv_tb_sb_pkg;
       end
       if (!compare_pixels) return;
 
-      nominal = channel_error(data[29:0], rp.pixel[index]);
-      closest = 0;
-      best = nominal;
-      for (int k = 1; k < rp.alternatives[index]; k++) begin
-        alternate = channel_error(data[29:0], rp.alt_pixel[index*(1<<ALTERNATIVE_LAYERS)+k]);
-        if (alternate < best) begin
-          best = alternate;
-          closest = k;
-        end
-      end
+      best = rp.closest(index, data[29:0], nearest);
       pixels_checked++;
       if (rp.ambiguous[index]) pixels_ambiguous++;
       if (best <= 1) pixels_within_one++;
@@ -618,7 +606,7 @@ package slv_tb_sb_pkg;
               row,
               data[29:0],
               rp.pixel[index],
-              rp.alt_pixel[index*(1<<ALTERNATIVE_LAYERS)+closest],
+              nearest,
               best
               ));
       if (best > 3 && details_printed < 6) begin
@@ -627,10 +615,12 @@ package slv_tb_sb_pkg;
           tb_lane_expect_t w;
           w = rp.lane[index*LAYER_LIMIT+n];
           if (!w.listed) continue;
-          $display(
-              "DETAIL   layer %0d: inside %0d edge %0d lod %0.4f level %0d rgba %0.4f %0.4f %0.4f %0.4f, other %0d rgba %0.4f %0.4f %0.4f %0.4f",
-              n, w.in_rect, w.near_edge, w.lambda, w.level, w.red, w.green, w.blue, w.alpha,
-              w.alt_valid, w.alt_red, w.alt_green, w.alt_blue, w.alt_alpha);
+          $display("DETAIL   layer %0d: inside %0d edge %0d maybe %0d lod %0.4f level %0d", n,
+                   w.in_rect, w.near_edge, w.maybe, w.lambda, w.level);
+          for (int k = 0; k < w.values; k++) begin
+            $display("DETAIL     accepted rgba %0.4f %0.4f %0.4f %0.4f", w.rgba[k][0],
+                     w.rgba[k][1], w.rgba[k][2], w.rgba[k][3]);
+          end
         end
       end
     endfunction
@@ -648,7 +638,7 @@ package slv_tb_sb_pkg;
       longint unsigned line;
       longint unsigned first;
       tb_layer_t       desc;
-      int x, y, fx, fy, alt_level;
+      int x, y, fx, fy;
       real error_x, error_y;
       if (core_in_reset || !compare_samples) return;
       frame = (display_line <= row && display_line < timing.height) ? display_frame
@@ -717,16 +707,7 @@ package slv_tb_sb_pkg;
 
       // Level
       if (int'(sample.level) != wanted.level) begin
-        alt_level = -1;
-        if (fabs(wanted.lambda - $floor(wanted.lambda + 0.5)) < LEVEL_SLACK)
-          alt_level = model.level_of(
-              desc, $floor(wanted.lambda + 0.5)
-          ) == wanted.level ? model.level_of(
-              desc, $floor(wanted.lambda + 0.5) + 1.0
-          ) : model.level_of(
-              desc, $floor(wanted.lambda + 0.5)
-          );
-        if (int'(sample.level) != alt_level) begin
+        if (int'(sample.level) != model.other_level(desc, wanted.lambda)) begin
           level_mismatches++;
           error($sformatf(
                 "eye %0d lane %0d pixel (%0d, %0d) layer %0d: level %0d, expected %0d (lod %f)",
@@ -745,14 +726,14 @@ package slv_tb_sb_pkg;
 
       // Texel position at the level the lane chose
       model.footprint(desc, int'(sample.level), wanted.u, wanted.v, x, y, fx, fy);
-      error_x = fabs((real'(sample.x) + sample.frac_x / 256.0) - (x + fx / 256.0));
-      error_y = fabs((real'(sample.y) + sample.frac_y / 256.0) - (y + fy / 256.0));
+      error_x = fabs((real'(sample.x) + sample.frac_x / SAMPLE_ONE) - (x + fx / TEXEL_ONE));
+      error_y = fabs((real'(sample.y) + sample.frac_y / SAMPLE_ONE) - (y + fy / TEXEL_ONE));
       if (wanted.near_edge) return;
       if (error_x > largest_texel_error) largest_texel_error = error_x;
       if (error_y > largest_texel_error) largest_texel_error = error_y;
       if (error_x > 1.0 / 64.0 || error_y > 1.0 / 64.0)
         error($sformatf(
-              "eye %0d lane %0d pixel (%0d, %0d) layer %0d level %0d: texel (%0d + %0d/256, %0d + %0d/256), expected (%0d + %0d/256, %0d + %0d/256)",
+              "eye %0d lane %0d pixel (%0d, %0d) layer %0d level %0d: texel (%0d + %0d/%0d, %0d + %0d/%0d), expected (%0d + %0d/%0d, %0d + %0d/%0d)",
               eye,
               lane,
               col,
@@ -761,12 +742,16 @@ package slv_tb_sb_pkg;
               sample.level,
               sample.x,
               sample.frac_x,
+              int'(SAMPLE_ONE),
               sample.y,
               sample.frac_y,
+              int'(SAMPLE_ONE),
               x,
               fx,
+              int'(TEXEL_ONE),
               y,
-              fy
+              fy,
+              int'(TEXEL_ONE)
               ));
     endfunction
 
