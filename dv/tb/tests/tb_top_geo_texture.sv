@@ -71,7 +71,7 @@ module tb_top_geo_texture #(
   localparam int EDGE_CODE[EDGE_CODES] = '{0, 1, 2, 3, 10, 11, 244, 252, 254, 255};
 
   // Codes rise from 0 to 255 and fall back over 62 texels, by single steps
-  // near both ends and at most 28 between neighbours, so that the 1/256
+  // near both ends and at most 28 between neighbours, so that the 1/1024
   // texel allowed in a filter weight moves a pixel by well under 1 LSB
   localparam int PROFILE_STEPS = 31;
   localparam int PROFILE[PROFILE_STEPS] = '{
@@ -109,7 +109,7 @@ module tb_top_geo_texture #(
   };
 
   // Neighbouring texels at any two codes of the edges, which a fraction
-  // bit of the filter weight can move by 4 LSB
+  // bit of the filter weight can move by 1 LSB
   bit sharp;
 
   initial sharp = $test$plusargs("sharp");
