@@ -27,8 +27,8 @@ module slv_filter
   localparam int unsigned PRODUCT_W = 2 * FILTER_LINEAR_W;
   localparam int unsigned ROW_W = FILTER_LINEAR_W + FRAC_W;
   localparam int unsigned SUM_W = ROW_W + FRAC_W;
-  localparam int unsigned SCALED_W = SUM_W - 10;
-  localparam int unsigned SCALED_FRAC_W = SCALED_W - 1;
+  localparam int unsigned SCALED_FRAC_W = 24;
+  localparam int unsigned SCALED_W = SCALED_FRAC_W + 1;
   localparam int unsigned OUT_W = SCALED_W + LINEAR_W;
 
   localparam logic [WEIGHT_W-1:0] WEIGHT_ONE = WEIGHT_W'(1) << FRAC_W;
@@ -274,7 +274,8 @@ module slv_filter
   // ---------------------------------------------------------------------------
   logic [CHANNELS-1:0][LINEAR_W-1:0] channel_next;
 
-  // The sum has 2^34 for one. Drop ten bits first, which costs under 0.01 LSB.
+  // The sum has 2^38 for one. Keep 24 fraction bits of it before the stretch,
+  // which costs under 0.01 LSB.
   always_comb begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
       logic [SCALED_W-1:0] scaled;

@@ -491,7 +491,7 @@ module slv_lane_level
   end
 
   // ---------------------------------------------------------------------------
-  // Scale to the level, round to 8 fraction bits, level size
+  // Scale to the level, round to FRAC_W fraction bits, level size
   // ---------------------------------------------------------------------------
   localparam int unsigned SHIFT_BASE = FIXED_FRAC_W - FRAC_W;
 

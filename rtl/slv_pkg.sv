@@ -27,7 +27,7 @@ package slv_pkg;
   localparam int unsigned LEVEL_LIMIT = 13;
   localparam int unsigned LEVEL_OFFSET_W = 20;
   localparam int unsigned TILE_ROW_W = 10;
-  localparam int unsigned FRAC_W = 8;
+  localparam int unsigned FRAC_W = 10;
   localparam int unsigned LOD_BIAS_W = 8;
 
   // ---------------------------------------------------------------------------
