@@ -10,6 +10,7 @@ module tb_slv_filter;
   localparam int unsigned WATCHDOG = 200000;
   localparam real LIMIT_LSB = 1.0;
   localparam real FULL_SCALE = 65535.0;
+  localparam real WEIGHT_SCALE = 1024.0;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -86,8 +87,8 @@ module tb_slv_filter;
     real weight_y;
     real weight[4];
     real texel_rgba[4];
-    weight_x  = real'(footprint.frac_x) / 256.0;
-    weight_y  = real'(footprint.frac_y) / 256.0;
+    weight_x  = real'(footprint.frac_x) / WEIGHT_SCALE;
+    weight_y  = real'(footprint.frac_y) / WEIGHT_SCALE;
     weight[0] = (1.0 - weight_x) * (1.0 - weight_y);
     weight[1] = weight_x * (1.0 - weight_y);
     weight[2] = (1.0 - weight_x) * weight_y;
@@ -187,11 +188,12 @@ module tb_slv_filter;
 
   function automatic logic [FRAC_W-1:0] random_fraction();
     case ($urandom_range(
-        7
+        8
     ))
       0: return '0;
       1: return '1;
-      2: return FRAC_W'(128);
+      2: return FRAC_W'(512);
+      3: return FRAC_W'(1);
       default: return FRAC_W'($urandom);
     endcase
   endfunction

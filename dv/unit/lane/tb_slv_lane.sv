@@ -12,6 +12,7 @@ module tb_slv_lane #(
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam real PI = 3.14159265358979323846;
   localparam real POSITION_LIMIT = 1.0 / 64.0;
+  localparam real FRACTION_SCALE = 1024.0;
   localparam real LEVEL_MARGIN = 1.0 / 8.0;
   // Points this close to an edge_gap of the layer may fall either way in FP32
   localparam real EDGE_MARGIN = 1.0 / 256.0;
@@ -712,8 +713,10 @@ module tb_slv_lane #(
     // Texel position at the level the lane chose
     position_x = texel_position(e.point.u, level, l.tex_width);
     position_y = texel_position(e.point.v, level, l.tex_height);
-    error_x = magnitude(position_x - (lane_fetch_sample.x + lane_fetch_sample.frac_x / 256.0));
-    error_y = magnitude(position_y - (lane_fetch_sample.y + lane_fetch_sample.frac_y / 256.0));
+    error_x =
+        magnitude(position_x - (lane_fetch_sample.x + lane_fetch_sample.frac_x / FRACTION_SCALE));
+    error_y =
+        magnitude(position_y - (lane_fetch_sample.y + lane_fetch_sample.frac_y / FRACTION_SCALE));
     tolerance = POSITION_LIMIT + 2.0 * e.spread / (2.0 ** level);
     if (tolerance > POSITION_LIMIT * 1.25) begin
       widened++;
@@ -725,7 +728,7 @@ module tb_slv_lane #(
     end
     if (error_x > tolerance || error_y > tolerance) begin
       fail($sformatf(
-           "cycle %0d layer %0d cyl %0d level %0d position (%0d + %0d/256, %0d + %0d/256) expected (%f, %f)",
+           "cycle %0d layer %0d cyl %0d level %0d position (%0d + %0d/1024, %0d + %0d/1024) expected (%f, %f)",
            e.issue_cycle,
            e.layer,
            l.cylinder,

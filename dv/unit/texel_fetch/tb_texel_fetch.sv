@@ -16,6 +16,10 @@ module tb_texel_fetch
       (CACHE_KIB * 1024 / LANES / LINE_BYTES < 16) ? 16 : CACHE_KIB * 1024 / LANES / LINE_BYTES;
   localparam longint WATCHDOG_IDLE = 40000;
 
+  // Texel positions in fixed point with 10 fraction bits
+  localparam int POSITION_FRAC_W = 10;
+  localparam int TEXEL_ONE = 1 << POSITION_FRAC_W;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and run state
   // ---------------------------------------------------------------------------
@@ -310,7 +314,7 @@ module tb_texel_fetch
   bit             frame_bit = 1'b0;
   int             quad_count = 0;
 
-  // Footprint of one lane from a position with 8 fraction bits
+  // Footprint of one lane from a fixed-point position
   task automatic make_sample(input int lane, input bit hit, input int position_x,
                              input int position_y, output slv_sample_t sample,
                              output slv_footprint_t footprint, output logic [3:0] used);
@@ -320,10 +324,10 @@ module tb_texel_fetch
     int frac_y;
     layer_t texture;
     texture = layer[lane];
-    x       = position_x >>> 8;
-    frac_x  = position_x & 255;
-    y       = position_y >>> 8;
-    frac_y  = position_y & 255;
+    x       = position_x >>> POSITION_FRAC_W;
+    frac_x  = position_x & (TEXEL_ONE - 1);
+    y       = position_y >>> POSITION_FRAC_W;
+    frac_y  = position_y & (TEXEL_ONE - 1);
     if (position_x < 0) begin
       x      = 0;
       frac_x = 0;
@@ -376,7 +380,7 @@ module tb_texel_fetch
     end
   endtask
 
-  // One quad; positions[lane][pixel] hold x and y with 8 fraction bits
+  // One quad; positions[lane][pixel] hold fixed-point x and y
   task automatic push_quad(input int row, input int col, input int positions_x[LANES][4],
                            input int positions_y[LANES][4], input bit hits[LANES][4]);
     for (int pixel = 0; pixel < 4; pixel++) begin
@@ -531,7 +535,7 @@ module tb_texel_fetch
     end
   endtask
 
-  // Raster of quads in row pairs, texels per pixel as scale / 256
+  // Raster of quads in row pairs, texels per pixel as scale / TEXEL_ONE
   task automatic raster_quads(input int width, input int height, input int scale,
                               input int hit_percent, input bit stagger = 1'b0);
     for (int row = 0; row < height; row += 2) begin
@@ -539,11 +543,11 @@ module tb_texel_fetch
         for (int lane = 0; lane < LANES; lane++) begin
           int offset_x;
           int offset_y;
-          offset_x = 37 + lane * 300;
-          offset_y = stagger ? 81 + (lane % 2) * 2 * 256 : 81 + lane * 170;
+          offset_x = 149 + lane * 1200;
+          offset_y = stagger ? 327 + (lane % 2) * 2 * TEXEL_ONE : 327 + lane * 680;
           for (int pixel = 0; pixel < 4; pixel++) begin
-            positions_x[lane][pixel] = (col + pixel % 2) * scale + offset_x - 128;
-            positions_y[lane][pixel] = (row + pixel / 2) * scale + offset_y - 128;
+            positions_x[lane][pixel] = (col + pixel % 2) * scale + offset_x - TEXEL_ONE / 2;
+            positions_y[lane][pixel] = (row + pixel / 2) * scale + offset_y - TEXEL_ONE / 2;
             hits[lane][pixel]        = ($urandom_range(99) < hit_percent);
           end
         end
@@ -558,19 +562,29 @@ module tb_texel_fetch
       for (int lane = 0; lane < LANES; lane++) begin
         int centre_x;
         int centre_y;
-        centre_x = $urandom_range(layer[lane].width * 256 + 512) - 256;
-        centre_y = $urandom_range(layer[lane].height * 256 + 512) - 256;
+        centre_x = $urandom_range(layer[lane].width * TEXEL_ONE + 2 * TEXEL_ONE) - TEXEL_ONE;
+        centre_y = $urandom_range(layer[lane].height * TEXEL_ONE + 2 * TEXEL_ONE) - TEXEL_ONE;
         for (int pixel = 0; pixel < 4; pixel++) begin
           int choice;
-          choice = $urandom_range(9);
+          choice = $urandom_range(11);
           positions_x[lane][pixel] = centre_x + int'($urandom_range(spread * 2)) - spread;
           positions_y[lane][pixel] = centre_y + int'($urandom_range(spread * 2)) - spread;
-          if (choice == 0) positions_x[lane][pixel] = positions_x[lane][pixel] & ~255;
-          if (choice == 1) positions_y[lane][pixel] = positions_y[lane][pixel] & ~255;
-          if (choice == 2) positions_x[lane][pixel] = (layer[lane].width - 1) * 256 + 17;
-          if (choice == 3) positions_y[lane][pixel] = -40;
-          if (choice == 4) positions_x[lane][pixel] = (positions_x[lane][pixel] | 7 * 256) | 1;
-          if (choice == 5) positions_y[lane][pixel] = (positions_y[lane][pixel] | 3 * 256) | 1;
+          if (choice == 0) positions_x[lane][pixel] = positions_x[lane][pixel] & ~(TEXEL_ONE - 1);
+          if (choice == 1) positions_y[lane][pixel] = positions_y[lane][pixel] & ~(TEXEL_ONE - 1);
+          if (choice == 2) positions_x[lane][pixel] = (layer[lane].width - 1) * TEXEL_ONE + 69;
+          if (choice == 3) positions_y[lane][pixel] = -160;
+          if (choice == 4)
+            positions_x[lane][pixel] = (positions_x[lane][pixel] | 7 * TEXEL_ONE) | 1;
+          if (choice == 5)
+            positions_y[lane][pixel] = (positions_y[lane][pixel] | 3 * TEXEL_ONE) | 1;
+
+          // Smallest fraction at the tile's last column or row
+          if (choice == 6)
+            positions_x[lane][pixel] = ((positions_x[lane][pixel] | 7 * TEXEL_ONE) &
+                                        ~(TEXEL_ONE - 1)) | 1;
+          if (choice == 7)
+            positions_y[lane][pixel] = ((positions_y[lane][pixel] | 3 * TEXEL_ONE) &
+                                        ~(TEXEL_ONE - 1)) | 1;
           hits[lane][pixel] = ($urandom_range(9) != 0);
         end
       end
@@ -585,17 +599,17 @@ module tb_texel_fetch
     for (int pixel = 0; pixel < 4; pixel++) tile_x[pixel] = (round * 12 + pixel * 2) * 8;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int pixel = 0; pixel < 4; pixel++) begin
-        positions_x[lane][pixel] = (tile_x[pixel] + 7) * 256 + 128;
-        positions_y[lane][pixel] = 256;
+        positions_x[lane][pixel] = (tile_x[pixel] + 7) * TEXEL_ONE + TEXEL_ONE / 2;
+        positions_y[lane][pixel] = TEXEL_ONE;
         hits[lane][pixel]        = 1'b1;
       end
     end
     push_quad(0, 0, positions_x, positions_y, hits);
     for (int lane = 0; lane < LANES; lane++) begin
       for (int pixel = 0; pixel < 4; pixel++) begin
-        positions_x[lane][pixel] = (pixel == distance - 1) ? (tile_x[3] + 10) * 256
-                                                           : (tile_x[3] + 24 + 8 * pixel) * 256;
-        positions_y[lane][pixel] = 256;
+        positions_x[lane][pixel] = (pixel == distance - 1) ? (tile_x[3] + 10) * TEXEL_ONE
+                                                           : (tile_x[3] + 24 + 8 * pixel) * TEXEL_ONE;
+        positions_y[lane][pixel] = TEXEL_ONE;
       end
     end
     push_quad(0, 2, positions_x, positions_y, hits);
@@ -646,18 +660,18 @@ module tb_texel_fetch
             int  y;
             across = ROLLED_TEXELS * (col + pixel % 2 + 0.5 - ROLLED_WIDTH / 2);
             down = ROLLED_TEXELS * (row + pixel / 2 + 0.5 - ROLLED_ROWS / 2);
-            positions_x[lane][pixel] = 256 * 256 +
-                int'(256.0 * (across * $cos(angle[lane]) - down * $sin(angle[lane])));
-            positions_y[lane][pixel] = 256 * 256 +
-                int'(256.0 * (across * $sin(angle[lane]) + down * $cos(angle[lane])));
+            positions_x[lane][pixel] = 256 * TEXEL_ONE +
+                int'(TEXEL_ONE * (across * $cos(angle[lane]) - down * $sin(angle[lane])));
+            positions_y[lane][pixel] = 256 * TEXEL_ONE +
+                int'(TEXEL_ONE * (across * $sin(angle[lane]) + down * $cos(angle[lane])));
             hits[lane][pixel] = 1'b1;
 
             // Lines of the bilinear footprint
-            x = positions_x[lane][pixel] >>> 8;
-            y = positions_y[lane][pixel] >>> 8;
+            x = positions_x[lane][pixel] >>> POSITION_FRAC_W;
+            y = positions_y[lane][pixel] >>> POSITION_FRAC_W;
             for (int texel = 0; texel < 4; texel++) begin
-              if (((texel & 1) == 0 || (positions_x[lane][pixel] & 255) != 0) &&
-                  ((texel >> 1) == 0 || (positions_y[lane][pixel] & 255) != 0)) begin
+              if (((texel & 1) == 0 || (positions_x[lane][pixel] & (TEXEL_ONE - 1)) != 0) &&
+                  ((texel >> 1) == 0 || (positions_y[lane][pixel] & (TEXEL_ONE - 1)) != 0)) begin
                 longint line;
                 line = line_of(layer[lane], x + (texel & 1), y + (texel >> 1));
                 lines_seen[lane][line] = 1'b1;
@@ -781,7 +795,7 @@ module tb_texel_fetch
 
   task automatic measure_rate(input bit stagger, input longint base, input string name);
     square_layers(256, base);
-    raster_quads(128, 96, 256, 100, stagger);
+    raster_quads(128, 96, TEXEL_ONE, 100, stagger);
     wait (pixels_out >= window_start_pixels + 4000);
     window_start_cycle = cycle;
     window_start_pixels = pixels_out;
@@ -810,14 +824,14 @@ module tb_texel_fetch
     // Random footprints with random latency, backpressure and error lines
     random_layers(200);
     error_permille = 20;
-    random_quads(600, 300);
+    random_quads(600, 1200);
     wait_drained("random footprints");
     error_permille = 0;
 
     // Wide spread: sixteen lines per quad fill the slice and stall the tags
     latency_min = 300;
     latency_max = 425;
-    random_quads(200, 2000);
+    random_quads(200, 8000);
     wait_drained("scattered footprints");
     latency_min   = 100;
 
@@ -838,7 +852,7 @@ module tb_texel_fetch
     // Magnification at 8 pixels per texel
     ready_percent = 70;
     square_layers(64);
-    raster_quads(64, 32, 32, 95);
+    raster_quads(64, 32, TEXEL_ONE / 8, 95);
     wait_drained("magnification");
 
     // A line that failed is read again by a later sample
@@ -846,8 +860,8 @@ module tb_texel_fetch
     error_once[line_of(layer[0], 8, 8)] = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int pixel = 0; pixel < 4; pixel++) begin
-        positions_x[lane][pixel] = 8 * 256 + 64 * pixel;
-        positions_y[lane][pixel] = 8 * 256;
+        positions_x[lane][pixel] = 8 * TEXEL_ONE + TEXEL_ONE / 4 * pixel;
+        positions_y[lane][pixel] = 8 * TEXEL_ONE;
         hits[lane][pixel]        = 1'b1;
       end
     end
@@ -858,9 +872,9 @@ module tb_texel_fetch
 
     // Memory rewritten between frames
     square_layers(128, 1 << 23);
-    raster_quads(32, 16, 256, 100);
+    raster_quads(32, 16, TEXEL_ONE, 100);
     wait_drained("frame before rewrite");
-    raster_quads(32, 24, 256, 100);
+    raster_quads(32, 24, TEXEL_ONE, 100);
     wait (pixel_queue.size() == 0);
     epoch_pending = 1'b1;
     pulse_invalidate();
@@ -869,18 +883,18 @@ module tb_texel_fetch
       int saved_epoch;
       saved_epoch = epoch;
       epoch = saved_epoch + 1;
-      raster_quads(32, 16, 256, 100);
+      raster_quads(32, 16, TEXEL_ONE, 100);
       epoch = saved_epoch;
     end
     wait_drained("frame after rewrite");
 
     // Reset in mid-traffic, then a clean run
-    random_quads(100, 200);
+    random_quads(100, 800);
     repeat (300) @(posedge clk);
     reset_dut();
     epoch = 0;
     random_layers(100);
-    random_quads(200, 200);
+    random_quads(200, 800);
     wait_drained("after reset");
     window_start_pixels = pixels_out;
 
