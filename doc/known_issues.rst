@@ -93,9 +93,5 @@ Every failing test, missed target, open check and missing feature is listed in t
      - They close the induction and compare the design with the harness's own shadow of every line and queue entry, which no checker keeps, so the simulator does not check them. The properties they support are asserted in ``slv_fetch_tag_check`` (``doc/formal.rst``, section 6).
    * - Three stream order properties are checked by testbench code, not by concurrent assertions
      - a_slot_user, a_slot_last and a_slot_pixel need the display's position and the pixel that each slot should carry, which only the top-level and stream output testbenches hold (``doc/formal.rst``, section 6).
-   * - A texture whose neighbouring texels differ by nearly the full range breaks the 3 LSB bound (``top_geo_texture_sharp``, a known failure)
-     - With texels drawn at random from the codes 0 to 3 and 244 to 255, 11 of 131,072 pixels were 4 to 6 LSB from the model at seed 1 (``make test-top_geo_texture_sharp KNOWN_TIMEOUT=900``), while every texel position was within 1/256 texel of it and every level matched. One more pixel was 80 LSB off for the reason of the next item. A filter weight that is 1/256 off moves the sample by (T1 - T0)/256, which is 4 LSB of the 10-bit output for texels at 0 and 1. The specification allows 1/64 texel, up to 16 LSB on such a texture, and also asks for every pixel within 3 LSB, so the two bounds cannot both hold for textures of this contrast. The same scene with smooth texel profiles through the same codes passes (``top_geo_texture``). The specification does not yet state the texel contrast for which the pixel bound holds.
-   * - The reference model keeps one alternative per layer and pixel (``top_geo_texture_sharp``)
-     - Where a hit lies within 1/128 texel of a layer's edge and its LOD within 1/8 of a level boundary, the model accepts the miss as the layer's alternative and drops the other level. In ``top_geo_texture_sharp`` pixel (160, 102) of the right eye has the one-texel layer with thirteen levels of different colours near its edge at an LOD of 3.0018, and the block's result is 80 LSB from both accepted values. The block's level there was not probed, because the lane check skips samples near an edge. A test whose layers change colour strongly from level to level can therefore fail where the block is right. The model was not changed.
    * - Use case 1 underflows at CACHE_KIB 8 with four lanes (``top_geo_uc1_hits_cache8``, a known failure)
      - Four random panels of use case 1 at seed 10 give 19 and 13 underflow cycles and 1,330 and 1,243 background slots in the left and right eyes against a target of 0, at 1.09 bytes per pixel and 4.6% bus occupancy. Every produced pixel is within 1 LSB of the model. The bus is nearly idle, so the slots are lost in the texel fetch, whose 16-line slices at this build serialize misses on memory latency (first item of this table). With three lanes at 8 KiB (21-line slices) the scenes of ``top_geo_texture_layers8`` and ``top_geo_binner_scene_layers4`` have no underflow.

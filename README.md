@@ -58,7 +58,7 @@ The results in the following table were measured by the make target named in eac
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Pixels within 1 LSB of the reference, random tilted quads and poses | at least 99.9% | 100.0%, largest error 1 LSB | `make test-top_uc1_world_panels` |
-| Texel coordinate error at the lane outputs | at most 1/64 texel | 0.0039 texel, no level mismatch | `make test-top_uc1_world_panels` |
+| Texel coordinate error at the lane outputs | at most 1/64 texel | 0.00098 texel (1/1024), no level mismatch, 36,574 lane samples | `make test-top_uc1_world_panels` |
 | Pose handshake to first pixel of its slice | at most 5,000 cycles, same for 1 and 16 layers | at most 3,733 cycles; boundary to first pixel 3,235 to 3,236 cycles for both | `make test-top_uc2_pose_latency` |
 | Level choice on random cylinders up to just under 2 pi, seam anywhere, viewer inside and outside the radius | the reference's level except within 1/8 of a level boundary | no mismatch on three seeds, 100.0% of pixels within 1 LSB | `make test-top_uc3_random_cylinders` (and `_s2`, `_s3`) |
 | Mixed random scene: quads and cylinders of every format and alpha mode, world- and head-locked, stacked to four and five per cell, random poses, latency 100 to 425 cycles with read backpressure | at least 99.9% of pixels within 1 LSB, no underflow at four lanes | 100.0% of 131,072 pixels within 1 LSB, no underflow; at two and three lanes, where cells of more layers than lanes run at half rate and the streams underflow, every pixel of the slots not filled with the background within 1 LSB (75,968 and 118,717 pixels) | `make test-top_mixed_random` (and `_lanes2`, `_lanes3`) |
