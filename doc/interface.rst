@@ -645,16 +645,16 @@ While N is at most 7/8 of SLICE_LINES, each line is read once, within 5%. Above 
      - Reads per line in view
    * - 0
      - 42.0
-     - 1.04
+     - 1.05
    * - 15
-     - 55.6
+     - 55.7
      - 1.00
    * - 30
      - 66.1
-     - 2.99
+     - 2.96
    * - 45
      - 72.0
-     - 4.24
+     - 4.19
 
 At this density a 64-line slice therefore holds a layer rolled by up to about 16 degrees. Software that shows layers rolled further at full density must budget the bus for the repeated reads, or lower the density with LOD_BIAS.
 

@@ -85,8 +85,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
    * - CI needs about 1 hour 44 minutes on two cores (``.ci/run``)
      - ``.ci/run`` at revision 841c1eb took 2,152 s on the 8 cores with other jobs beside it for part of the run, against an aim of half an hour, and used 12,475 s of processor time, 7,593 s of it in the test step (136 tests) and 4,064 s in coverage. Two cores therefore need at least about 6,240 s, within the two-hour limit of CI but not well within it. The figure is derived and not measured on two cores (``doc/build.rst``, section 6). Further seeds, builds and display starts of the newest tests run from ``dv/tests_long.list`` for this reason.
-   * - The texel fetch's reread check fails under the coverage build (``fetch_default`` in ``make coverage``)
-     - Under Verilator the layer at 0 degrees of the rolled-layer phase was read 1.07 times per line against the test's own limit of 1.05, where the simulator's run of the same test measures 1.04 and passes. The two simulators draw different random texel footprints. The coverage step reports the failing run and does not fail on it. The limit was not changed.
+   * - The texel fetch's reread check has less margin than the spread between seeds (``fetch_default``, a known failure)
+     - In the rolled-layer phase the layer at 0 degrees touches 224 lines and may be read at most 1.05 times per line (section 12.2 of the specification). The count depends on the memory latencies and footprints drawn before the phase. ``make test-fetch_default`` at its registered seed 1 measures 236 reads (1.054 per line) and fails, and the same test at seeds 5, 6 and 7 gave 239, 233 and 233 reads. Under Verilator in ``make coverage``, which draws other footprints, it was read 1.07 times per line. The layer at 15 degrees was read at most 1.01 times per line at every seed. The limit was not changed.
    * - A quad 2^25 m wide or wider is missing from cells of the right eye (``top_limits_wide``, a known failure)
      - A quad 2^126 m wide and 0.8 m high, 3 m from the viewer and turned 15 degrees about its vertical axis, shows the background instead of the quad in part of the right eye, from pixel (245, 123) onwards at seed 1 in the simulator (88.9% of pixels within 1 LSB against a target of 99.9%), and from pixel (252, 124) at seed 3, the registered seed, in the coverage run under Verilator. No lane sampled the quad in those pixels, which points to the cell listing rather than the intersection. The same scene passed at widths of 2^8 and 2^20 m (``+wide_exponent``) and failed at 2^25, 2^30, 2^40, 2^50, 2^75 and 2^100 m. The specification now limits a quad's width and height to 2^20 m, so the test's scene lies outside the specified range. It stays in the suite as a known failure, because the limit was set after the failure was found and the binner's listing of wider quads was not made conservative.
    * - The invariants of the tag pipeline proof have no concurrent assertion
