@@ -168,6 +168,8 @@ The lanes' fills and the grid fetch share one AXI4 read master and are served ro
 
 The level is the LOD rounded up, not to nearest, so that the texel density stays at or below one texel per pixel. At four layers per pixel on both eyes this keeps the full-load demand at about 80% of the bus. Software that prefers sharper text can set a negative LOD bias, which trades bandwidth for detail. On a cylinder, derivatives are taken only between pixels that hit the same surface, near or far, so the pixels at an arc's opening keep their own detail.
 
+The lane scales the texel coordinates to the level in fixed point with 20 fraction bits and rounds the footprint's position to 10 fraction bits. The fractions travel with the sample through the skid buffer and the latency FIFO. The filter forms the weights 1024 - f and f with 11 bits, so that a weight of one is exact, and keeps 24 fraction bits of the weighted sum before scaling it to the 16-bit linear output.
+
 9. Output Stream
 ================
 
@@ -202,8 +204,8 @@ The RAMs of one eye at the default parameters are listed in the following table.
      - 16 banks of 128 words x 128 bits, 1R1W
      - 262,144
    * - Latency FIFO
-     - 512 pixels x about 260 bits, 1R1W
-     - about 133,000
+     - 512 pixels x 342 bits, 1R1W
+     - 175,104
    * - Pixel buffer
      - 3 x 1920 pixels x 30 bits, 1R1W
      - 172,800

@@ -85,11 +85,11 @@ The RAMs that map to macros at the default build are listed in the following tab
      - 32
      - 2 x ``fakeregfile_128x64``
    * - Texel fetch skid FIFO
-     - 256 x 406
+     - 256 x 422
      - 2
      - 14 x ``fakeregfile_128x64``
    * - Latency FIFO
-     - 512 x 326
+     - 512 x 342
      - 2
      - 24 x ``fakeregfile_128x64``
    * - Pixel buffer

@@ -86,7 +86,7 @@ The model computes every output pixel of a produced frame and, for each kept lay
      - Derivatives per surface across the 2 x 2 quad, ceiling of the LOD, clamp
    * - Texel position
      - 9.5
-     - Fixed point with 8 fraction bits, clamp to the level's edge
+     - Fixed point with 10 fraction bits, clamp to the level's edge
    * - Sampling and filter
      - 6.1, 11.1, 11.2
      - Texels read through the tiled layout, decoded, premultiplied, weighted, rounded to 16 bits
