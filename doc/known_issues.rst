@@ -85,17 +85,13 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
    * - CI needs about 1 hour 44 minutes on two cores (``.ci/run``)
      - ``.ci/run`` at revision 841c1eb took 2,152 s on the 8 cores with other jobs beside it for part of the run, against an aim of half an hour, and used 12,475 s of processor time, 7,593 s of it in the test step (136 tests) and 4,064 s in coverage. Two cores therefore need at least about 6,240 s, within the two-hour limit of CI but not well within it. The figure is derived and not measured on two cores (``doc/build.rst``, section 6). Further seeds, builds and display starts of the newest tests run from ``dv/tests_long.list`` for this reason.
-   * - The texel fetch's reread check fails under the coverage build (``fetch_default`` in ``make coverage``)
-     - Under Verilator the layer at 0 degrees of the rolled-layer phase is read 1.07 times per line against the test's own limit of 1.05, where the simulator's run of the same test measures 1.04 and passes, because the two simulators draw different random footprints. The coverage step reports the failing run and does not fail on it (``make coverage``).
+   * - The texel fetch's reread check has less margin than the spread between seeds (``fetch_default``, a known failure)
+     - In the rolled-layer phase the layer at 0 degrees touches 224 lines and may be read at most 1.05 times per line (section 12.2 of the specification). The count depends on the memory latencies and footprints drawn before the phase. ``make test-fetch_default`` at its registered seed 1 measures 236 reads (1.054 per line) and fails, and the same test at seeds 5, 6 and 7 gave 239, 233 and 233 reads. Under Verilator in ``make coverage``, which draws other footprints, it was read 1.07 times per line. The layer at 15 degrees was read at most 1.01 times per line at every seed. The limit was not changed.
    * - A quad's cell listing is not conservative where the eye lies very close to an edge line or to the quad's plane far from the layer origin (``binner_limits_unbounded``, a known failure)
      - The binner forms a quad's edge planes and near-plane crossings in FP32 from the layer origin O and axes of its record, so an edge's offset from the eye carries a rounding error of about 2^-24 times the eye's distance from O. Where the eye lies closer to an edge line than 2^-10 of that distance, closer to the plane than 2^-20 of it, or within 1/8 m of the plane and more than 1 m from O, the error can exceed the margin and a covered cell can be left out. In ``make test-binner_limits_unbounded`` (seed 10) a quad 1.89 m wide and 2^20 m high, seen from 0.1 m beside its left edge and 8e-5 m from its plane with O 103,732 m away (frame 6, layer 1), is hit but not listed in cells 7 of slice 1, 7 of slice 2 and 6 and 7 of slice 3, and 110 such misses occur over the test's 256 quads. The test's own model also finds 158 cell and layer pairs both hit and apart there, because at these distances the rounded axes of the record no longer describe one rectangle to within the margin. The specification limits only the width and height, but its transform accuracy of 1e-6 of the largest element of a row already moves such an edge or plane by more than the margin, so the pixels there are not accurate either. ``make test-binner_limits`` sets these draws aside and passes. On a display of about 90 degrees this needs the eye within a few millimetres of a quad's plane, or within about 1/1,000 of its distance from the quad's centre of an edge line (2 cm for a quad 40 m across).
    * - The invariants of the tag pipeline proof have no concurrent assertion
      - They close the induction and compare the design with the harness's own shadow of every line and queue entry, which no checker keeps, so the simulator does not check them. The properties they support are asserted in ``slv_fetch_tag_check`` (``doc/formal.rst``, section 6).
    * - Three stream order properties are checked by testbench code, not by concurrent assertions
      - a_slot_user, a_slot_last and a_slot_pixel need the display's position and the pixel that each slot should carry, which only the top-level and stream output testbenches hold (``doc/formal.rst``, section 6).
-   * - A texture whose neighbouring texels differ by nearly the full range breaks the 3 LSB bound (``top_geo_texture_sharp``, a known failure)
-     - With texels drawn at random from the codes 0 to 3 and 244 to 255, 11 of 131,072 pixels were 4 to 6 LSB from the model at seed 1 (``make test-top_geo_texture_sharp KNOWN_TIMEOUT=900``), while every texel position was within 1/256 texel of it and every level matched. One more pixel was 80 LSB off for the reason of the next item. A filter weight that is 1/256 off moves the sample by (T1 - T0)/256, which is 4 LSB of the 10-bit output for texels at 0 and 1. The specification allows 1/64 texel, up to 16 LSB on such a texture, and also asks for every pixel within 3 LSB, so the two bounds cannot both hold for textures of this contrast. The same scene with smooth texel profiles through the same codes passes (``top_geo_texture``). The specification does not yet state the texel contrast for which the pixel bound holds.
-   * - The reference model keeps one alternative per layer and pixel (``top_geo_texture_sharp``)
-     - Where a hit lies within 1/128 texel of a layer's edge and its LOD within 1/8 of a level boundary, the model accepts the miss as the layer's alternative and drops the other level. In ``top_geo_texture_sharp`` pixel (160, 102) of the right eye has the one-texel layer with thirteen levels of different colours near its edge at an LOD of 3.0018, and the block's result is 80 LSB from both accepted values. The block's level there was not probed, because the lane check skips samples near an edge. A test whose layers change colour strongly from level to level can therefore fail where the block is right. The model was not changed.
    * - Use case 1 underflows at CACHE_KIB 8 with four lanes (``top_geo_uc1_hits_cache8``, a known failure)
      - Four random panels of use case 1 at seed 10 give 19 and 13 underflow cycles in the left and right eyes against a target of 0, at 4.6% bus occupancy, with every produced pixel within 1 LSB. The slots are lost in the texel fetch, whose 16-line slices at this build serialize misses on memory latency (the item on CACHE_KIB 8 above), so a build at 8 KiB and four lanes shows background slots on ordinary scenes. Three lanes at 8 KiB (21-line slices) show none in ``top_geo_texture_layers8`` and ``top_geo_binner_scene_layers4``.

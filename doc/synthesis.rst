@@ -64,8 +64,8 @@ Transform table        32 x 384      10         9 x ``fakeregfile_32x46``
 Binner cell lists      128 x 57      2          1 x ``fakeregfile_128x64``
 Binner layer records   16 x 466      2          11 x ``fakeregfile_32x46``
 Texel cache banks      128 x 128     32         2 x ``fakeregfile_128x64``
-Texel fetch skid FIFO  256 x 406     2          14 x ``fakeregfile_128x64``
-Latency FIFO           512 x 326     2          24 x ``fakeregfile_128x64``
+Texel fetch skid FIFO  256 x 422     2          14 x ``fakeregfile_128x64``
+Latency FIFO           512 x 342     2          24 x ``fakeregfile_128x64``
 Pixel buffer           5,760 x 30    2          45 x ``fakeregfile_128x64``
 =====================  ============  =========  ===========================
 
