@@ -60,7 +60,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, although they have 298 ps of slack with pin loads alone and the layout estimate of the unit meets the clock with 25 ps to spare. The unit's worst paths, at -534 ps, are the normalizing stages of its multiply-adds.
    * - Negative wire slack in the datapath units
-     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -238, -93, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -347 ps, worst in the filters' vertical weights (``make synth-top`` at revision 49acba6, +25 ps estimated, 26 unit instances below zero). Routed, the lane has 213 ps, the filter 198 ps, the ray generator 334 ps, the blend 279 ps and the slice setup 528 ps of setup slack at the slow corner (``make pnr``).
+     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -308, -145, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). The worst paths of the lane and the filter are an FP32 multiply fed from the lane's ports and the filter's premultiply, and the filter's vertical weights have -69 ps. Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -347 ps, worst in the filters' vertical weights (``make synth-top`` at revision 49acba6, +25 ps estimated, 26 unit instances below zero). Routed, the lane has 184 ps, the filter 237 ps, the ray generator 334 ps, the blend 279 ps and the slice setup 528 ps of setup slack at the slow corner (``make pnr``).
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
      - At 16 lines the fill unit's order queue moves to RAM storage. The proof at 16 lines, with invariants on the head queue and the RAM, ran its induction step for 20 minutes on a loaded machine without an answer and was stopped (``doc/formal.rst``, section 2). 8 lines is the largest size proved.
    * - Top-level tests take 10 to 298 s of processor time each, 132 s at the median (``make test``)

@@ -143,19 +143,19 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 262
    * - ``slv_lane``
-     - 140,783
-     - 24,880
-     - 5
-     - -238
+     - 140,972
+     - 24,885
+     - 13
+     - -308
      - no clock
-     - 167
+     - 62
    * - ``slv_texel_fetch``
-     - 193,680
-     - 47,537
-     - 12
-     - -0.5
+     - 195,210
+     - 47,792
+     - 13
+     - -61
      - no clock
-     - 526
+     - 456
    * - ``slv_axi_read``
      - 1,623
      - 271
@@ -178,12 +178,12 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 193
    * - ``slv_filter``
-     - 28,657
-     - 3,835
-     - 4
-     - -93
+     - 30,447
+     - 4,108
+     - 2
+     - -145
      - no clock
-     - 224
+     - 249
    * - ``slv_blend``
      - 18,429
      - 2,708
@@ -227,7 +227,7 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 240
 
-The block's row was measured by ``make synth-top`` at revision 49acba6, whose RTL is that of e1fe61b, and the unit rows by ``make synth-<unit>`` at revision db41347, whose RTL is also that of e1fe61b, but for the binner's row, which was measured at revision fafab3f, whose binner RTL is that of e1fe61b. Frame control changed after these runs (its layout in section 7 is of the newer RTL). The block holds 3,171,808 cells, of which 843,749 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 832 s on four threads and 11.0 GB of memory, and by the rough count of synthesis the multiply-adds make up about a third of its gates. At revision d680087 (RTL of 147ab0e) the block had 3,167,711 cells, +10 ps of estimated slack and -380 ps of wire slack. At revision 04c5e3e it had 2,582,195 cells, of which 686,424 were registers, +55 ps of estimated slack and -403 ps of wire slack. The growth from 04c5e3e to 49acba6 is traced by unit in section 9.
+The block's row was measured by ``make synth-top`` at revision 49acba6, whose RTL is that of e1fe61b, and the unit rows by ``make synth-<unit>`` at revision db41347, whose RTL is also that of e1fe61b, but for the binner's row, which was measured at revision fafab3f, whose binner RTL is that of e1fe61b, and the rows of the lane, texel fetch and filter, which were measured at revision 41829e6 with texel fractions of 10 bits. The worst paths of these three units lie in stages that the wider fractions leave unchanged (the lane's ports to the first partial products of ``u_constant_first``, the texel fetch's ``u_gather`` and the filter's premultiply). The filter's vertical weights have -69 ps of wire slack, against -87 ps with 8-bit fractions. Frame control changed after these runs (its layout in section 7 is of the newer RTL). The block holds 3,171,808 cells, of which 843,749 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 832 s on four threads and 11.0 GB of memory, and by the rough count of synthesis the multiply-adds make up about a third of its gates. At revision d680087 (RTL of 147ab0e) the block had 3,167,711 cells, +10 ps of estimated slack and -380 ps of wire slack. At revision 04c5e3e it had 2,582,195 cells, of which 686,424 were registers, +55 ps of estimated slack and -403 ps of wire slack. The growth from 04c5e3e to 49acba6 is traced by unit in section 9.
 
 Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. With wires from the die area, 26 unit instances of the block have negative slack at revision 49acba6, the worst the vertical weights of a filter at -347 ps (169 ps with pin loads alone). At revision d680087 there were 27, and the worst of each kind at that revision are listed in the following table.
 
@@ -471,15 +471,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 531
    * - ``slv_texel_fetch``
-     - 216,614
+     - 217,458
      - 70
-     - 50,604
-     - 660
-     - 18
-     - 1,229
+     - 50,881
+     - 648
+     - 30
+     - 1,246
      - 19
      - 0
-     - 483
+     - 1,968
    * - ``slv_axi_read``
      - 2,638
      - 0
@@ -521,25 +521,25 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 177
    * - ``slv_lane``
-     - 207,385
+     - 205,253
      - 0
-     - 30,316
-     - 213
-     - 34
-     - 988
-     - 14
+     - 30,183
+     - 184
+     - 52
+     - 965
+     - 15
      - 0
-     - 416
+     - 1,670
    * - ``slv_filter``
-     - 30,575
+     - 32,428
      - 0
-     - 4,037
-     - 198
-     - 66
-     - 1,284
-     - 20
+     - 4,321
+     - 237
+     - 64
+     - 1,292
+     - 19
      - 0
-     - 154
+     - 633
    * - ``slv_blend``
      - 20,163
      - 0
@@ -571,7 +571,7 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 1,684
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the binner (190 ps), followed by the filter (198 ps), and the least hold margin is that of the binner at the fast corner (11 ps). The binner was laid out with ``PNR_CORES=4`` and the transform table with ``PNR_CORES=1``. Every unit's ports were timed from the clock at one of its registers (section 4). The binner was laid out from the netlists of its parts at revision 847ec51, whose binner RTL is that of revision 54fbb8c, the slice setup and AXI read at revision e35d05c, the transform table at revision 480647d, the register file, crossing, filter, blend, texel fetch, lane and grid fetch at revision 147ab0e, the frame control at revision 4695720 by ``make pnr-slv_frame_ctrl PNR_CORES=2`` (165 s of layout with a load average of about 22 on the eight cores, against 42 s at revision 147ab0e), and the ray generator and stream output at revision e0d4984. None of these units has changed since its layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the lane (184 ps), followed by the binner (190 ps), and the least hold margin is that of the binner at the fast corner (11 ps). The binner was laid out with ``PNR_CORES=4`` and the transform table with ``PNR_CORES=1``. Every unit's ports were timed from the clock at one of its registers (section 4). The binner was laid out from the netlists of its parts at revision 847ec51, whose binner RTL is that of revision 54fbb8c, the slice setup and AXI read at revision e35d05c, the transform table at revision 480647d, the register file, crossing, blend and grid fetch at revision 147ab0e, the filter, lane and texel fetch at revision 41829e6 (layout times of 633 s, 1,670 s and 1,968 s with a load average of 20 to 30 on the eight cores), the frame control at revision 4695720 by ``make pnr-slv_frame_ctrl PNR_CORES=2`` (165 s of layout with a load average of about 22 on the eight cores, against 42 s at revision 147ab0e), and the ray generator and stream output at revision e0d4984. None of these units has changed since its layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
 
 The earlier layout of the texel fetch, with the previous victim rule and its ports timed from the ideal edge, had 277,770 cells, 55,630 um2 and 135 ps of setup slack at the slow corner, in 1,179 s. Timed from a register's clock pin, its inputs no longer need hold buffers worth the tree latency, and hold repair inserted 1,510 buffers in all (945 after the clock tree and 565 after global routing). The core is at 32% utilization after routing, from 30% at floorplan.
 
@@ -767,25 +767,25 @@ The routed netlist of every layout in section 7 was proved equal to its RTL by t
      - Equivalent
      - 18
    * - ``slv_lane``
-     - 147ab0e
+     - 41829e6
      - Equivalent
      - Equivalent
-     - 171
+     - 729
    * - ``slv_texel_fetch``
-     - 147ab0e
+     - 41829e6
      - Equivalent
      - Equivalent
-     - 86
+     - 286
    * - ``slv_axi_read``
      - e35d05c
      - Equivalent
      - Equivalent
      - 2
    * - ``slv_filter``
-     - 147ab0e
+     - 41829e6
      - Equivalent
      - Equivalent
-     - 48
+     - 175
    * - ``slv_blend``
      - 147ab0e
      - Equivalent
@@ -1105,7 +1105,7 @@ At revision e35d05c the AXI read, stream output, ray generator and slice setup, 
      - Equivalent
      - 22
 
-At revision 147ab0e the texel fetch, grid fetch and lane were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. These proofs are of the layouts in section 7 and take the place of the earlier ones above. The time is that of both proofs.
+At revision 147ab0e the texel fetch, grid fetch and lane were laid out again and proved from their RTL to the routed netlist in the same chain (``make pnr-<unit>`` with ``PNR_CORES=2``), as listed in the following table. These proofs take the place of the earlier ones above, and the texel fetch and lane have since been laid out and proved again at revision 41829e6 (section 8.3). The time is that of both proofs.
 
 .. list-table::
    :header-rows: 1
