@@ -165,12 +165,12 @@ Design               Cells      Area (um2)  Estimated slack (ps)  Wire slack (ps
 ``slv_top``          3,171,808  587,575     25                    -347             170             49acba6
 ``slv_setup``        17,334     5,511       53                    -66              284             db41347
 ``slv_frame_ctrl``   3,420      557         140                   68               262             db41347
-``slv_lane``         140,783    24,880      5                     -238             167             db41347
-``slv_texel_fetch``  193,680    47,537      12                    -0.5             526             db41347
+``slv_lane``         140,972    24,885      13                    -308             62              41829e6
+``slv_texel_fetch``  195,210    47,792      13                    -61              456             41829e6
 ``slv_axi_read``     1,623      271         127                   377              287             db41347
 ``slv_binner``       512,858    84,721      17                    -342             154             fafab3f
 ``slv_raygen``       28,671     4,308       17                    -109             193             db41347
-``slv_filter``       28,657     3,835       4                     -93              224             db41347
+``slv_filter``       30,447     4,108       2                     -145             249             41829e6
 ``slv_blend``        18,429     2,708       2                     -98              242             db41347
 ``slv_stream_out``   3,331      12,856      36                    -179             236             db41347
 ``slv_regs``         46,611     8,178       4,312                 no ``clk``       4,549           db41347
@@ -193,13 +193,13 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_regs``         58,737   0       9,158       4,629          74            4,790          22            841c1eb
 ``slv_cfg_cdc``      79,507   0       11,379      900            55            1,412          19            841c1eb
 ``slv_grid_fetch``   116,213  0       17,155      739            67            1,264          20            147ab0e
-``slv_texel_fetch``  216,614  70      50,604      660            18            1,229          19            147ab0e
+``slv_texel_fetch``  217,458  70      50,881      648            30            1,246          19            41829e6
 ``slv_axi_read``     2,638    0       351         510            71            827            22            e35d05c
 ``slv_stream_out``   8,992    45      13,917      265            68            788            20            841c1eb
 ``slv_setup``        26,507   12      6,389       528            55            1,426          14            e35d05c
 ``slv_raygen``       32,049   0       4,641       334            59            945            18            e0d4984
-``slv_lane``         207,385  0       30,316      213            34            988            14            147ab0e
-``slv_filter``       30,575   0       4,037       198            66            1,284          20            147ab0e
+``slv_lane``         205,253  0       30,183      184            52            965            15            41829e6
+``slv_filter``       32,428   0       4,321       237            64            1,292          19            41829e6
 ``slv_blend``        20,163   0       2,887       279            65            1,317          19            147ab0e
 ``slv_xform_table``  17,435   45      6,571       278            47            1,260          19            480647d
 ``slv_binner``       965,309  12      122,097     190            44            962            11            847ec51
