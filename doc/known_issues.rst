@@ -85,8 +85,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
    * - CI needs about 1 hour 44 minutes on two cores (``.ci/run``)
      - ``.ci/run`` at revision 841c1eb took 2,152 s on the 8 cores with other jobs beside it for part of the run, against an aim of half an hour, and used 12,475 s of processor time, 7,593 s of it in the test step (136 tests) and 4,064 s in coverage. Two cores therefore need at least about 6,240 s, within the two-hour limit of CI but not well within it. The figure is derived and not measured on two cores (``doc/build.rst``, section 6). Further seeds, builds and display starts of the newest tests run from ``dv/tests_long.list`` for this reason.
-   * - The texel fetch's reread check has less margin than the spread between seeds (``fetch_default``, a known failure)
-     - In the rolled-layer phase the layer at 0 degrees touches 224 lines and may be read at most 1.05 times per line (section 12.2 of the specification). The count depends on the memory latencies and footprints drawn before the phase. ``make test-fetch_default`` at its registered seed 1 measures 236 reads (1.054 per line) and fails, and the same test at seeds 5, 6 and 7 gave 239, 233 and 233 reads. Under Verilator in ``make coverage``, which draws other footprints, it was read 1.07 times per line. The layer at 15 degrees was read at most 1.01 times per line at every seed. The limit was not changed.
+   * - A layer that fits the texel cache can be read up to 7% more than once per line (``fetch_reread``, a known failure)
+     - Section 12.2 of the specification says that a layer whose row pairs fit the slice is read once per line, within 5%. In the rolled-layer phase of the texel fetch test the layer at 0 degrees touches 224 lines and was read 236 times (1.054 per line) at seed 1 (``make test-fetch_reread``), and 233 to 239 times at other seeds, also before the texel fractions were widened. Under Verilator, which draws other footprints, it was read 1.07 times per line. The cost is a few percent more bus traffic than the specification states for such a layer. ``fetch_default`` runs the same phase with ``+reread_unchecked`` and reports the reads without holding them to the limit, so that the test's other checks and the mutant rows that rely on them still count.
    * - A quad's cell listing is not conservative where the eye lies very close to an edge line or to the quad's plane far from the layer origin (``binner_limits_unbounded``, a known failure)
      - The binner forms a quad's edge planes and near-plane crossings in FP32 from the layer origin O and axes of its record, so an edge's offset from the eye carries a rounding error of about 2^-24 times the eye's distance from O. Where the eye lies closer to an edge line than 2^-10 of that distance, closer to the plane than 2^-20 of it, or within 1/8 m of the plane and more than 1 m from O, the error can exceed the margin and a covered cell can be left out. In ``make test-binner_limits_unbounded`` (seed 10) a quad 1.89 m wide and 2^20 m high, seen from 0.1 m beside its left edge and 8e-5 m from its plane with O 103,732 m away (frame 6, layer 1), is hit but not listed in cells 7 of slice 1, 7 of slice 2 and 6 and 7 of slice 3, and 110 such misses occur over the test's 256 quads. The test's own model also finds 158 cell and layer pairs both hit and apart there, because at these distances the rounded axes of the record no longer describe one rectangle to within the margin. The specification limits only the width and height, but its transform accuracy of 1e-6 of the largest element of a row already moves such an edge or plane by more than the margin, so the pixels there are not accurate either. ``make test-binner_limits`` sets these draws aside and passes. On a display of about 90 degrees this needs the eye within a few millimetres of a quad's plane, or within about 1/1,000 of its distance from the quad's centre of an edge line (2 cm for a quad 40 m across).
    * - The invariants of the tag pipeline proof have no concurrent assertion

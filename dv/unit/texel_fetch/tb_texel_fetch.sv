@@ -696,11 +696,15 @@ module tb_texel_fetch
           "rolled layers: lane %0d at %0d degrees, %0d lines in view, %0.1f per row pair, %0d reads, %0.2f reads per line",
           lane, 15 * (lane % 4), lines_seen[lane].num(), row_pair_lines, rolled_reads[lane],
           reads_per_line);
+      // +reread_unchecked reports the reads without holding them to the limit,
+      // which fetch_reread checks on the same run
       if (row_pair_lines * 8.0 <= real'(SLICE_LINES_MODEL * 7) && reads_per_line > REREAD_LIMIT)
       begin
-        $error("lane %0d: %0.2f reads per line at %0.1f lines per row pair in a %0d-line slice",
-               lane, reads_per_line, row_pair_lines, SLICE_LINES_MODEL);
-        errors++;
+        if (!$test$plusargs("reread_unchecked")) begin
+          $error("lane %0d: %0.2f reads per line at %0.1f lines per row pair in a %0d-line slice",
+                 lane, reads_per_line, row_pair_lines, SLICE_LINES_MODEL);
+          errors++;
+        end
       end
     end
   endtask
