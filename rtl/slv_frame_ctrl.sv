@@ -286,9 +286,13 @@ module slv_frame_ctrl
   logic [CYCLE_W-1:0] window_count_q;
   logic [SLICE_W-1:0] window_slice_q;
   logic               window_open_q;
+  logic               window_first_q;
   logic               window_placed_q;
   logic [CYCLE_W-1:0] window_start_offset;
   logic               window_engaged;
+  logic               window_live;
+  logic               engine_running;
+  logic               frame_armed;
   logic               window_begins;
   logic [SLICE_W-1:0] window_begins_slice;
   logic               strobe_boundary;
@@ -364,15 +368,20 @@ module slv_frame_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_open_q <= 1'b0;
+      window_open_q  <= 1'b0;
+      window_first_q <= 1'b0;
     end else if (boundary_now) begin
       window_open_q <= 1'b0;
     end else if (window_begins && window_engaged) begin
-      window_open_q <= 1'b1;
+      window_open_q  <= 1'b1;
+      window_first_q <= (window_begins_slice == '0);
+    end else if (!window_live) begin
+      window_open_q <= 1'b0;
     end
   end
 
-  assign pose_ready = (window_open_q || (window_begins && window_engaged)) && !boundary_now;
+  assign pose_ready = ((window_open_q && window_live) || (window_begins && window_engaged)) &&
+      !boundary_now;
 
   // ---------------------------------------------------------------------------
   // Pending and slice pose
@@ -419,43 +428,56 @@ module slv_frame_ctrl
   // ---------------------------------------------------------------------------
   // Engine state
   // ---------------------------------------------------------------------------
-  take_state_e            take_state_q;
-  logic                   enable_q;
-  logic                   immediate_allowed_q;
-  logic                   running_q;
-  logic                   armed_q;
-  logic                   armed_immediate_q;
-  logic                   take_point_wait_q;
-  logic                   take_wanted_q;
-  logic                   work_done_q;
-  logic                   producing_q;
-  logic                   setup_busy_q;
-  logic                   take_line_seen_q;
-  logic                   parity_q;
-  logic        [EYES-1:0] eye_done_q;
-  logic                   stopped;
-  logic                   immediate_take;
-  logic                   take_point;
-  logic                   frame_start;
-  logic                   take_done_ok;
-  logic                   take_discarded;
-  logic                   boundary_first;
-  logic                   boundary_produce;
-  logic                   boundary_skip;
-  logic                   abandon;
+  // Fate of the frame whose slice 0 boundary has passed, and whether a take is
+  // armed for the frame after it
+  typedef enum logic [2:0] {
+    FRAME_STOPPED        = 3'd0,
+    FRAME_SKIPPED        = 3'd1,
+    FRAME_ARMED          = 3'd2,
+    FRAME_PRODUCED       = 3'd3,
+    FRAME_PRODUCED_ARMED = 3'd4
+  } frame_state_e;
 
-  assign stopped = !running_q && !armed_q && !take_point_wait_q;
+  frame_state_e            frame_state_q;
+  frame_state_e            frame_state_next;
+  take_state_e             take_state_q;
+  logic                    enable_q;
+  logic                    immediate_allowed_q;
+  logic                    armed_immediate_q;
+  logic                    take_wanted_q;
+  logic                    work_done_q;
+  logic                    producing_q;
+  logic                    setup_busy_q;
+  logic                    take_line_seen_q;
+  logic                    parity_q;
+  logic         [EYES-1:0] eye_done_q;
+  logic                    stopped;
+  logic                    immediate_take;
+  logic                    take_point;
+  logic                    frame_start;
+  logic                    take_done_ok;
+  logic                    take_discarded;
+  logic                    boundary_first;
+  logic                    boundary_produce;
+  logic                    boundary_skip;
+  logic                    abandon;
+
+  assign engine_running = (frame_state_q == FRAME_PRODUCED) ||
+      (frame_state_q == FRAME_PRODUCED_ARMED);
+  assign frame_armed = (frame_state_q == FRAME_ARMED) || (frame_state_q == FRAME_PRODUCED_ARMED);
+  assign stopped = (frame_state_q == FRAME_STOPPED);
+
   assign immediate_take = stopped && enable_q && immediate_allowed_q && (take_state_q == TAKE_IDLE);
   assign take_point     = disp_line_start && (disp_line_index == cdc_frame_global.height) &&
-      (running_q || take_point_wait_q) && !armed_q;
+      ((frame_state_q == FRAME_PRODUCED) || (frame_state_q == FRAME_SKIPPED));
   assign take_done_ok   = (take_state_q == TAKE_REQUEST) && cdc_frame_take_done && cdc_frame_take_valid;
   assign take_discarded = (take_state_q == TAKE_REQUEST) && cdc_frame_take_done && !cdc_frame_take_valid;
   assign frame_start = (take_state_q == TAKE_START) && !setup_busy_q;
 
   // Slice 0's boundary decides the fate of the frame that follows
   assign boundary_first = boundary_q && (boundary_slice_index_q == '0);
-  assign boundary_produce = boundary_first && armed_q && (work_done_q || !armed_immediate_q);
-  assign boundary_skip = boundary_first && armed_q && !work_done_q && armed_immediate_q;
+  assign boundary_produce = boundary_first && frame_armed && (work_done_q || !armed_immediate_q);
+  assign boundary_skip = boundary_first && frame_armed && !work_done_q && armed_immediate_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -477,34 +499,60 @@ module slv_frame_ctrl
     end
   end
 
+  // A take arms the next frame, and slice 0's boundary produces or skips it.
+  // A skipped frame takes again at its own take point.
+  always_comb begin
+    frame_state_next = frame_state_q;
+    unique case (frame_state_q)
+      FRAME_STOPPED: begin
+        if (immediate_take) begin
+          frame_state_next = FRAME_ARMED;
+        end
+      end
+      FRAME_SKIPPED: begin
+        if (take_point) begin
+          frame_state_next = enable_q ? FRAME_ARMED : FRAME_STOPPED;
+        end else if (boundary_first) begin
+          frame_state_next = FRAME_STOPPED;
+        end
+      end
+      FRAME_PRODUCED: begin
+        if (take_point && enable_q) begin
+          frame_state_next = boundary_first ? FRAME_ARMED : FRAME_PRODUCED_ARMED;
+        end else if (boundary_first) begin
+          frame_state_next = FRAME_STOPPED;
+        end
+      end
+      FRAME_ARMED, FRAME_PRODUCED_ARMED: begin
+        if (boundary_produce) begin
+          frame_state_next = FRAME_PRODUCED;
+        end else if (boundary_skip) begin
+          frame_state_next = FRAME_SKIPPED;
+        end else if (take_discarded) begin
+          frame_state_next = engine_running ? FRAME_PRODUCED : FRAME_STOPPED;
+        end
+      end
+      default: frame_state_next = FRAME_STOPPED;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q         <= 1'b0;
-      take_point_wait_q <= 1'b0;
-    end else if (boundary_first) begin
-      running_q         <= boundary_produce;
-      take_point_wait_q <= boundary_skip;
-    end else if (take_point) begin
-      take_point_wait_q <= 1'b0;
+      frame_state_q <= FRAME_STOPPED;
+    end else begin
+      frame_state_q <= frame_state_next;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed_q           <= 1'b0;
       armed_immediate_q <= 1'b0;
       take_wanted_q     <= 1'b0;
     end else if (immediate_take || (take_point && enable_q)) begin
-      armed_q           <= 1'b1;
       armed_immediate_q <= immediate_take;
       take_wanted_q     <= 1'b1;
-    end else begin
-      if (take_discarded || boundary_first) begin
-        armed_q <= 1'b0;
-      end
-      if ((take_state_q == TAKE_IDLE) && !producing_q) begin
-        take_wanted_q <= 1'b0;
-      end
+    end else if ((take_state_q == TAKE_IDLE) && !producing_q) begin
+      take_wanted_q <= 1'b0;
     end
   end
 
@@ -600,7 +648,7 @@ module slv_frame_ctrl
     end else if (frame_start) begin
       take_line_seen_q <= 1'b0;
     end else if (disp_line_start) begin
-      take_line_seen_q <= running_q && (disp_line_index == cdc_frame_global.height);
+      take_line_seen_q <= engine_running && (disp_line_index == cdc_frame_global.height);
     end
   end
 
@@ -614,8 +662,8 @@ module slv_frame_ctrl
     end
   end
 
-  assign frame_eye_running = running_q;
-  assign frame_cdc_running = running_q;
+  assign frame_eye_running = engine_running;
+  assign frame_cdc_running = engine_running;
 
   // ---------------------------------------------------------------------------
   // Slice dispatch
@@ -646,7 +694,7 @@ module slv_frame_ctrl
       !frame_setup_slice_start;
 
   // Later boundaries of a produced frame, slice 0 counted by boundary_produce
-  assign boundary_in_frame = boundary_q && running_q && dispatch_open_q &&
+  assign boundary_in_frame = boundary_q && engine_running && dispatch_open_q &&
       (boundary_slice_index_q != '0) && ((SLICE_W + 1)'(boundary_slice_index_q) < frame_slices_q);
   assign boundary_engaged = boundary_produce || boundary_in_frame;
 
@@ -719,10 +767,12 @@ module slv_frame_ctrl
   // ---------------------------------------------------------------------------
   // Window engagement and events
   // ---------------------------------------------------------------------------
-  // Slice 0's window opens for a frame that is armed. Later windows open while
-  // a frame is in production, or armed when LEAD_LINES puts them before line 0.
-  assign window_engaged = (window_begins_slice == '0) ? armed_q :
-      ((running_q && dispatch_open_q) || armed_q);
+  // A window belongs to the frame of its boundary. Slice 0's window is that of
+  // the armed frame and later windows are those of the produced frame, so a
+  // stopped or skipped frame opens none. A window whose take is discarded
+  // closes at once, because its frame will not be produced.
+  assign window_engaged = (window_begins_slice == '0) ? frame_armed : engine_running;
+  assign window_live = window_first_q ? frame_armed : engine_running;
 
   logic late_slice;
 

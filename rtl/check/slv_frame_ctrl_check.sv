@@ -9,8 +9,12 @@ module slv_frame_ctrl_check
     input logic               rst_n,
     input logic               frame_cdc_take_req,
     input logic               cdc_frame_take_done,
+    input logic               cdc_frame_take_valid,
     input logic               pose_ready,
     input logic               boundary_now,
+    input logic               boundary_q,
+    input logic [SLICE_W-1:0] boundary_slice_index_q,
+    input logic               setup_frame_frame_done,
     input logic               setup_busy_q,
     input logic               frame_setup_frame_start,
     input logic               frame_setup_slice_start,
@@ -39,6 +43,31 @@ module slv_frame_ctrl_check
     end
   end
 
+  // Windows that ran to their boundary, and take work not yet finished
+  logic ready_q;
+  logic window_ended_q;
+  logic take_working_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q        <= 1'b0;
+      window_ended_q <= 1'b0;
+    end else begin
+      ready_q        <= pose_ready;
+      window_ended_q <= boundary_now && ready_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_working_q <= 1'b0;
+    end else if (frame_cdc_take_req) begin
+      take_working_q <= 1'b1;
+    end else if (setup_frame_frame_done) begin
+      take_working_q <= 1'b0;
+    end
+  end
+
   a_take_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       frame_cdc_take_req |=> frame_cdc_take_req || cdc_frame_take_done)
@@ -52,9 +81,30 @@ module slv_frame_ctrl_check
   assert property (@(posedge clk) disable iff (!rst_n) boundary_now |-> !pose_ready)
   else $error("%m: pose port ready in a boundary cycle");
 
+  // A discarded take closes the window of the frame it armed
   a_ready_held_to_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) pose_ready |=> pose_ready || boundary_now)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pose_ready |=> pose_ready || boundary_now || $past(
+      cdc_frame_take_done && !cdc_frame_take_valid
+  ))
   else $error("%m: pose window closed before its boundary");
+
+  // A window that ends at a later slice's boundary belongs to a frame the
+  // engine produces, and running only changes at slice 0's boundary
+  a_ready_in_produced_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (boundary_q && window_ended_q && (boundary_slice_index_q != '0)) |-> frame_eye_running)
+  else $error("%m: pose window of slice %0d open in a frame not produced", boundary_slice_index_q);
+
+  // Slice 0's window is that of a taken frame. The boundary starts its
+  // production, or skips it while the take's work is still running.
+  a_ready_for_taken_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      boundary_q && window_ended_q && (boundary_slice_index_q == '0)
+  ) |-> frame_eye_running || $past(
+      take_working_q
+  ))
+  else $error("%m: pose window of slice 0 open for a frame neither produced nor taken");
 
   a_setup_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -118,8 +168,12 @@ bind slv_frame_ctrl slv_frame_ctrl_check u_frame_ctrl_check (
     .rst_n                   (rst_n),
     .frame_cdc_take_req      (frame_cdc_take_req),
     .cdc_frame_take_done     (cdc_frame_take_done),
+    .cdc_frame_take_valid    (cdc_frame_take_valid),
     .pose_ready              (pose_ready),
     .boundary_now            (boundary_now),
+    .boundary_q              (boundary_q),
+    .boundary_slice_index_q  (boundary_slice_index_q),
+    .setup_frame_frame_done  (setup_frame_frame_done),
     .setup_busy_q            (setup_busy_q),
     .frame_setup_frame_start (frame_setup_frame_start),
     .frame_setup_slice_start (frame_setup_slice_start),

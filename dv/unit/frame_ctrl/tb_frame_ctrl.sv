@@ -622,6 +622,15 @@ module tb_frame_ctrl;
     @(negedge clk);
   endtask
 
+  // Counts the cycles with the pose port ready up to the start of a line
+  task automatic ready_cycles_until(int unsigned line, output int unsigned count);
+    count = 0;
+    do begin
+      @(negedge clk);
+      if (pose_ready) count++;
+    end while (!(disp_line_start && (display_line == line)));
+  endtask
+
   // Verifies that the slices of one frame start in order and exactly once
   task automatic check_order(int unsigned first, int unsigned count);
     if (start_index.size() < first + count) begin
@@ -928,6 +937,7 @@ module tb_frame_ctrl;
   task automatic scenario_enable_skip();
     int unsigned first;
     int unsigned frames;
+    int unsigned ready;
     scenario             = "enable_skip";
     line_length          = 100;
     setup_frame_cycles   = 800;
@@ -942,6 +952,8 @@ module tb_frame_ctrl;
     if (start_cycle.size() != 0) fail("slice set up for a frame whose take work was late");
     if (eye_running) fail("running during a skipped frame");
     if (timing_error_count != 0) fail("timing error for a skipped frame");
+    ready_cycles_until(250, ready);
+    if (ready != 0) fail($sformatf("pose port ready for %0d cycles in a skipped frame", ready));
     frames = frame_event_count;
     wait_slice(0, 100000);
     first = start_cycle.size() - 1;
@@ -950,6 +962,52 @@ module tb_frame_ctrl;
     check_order(first, 8);
     check_starts(first, 300, 1'b0);
     $display("tb_frame_ctrl: late immediate take skipped one frame");
+  endtask
+
+  // ENABLE rising just after slice 0's boundary: the frame that follows is not
+  // produced and opens no window, while poses are offered in every cycle
+  task automatic scenario_stopped_windows();
+    int unsigned first;
+    int unsigned late;
+    int unsigned ready;
+    scenario             = "stopped_windows";
+    line_length          = 100;
+    setup_frame_cycles   = 800;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b0;
+    wait_line(0);
+    core_reset();
+    wait_line(300 - 2 + 1);
+    pose_stream = 1'b1;
+    enable      = 1'b1;
+    late        = late_pose_count;
+
+    // Slices 1 to 7 of the frame that is not produced
+    wait_line(0);
+    ready_cycles_until(256, ready);
+    if (ready != 0)
+      fail($sformatf("pose port ready for %0d cycles in a frame not produced", ready));
+    if (eye_running) fail("running in a frame not produced");
+    if (late_pose_count != late) fail("late pose counted in a frame not produced");
+
+    // The next frame takes the newest pose at every boundary
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    for (int unsigned n = first; n < first + 8; n++) begin
+      if (start_pose[n] !== make_pose(start_boundary[n] - 1)) begin
+        fail($sformatf(
+             "slice %0d did not take the pose of cycle %0d", start_index[n], start_boundary[n] - 1
+             ));
+      end
+    end
+    if (late_pose_count != late) fail("late pose in the produced frame");
+    pose_stream = 1'b0;
+    pose_valid  = 1'b0;
+    $display("tb_frame_ctrl: no window in a frame not produced, poses taken from the next");
   endtask
 
   // A discarded take starts no frame, and the engine waits for ENABLE to fall
@@ -1199,6 +1257,7 @@ module tb_frame_ctrl;
     scenario_enable_fall();
     scenario_reset_mid_frame();
     scenario_enable_skip();
+    scenario_stopped_windows();
     scenario_discard();
     scenario_default_timing();
     scenario_placement();
