@@ -43,7 +43,8 @@ module slv_frame_ctrl_check
     end
   end
 
-  // Windows that ran to their boundary, and take work not yet finished
+  // Windows that ran to their boundary, and take work not yet finished or
+  // discarded
   logic ready_q;
   logic window_ended_q;
   logic take_working_q;
@@ -63,7 +64,7 @@ module slv_frame_ctrl_check
       take_working_q <= 1'b0;
     end else if (frame_cdc_take_req) begin
       take_working_q <= 1'b1;
-    end else if (setup_frame_frame_done) begin
+    end else if (setup_frame_frame_done || (cdc_frame_take_done && !cdc_frame_take_valid)) begin
       take_working_q <= 1'b0;
     end
   end

@@ -190,6 +190,7 @@ module tb_frame_ctrl;
   // Take model: a fixed delay, the active copy replaced with the done pulse
   // ---------------------------------------------------------------------------
   int unsigned take_count = 0;
+  int unsigned take_cycles = TAKE_CYCLES;
   int unsigned take_busy = 0;
   int unsigned take_request_cycle = 0;
   bit          discard_next = 1'b0;
@@ -206,7 +207,7 @@ module tb_frame_ctrl;
       if (take_done && take_req) fail("take request still high in the done cycle");
       if (take_busy == 0) begin
         if (take_req && !take_done) begin
-          take_busy          <= TAKE_CYCLES;
+          take_busy          <= take_cycles;
           take_request_cycle <= cycle;
         end
       end else if (take_busy == 1) begin
@@ -1033,6 +1034,51 @@ module tb_frame_ctrl;
     $display("tb_frame_ctrl: discarded take started no frame");
   endtask
 
+  // A take at the take point discarded inside slice 0's window closes the
+  // window at once, and the frame is neither produced nor counted late
+  task automatic scenario_discard_window();
+    int unsigned starts;
+    int unsigned late;
+    int unsigned boundary;
+    int unsigned early;
+    scenario             = "discard_window";
+    line_length          = 100;
+    setup_frame_cycles   = 800;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    wait_slice(7, 100000);
+
+    // The take starts at line 256 and ends about 90 cycles into the window
+    take_cycles  = 41 * line_length + 50;
+    discard_next = 1'b1;
+    starts       = eye_start_count;
+    late         = late_pose_count;
+    wait_line(0);
+    boundary = line_start_cycle[300-2] + active.lead_cycles;
+    if (window_rise != boundary - 150)
+      fail($sformatf("window opened at %0d, expected %0d", window_rise, boundary - 150));
+    if ((window_fall <= window_rise) || (window_fall >= boundary))
+      fail($sformatf(
+           "window closed at %0d, expected before the boundary at %0d", window_fall, boundary));
+    early = boundary - window_fall;
+    if (late_pose_count != late) fail("late pose for a frame whose take was discarded");
+    if (eye_start_count != starts) fail("frame started from a discarded take");
+    if (eye_running) fail("running after a discarded take");
+
+    take_cycles = TAKE_CYCLES;
+    enable = 1'b0;
+    repeat (10) @(negedge clk);
+    enable = 1'b1;
+    wait_slice(7, 200000);
+    if (eye_start_count != starts + 1) fail("no take after ENABLE rose again");
+    $display("tb_frame_ctrl: take discarded in the window closed it %0d cycles before the boundary",
+             early);
+  endtask
+
   // Register defaults: LEAD_CYCLES 0 puts the boundary on the line start, and
   // the 500-cycle window reaches six lines back
   task automatic scenario_default_timing();
@@ -1259,6 +1305,7 @@ module tb_frame_ctrl;
     scenario_enable_skip();
     scenario_stopped_windows();
     scenario_discard();
+    scenario_discard_window();
     scenario_default_timing();
     scenario_placement();
     scenario_short_line();
