@@ -431,15 +431,15 @@ The routed units are listed in the following table, as measured by ``make layout
      - DRC
      - Layout (s)
    * - ``slv_frame_ctrl``
-     - 4,271
+     - 4,281
      - 0
-     - 640
-     - 380
+     - 643
+     - 343
      - 66
-     - 832
-     - 19
+     - 791
+     - 20
      - 0
-     - 165
+     - 278
    * - ``slv_regs``
      - 58,737
      - 0
@@ -571,7 +571,7 @@ The routed units are listed in the following table, as measured by ``make layout
      - 0
      - 1,684
 
-Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the binner (190 ps), followed by the filter (198 ps), and the least hold margin is that of the binner at the fast corner (11 ps). The binner was laid out with ``PNR_CORES=4`` and the transform table with ``PNR_CORES=1``. Every unit's ports were timed from the clock at one of its registers (section 4). The binner was laid out from the netlists of its parts at revision 847ec51, whose binner RTL is that of revision 54fbb8c, the slice setup and AXI read at revision e35d05c, the transform table at revision 480647d, the register file, crossing, filter, blend, texel fetch, lane and grid fetch at revision 147ab0e, the frame control at revision 4695720 by ``make pnr-slv_frame_ctrl PNR_CORES=2`` (165 s of layout with a load average of about 22 on the eight cores, against 42 s at revision 147ab0e), and the ray generator and stream output at revision e0d4984. None of these units has changed since its layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
+Every unit in the table met setup and hold at both corners with no router violation. The least setup margin at the slow corner is that of the binner (190 ps), followed by the filter (198 ps), and the least hold margin is that of the binner at the fast corner (11 ps). The binner was laid out with ``PNR_CORES=4`` and the transform table with ``PNR_CORES=1``. Every unit's ports were timed from the clock at one of its registers (section 4). The binner was laid out from the netlists of its parts at revision 847ec51, whose binner RTL is that of revision 54fbb8c, the slice setup and AXI read at revision e35d05c, the transform table at revision 480647d, the register file, crossing, filter, blend, texel fetch, lane and grid fetch at revision 147ab0e, the frame control at revision 11ef6f2, whose frame control RTL is that of 7a51ce1, by ``make pnr-slv_frame_ctrl PNR_CORES=2`` (278 s of layout with a load average of about 30 on the eight cores, against 42 s at revision 147ab0e), and the ray generator and stream output at revision e0d4984. None of these units has changed since its layout. The register file's setup slack is large because its ports are timed to ``pclk``, whose period is 10,000 ps.
 
 The earlier layout of the texel fetch, with the previous victim rule and its ports timed from the ideal edge, had 277,770 cells, 55,630 um2 and 135 ps of setup slack at the slow corner, in 1,179 s. Timed from a register's clock pin, its inputs no longer need hold buffers worth the tree latency, and hold repair inserted 1,510 buffers in all (945 after the clock tree and 565 after global routing). The core is at 32% utilization after routing, from 30% at floorplan.
 
@@ -732,10 +732,10 @@ The routed netlist of every layout in section 7 was proved equal to its RTL by t
      - Layout proof
      - Time (s)
    * - ``slv_frame_ctrl``
-     - 4695720
+     - 11ef6f2
      - Equivalent
      - Equivalent
-     - 8
+     - 16
    * - ``slv_regs``
      - 841c1eb
      - Equivalent
