@@ -190,6 +190,7 @@ module tb_frame_ctrl;
   // Take model: a fixed delay, the active copy replaced with the done pulse
   // ---------------------------------------------------------------------------
   int unsigned take_count = 0;
+  int unsigned take_cycles = TAKE_CYCLES;
   int unsigned take_busy = 0;
   int unsigned take_request_cycle = 0;
   bit          discard_next = 1'b0;
@@ -206,7 +207,7 @@ module tb_frame_ctrl;
       if (take_done && take_req) fail("take request still high in the done cycle");
       if (take_busy == 0) begin
         if (take_req && !take_done) begin
-          take_busy          <= TAKE_CYCLES;
+          take_busy          <= take_cycles;
           take_request_cycle <= cycle;
         end
       end else if (take_busy == 1) begin
@@ -622,6 +623,15 @@ module tb_frame_ctrl;
     @(negedge clk);
   endtask
 
+  // Counts the cycles with the pose port ready up to the start of a line
+  task automatic ready_cycles_until(int unsigned line, output int unsigned count);
+    count = 0;
+    do begin
+      @(negedge clk);
+      if (pose_ready) count++;
+    end while (!(disp_line_start && (display_line == line)));
+  endtask
+
   // Verifies that the slices of one frame start in order and exactly once
   task automatic check_order(int unsigned first, int unsigned count);
     if (start_index.size() < first + count) begin
@@ -928,6 +938,7 @@ module tb_frame_ctrl;
   task automatic scenario_enable_skip();
     int unsigned first;
     int unsigned frames;
+    int unsigned ready;
     scenario             = "enable_skip";
     line_length          = 100;
     setup_frame_cycles   = 800;
@@ -942,6 +953,8 @@ module tb_frame_ctrl;
     if (start_cycle.size() != 0) fail("slice set up for a frame whose take work was late");
     if (eye_running) fail("running during a skipped frame");
     if (timing_error_count != 0) fail("timing error for a skipped frame");
+    ready_cycles_until(250, ready);
+    if (ready != 0) fail($sformatf("pose port ready for %0d cycles in a skipped frame", ready));
     frames = frame_event_count;
     wait_slice(0, 100000);
     first = start_cycle.size() - 1;
@@ -950,6 +963,52 @@ module tb_frame_ctrl;
     check_order(first, 8);
     check_starts(first, 300, 1'b0);
     $display("tb_frame_ctrl: late immediate take skipped one frame");
+  endtask
+
+  // ENABLE rising just after slice 0's boundary: the frame that follows is not
+  // produced and opens no window, while poses are offered in every cycle
+  task automatic scenario_stopped_windows();
+    int unsigned first;
+    int unsigned late;
+    int unsigned ready;
+    scenario             = "stopped_windows";
+    line_length          = 100;
+    setup_frame_cycles   = 800;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b0;
+    wait_line(0);
+    core_reset();
+    wait_line(300 - 2 + 1);
+    pose_stream = 1'b1;
+    enable      = 1'b1;
+    late        = late_pose_count;
+
+    // Slices 1 to 7 of the frame that is not produced
+    wait_line(0);
+    ready_cycles_until(256, ready);
+    if (ready != 0)
+      fail($sformatf("pose port ready for %0d cycles in a frame not produced", ready));
+    if (eye_running) fail("running in a frame not produced");
+    if (late_pose_count != late) fail("late pose counted in a frame not produced");
+
+    // The next frame takes the newest pose at every boundary
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    for (int unsigned n = first; n < first + 8; n++) begin
+      if (start_pose[n] !== make_pose(start_boundary[n] - 1)) begin
+        fail($sformatf(
+             "slice %0d did not take the pose of cycle %0d", start_index[n], start_boundary[n] - 1
+             ));
+      end
+    end
+    if (late_pose_count != late) fail("late pose in the produced frame");
+    pose_stream = 1'b0;
+    pose_valid  = 1'b0;
+    $display("tb_frame_ctrl: no window in a frame not produced, poses taken from the next");
   endtask
 
   // A discarded take starts no frame, and the engine waits for ENABLE to fall
@@ -973,6 +1032,51 @@ module tb_frame_ctrl;
     wait_slice(7, 200000);
     if (eye_start_count != starts + 1) fail("no take after ENABLE rose again");
     $display("tb_frame_ctrl: discarded take started no frame");
+  endtask
+
+  // A take at the take point discarded inside slice 0's window closes the
+  // window at once, and the frame is neither produced nor counted late
+  task automatic scenario_discard_window();
+    int unsigned starts;
+    int unsigned late;
+    int unsigned boundary;
+    int unsigned early;
+    scenario             = "discard_window";
+    line_length          = 100;
+    setup_frame_cycles   = 800;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    wait_slice(7, 100000);
+
+    // The take starts at line 256 and ends about 90 cycles into the window
+    take_cycles  = 41 * line_length + 50;
+    discard_next = 1'b1;
+    starts       = eye_start_count;
+    late         = late_pose_count;
+    wait_line(0);
+    boundary = line_start_cycle[300-2] + active.lead_cycles;
+    if (window_rise != boundary - 150)
+      fail($sformatf("window opened at %0d, expected %0d", window_rise, boundary - 150));
+    if ((window_fall <= window_rise) || (window_fall >= boundary))
+      fail($sformatf(
+           "window closed at %0d, expected before the boundary at %0d", window_fall, boundary));
+    early = boundary - window_fall;
+    if (late_pose_count != late) fail("late pose for a frame whose take was discarded");
+    if (eye_start_count != starts) fail("frame started from a discarded take");
+    if (eye_running) fail("running after a discarded take");
+
+    take_cycles = TAKE_CYCLES;
+    enable = 1'b0;
+    repeat (10) @(negedge clk);
+    enable = 1'b1;
+    wait_slice(7, 200000);
+    if (eye_start_count != starts + 1) fail("no take after ENABLE rose again");
+    $display("tb_frame_ctrl: take discarded in the window closed it %0d cycles before the boundary",
+             early);
   endtask
 
   // Register defaults: LEAD_CYCLES 0 puts the boundary on the line start, and
@@ -1199,7 +1303,9 @@ module tb_frame_ctrl;
     scenario_enable_fall();
     scenario_reset_mid_frame();
     scenario_enable_skip();
+    scenario_stopped_windows();
     scenario_discard();
+    scenario_discard_window();
     scenario_default_timing();
     scenario_placement();
     scenario_short_line();
