@@ -445,7 +445,7 @@ If the previous frame is still being produced at its take point plus one line, i
 
 If slice 0's boundary comes before the take's work is done, TIMING_ERROR is raised and counted, and slice 0's setup starts when the work is done. Software avoids this with (V_TOTAL - LEAD_LINES - H) N_L + LEAD_CYCLES >= T_TAKE.
 
-After an immediate take (section 7.3), the engine produces the frame that begins at the next line 0 if slice 0's boundary of that frame comes after the take's work is done, and otherwise the frame after it. Slots of frames that the engine does not produce are filled with the background and are not counted as underflow.
+After an immediate take (section 7.3), the engine produces the frame that begins at the next line 0 if the take's work is done before the first cycle of that frame's slice 0 pose window (section 8.3), or before slice 0's boundary where POSE_WINDOW is 0, and otherwise the frame after it. The decision is therefore made before the window opens, so that the window opens only for a frame that is produced. Slots of frames that the engine does not produce are filled with the background and are not counted as underflow.
 
 8.3 Pose Window
 ---------------
