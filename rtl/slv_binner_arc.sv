@@ -11,20 +11,28 @@ module slv_binner_arc
     input logic clk,
     input logic rst_n,
 
-    // One corner ray and one cylinder per cycle
+    // One corner ray and one cylinder per cycle. The origin column of the
+    // bound record is read by the eye terms alone.
     input logic                   in_valid,
     input slv_ray_t               in_tangent,
+    /* verilator lint_off UNUSEDSIGNAL */
     input slv_mat34_t             in_bound,
-    input fp32_t                  in_radius,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       [TAG_W-1:0] in_tag,
 
-    // Angle about the arc centre and height of the far hit, and whether the
-    // eye is inside the radius by the margin
+    // The cylinder's eye terms, shared by the arcs of both rows, at the
+    // times of slv_binner_eye's outputs
+    input fp32_t       eye_x,
+    input fp32_t       eye_z,
+    input fp32_t       quad_c,
+    input fp32_t [2:0] eye_hit,
+    input fp32_t       radius_squared_hit,
+
+    // Angle about the arc centre and height of the far hit
     output logic              out_valid,
     output logic  [TAG_W-1:0] out_tag,
     output fp32_t             out_angle,
     output fp32_t             out_height,
-    output logic              out_eye_inside,
 
     // Tangent plane terms, ahead of the angle
     output logic                     terms_valid,
@@ -44,29 +52,18 @@ module slv_binner_arc
   localparam int unsigned T_T2 = ARC_T2_LATENCY;
   localparam int unsigned T_HIT = ARC_HIT_LATENCY;
   localparam int unsigned T_TERMS = ARC_TERMS_LATENCY;
-  localparam int unsigned T_ANGLE = ARC_ANGLE_LATENCY;
   localparam int unsigned LATENCY = ARC_LATENCY;
 
-  localparam int unsigned INSIDE_EXP_SHIFT = 10;
-
   // ---------------------------------------------------------------------------
-  // Ray direction and eye position in layer space
+  // Ray direction in layer space
   // ---------------------------------------------------------------------------
-  // D = R^T (tx, ty, -1) and e = -R^T O, with R the bound record's axes;
-  // element [0] is x, [1] is y and [2] is z in layer space
+  // D = R^T (tx, ty, -1), with R the bound record's axes; element [0] is x,
+  // [1] is y and [2] is z in layer space
   fp32_t [2:0] direction_partial;
   fp32_t [2:0] direction;
   fp32_t [2:0] direction_early;
-  fp32_t [2:0] dot_first;
-  fp32_t [2:0] dot_second;
-  fp32_t [2:0] dot_sum;
-  fp32_t [2:0] eye;
   fp32_t [2:0] bound_top_late;
   fp32_t       tangent_x_late;
-  fp32_t [2:0] bound_middle_late;
-  fp32_t [2:0] bound_bottom_late;
-  fp32_t [2:0] origin_middle_late;
-  fp32_t [2:0] origin_bottom_late;
 
   slv_delay #(
       .WIDTH    (128),
@@ -79,58 +76,6 @@ module slv_binner_arc
       .in_data  ({in_bound[0][0], in_bound[0][1], in_bound[0][2], in_tangent.x}),
       .out_valid(),
       .out_data ({bound_top_late[0], bound_top_late[1], bound_top_late[2], tangent_x_late})
-  );
-
-  slv_delay #(
-      .WIDTH    (96),
-      .LATENCY  (FP_MUL_LATENCY),
-      .GATE_DATA(1'b0)
-  ) u_dot_middle_delay (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (1'b1),
-      .in_data  ({in_bound[1][0], in_bound[1][1], in_bound[1][2]}),
-      .out_valid(),
-      .out_data ({bound_middle_late[0], bound_middle_late[1], bound_middle_late[2]})
-  );
-
-  slv_delay #(
-      .WIDTH    (96),
-      .LATENCY  (FP_MUL_LATENCY + FP_FMA_LATENCY),
-      .GATE_DATA(1'b0)
-  ) u_dot_bottom_delay (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (1'b1),
-      .in_data  ({in_bound[2][0], in_bound[2][1], in_bound[2][2]}),
-      .out_valid(),
-      .out_data ({bound_bottom_late[0], bound_bottom_late[1], bound_bottom_late[2]})
-  );
-
-  slv_delay #(
-      .WIDTH    (96),
-      .LATENCY  (FP_MUL_LATENCY),
-      .GATE_DATA(1'b0)
-  ) u_origin_middle_delay (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (1'b1),
-      .in_data  ({in_bound[1][3], in_bound[1][3], in_bound[1][3]}),
-      .out_valid(),
-      .out_data ({origin_middle_late[0], origin_middle_late[1], origin_middle_late[2]})
-  );
-
-  slv_delay #(
-      .WIDTH    (96),
-      .LATENCY  (FP_MUL_LATENCY + FP_FMA_LATENCY),
-      .GATE_DATA(1'b0)
-  ) u_origin_bottom_delay (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (1'b1),
-      .in_data  ({in_bound[2][3], in_bound[2][3], in_bound[2][3]}),
-      .out_valid(),
-      .out_data ({origin_bottom_late[0], origin_bottom_late[1], origin_bottom_late[2]})
   );
 
   for (genvar axis = 0; axis < 3; axis++) begin : g_axis
@@ -151,34 +96,6 @@ module slv_binner_arc
         .c  (direction_partial[axis]),
         .y  (direction_early[axis])
     );
-
-    slv_fp_mul u_dot_first (
-        .clk(clk),
-        .en (1'b1),
-        .a  (in_bound[0][axis]),
-        .b  (in_bound[0][3]),
-        .y  (dot_first[axis])
-    );
-
-    slv_fp_fma u_dot_second (
-        .clk(clk),
-        .en (1'b1),
-        .a  (bound_middle_late[axis]),
-        .b  (origin_middle_late[axis]),
-        .c  (dot_first[axis]),
-        .y  (dot_second[axis])
-    );
-
-    slv_fp_fma u_dot_sum (
-        .clk(clk),
-        .en (1'b1),
-        .a  (bound_bottom_late[axis]),
-        .b  (origin_bottom_late[axis]),
-        .c  (dot_second[axis]),
-        .y  (dot_sum[axis])
-    );
-
-    assign eye[axis] = negate(dot_sum[axis]);
   end
 
   slv_delay #(
@@ -197,37 +114,12 @@ module slv_binner_arc
   // ---------------------------------------------------------------------------
   // Quadratic in the xz plane: a t^2 + 2 b t + c = 0
   // ---------------------------------------------------------------------------
-  fp32_t radius_squared;
-  fp32_t radius_squared_late;
-  fp32_t square_z;
-  fp32_t product_z;
+  // The offset term c depends on the eye alone and comes in with it
+  fp32_t       square_z;
+  fp32_t       product_z;
   fp32_t [1:0] direction_xz_late;
-  fp32_t eye_x_late;
-  fp32_t quad_a;
-  fp32_t quad_b;
-  fp32_t offset_partial;
-  fp32_t quad_c;
-
-  slv_fp_mul u_radius_squared (
-      .clk(clk),
-      .en (1'b1),
-      .a  (in_radius),
-      .b  (in_radius),
-      .y  (radius_squared)
-  );
-
-  slv_delay #(
-      .WIDTH    (32),
-      .LATENCY  (T_EYE - FP_MUL_LATENCY),
-      .GATE_DATA(1'b0)
-  ) u_radius_delay (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (1'b1),
-      .in_data  (radius_squared),
-      .out_valid(),
-      .out_data (radius_squared_late)
-  );
+  fp32_t       quad_a;
+  fp32_t       quad_b;
 
   slv_fp_mul u_square_z (
       .clk(clk),
@@ -240,7 +132,7 @@ module slv_binner_arc
   slv_fp_mul u_product_z (
       .clk(clk),
       .en (1'b1),
-      .a  (eye[2]),
+      .a  (eye_z),
       .b  (direction[2]),
       .y  (product_z)
   );
@@ -253,7 +145,7 @@ module slv_binner_arc
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (1'b1),
-      .in_data  ({direction[0], eye[0]}),
+      .in_data  ({direction[0], eye_x}),
       .out_valid(),
       .out_data (direction_xz_late)
   );
@@ -274,37 +166,6 @@ module slv_binner_arc
       .b  (direction_xz_late[1]),
       .c  (product_z),
       .y  (quad_b)
-  );
-
-  slv_fp_fma u_offset_partial (
-      .clk(clk),
-      .en (1'b1),
-      .a  (eye[2]),
-      .b  (eye[2]),
-      .c  (negate(radius_squared_late)),
-      .y  (offset_partial)
-  );
-
-  slv_delay #(
-      .WIDTH    (32),
-      .LATENCY  (FP_FMA_LATENCY),
-      .GATE_DATA(1'b0)
-  ) u_eye_x_delay (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (1'b1),
-      .in_data  (eye[0]),
-      .out_valid(),
-      .out_data (eye_x_late)
-  );
-
-  slv_fp_fma u_quad_c (
-      .clk(clk),
-      .en (1'b1),
-      .a  (eye_x_late),
-      .b  (eye_x_late),
-      .c  (offset_partial),
-      .y  (quad_c)
   );
 
   // ---------------------------------------------------------------------------
@@ -476,22 +337,21 @@ module slv_binner_arc
   // Hit point, angle about the arc centre and height
   // ---------------------------------------------------------------------------
   fp32_t [2:0] direction_hit;
-  fp32_t [2:0] eye_hit;
   fp32_t [2:0] hit;
   fp32_t       angle;
   fp32_t       height;
 
   slv_delay #(
-      .WIDTH    (192),
+      .WIDTH    (96),
       .LATENCY  (T_T2 - T_EYE),
       .GATE_DATA(1'b0)
   ) u_hit_operands (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (1'b1),
-      .in_data  ({direction, eye}),
+      .in_data  (direction),
       .out_valid(),
-      .out_data ({direction_hit, eye_hit})
+      .out_data (direction_hit)
   );
 
   for (genvar axis = 0; axis < 3; axis++) begin : g_hit
@@ -540,14 +400,14 @@ module slv_binner_arc
   slv_fp_mul u_rise (
       .clk(clk),
       .en (1'b1),
-      .a  (radius_squared_late),
-      .b  (direction[1]),
+      .a  (radius_squared_hit),
+      .b  (direction_hit[1]),
       .y  (rise)
   );
 
   slv_delay #(
       .WIDTH    (32),
-      .LATENCY  (T_TERMS - T_EYE - FP_MUL_LATENCY),
+      .LATENCY  (T_TERMS - T_T2 - FP_MUL_LATENCY),
       .GATE_DATA(1'b0)
   ) u_rise_delay (
       .clk      (clk),
@@ -627,44 +487,6 @@ module slv_binner_arc
     terms.moment_z    = moment[1];
   end
 
-  logic        eye_inside_late;
-
-  // The eye is inside where c = |e_xz|^2 - r^2 is below -2^-10 r^2; both
-  // magnitudes are compared as positive FP32 values
-  logic [30:0] radius_squared_offset;
-  logic [30:0] inside_margin;
-  logic        eye_inside;
-
-  slv_delay #(
-      .WIDTH    (31),
-      .LATENCY  (T_OFFSET - T_EYE),
-      .GATE_DATA(1'b0)
-  ) u_radius_offset_delay (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (1'b1),
-      .in_data  (radius_squared_late[30:0]),
-      .out_valid(),
-      .out_data (radius_squared_offset)
-  );
-
-  assign inside_margin = (radius_squared_offset[30:23] <= 8'(INSIDE_EXP_SHIFT)) ? '0 :
-      {radius_squared_offset[30:23] - 8'(INSIDE_EXP_SHIFT), radius_squared_offset[22:0]};
-  assign eye_inside = quad_c[31] && (quad_c[30:23] != '0) && (quad_c[30:0] > inside_margin);
-
-  slv_delay #(
-      .WIDTH    (1),
-      .LATENCY  (T_ANGLE - T_OFFSET),
-      .GATE_DATA(1'b0)
-  ) u_inside_delay (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (1'b1),
-      .in_data  (eye_inside),
-      .out_valid(),
-      .out_data (eye_inside_late)
-  );
-
   // ---------------------------------------------------------------------------
   // Results and tag
   // ---------------------------------------------------------------------------
@@ -709,9 +531,8 @@ module slv_binner_arc
   );
 
   always_ff @(posedge clk) begin
-    out_angle      <= angle;
-    out_height     <= height;
-    out_eye_inside <= eye_inside_late;
+    out_angle  <= angle;
+    out_height <= height;
   end
 
 endmodule

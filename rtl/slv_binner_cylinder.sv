@@ -159,7 +159,12 @@ module slv_binner_cylinder
   arc_tag_t           arc_tag;
   fp32_t        [1:0] arc_angle;
   fp32_t        [1:0] arc_height;
-  logic         [1:0] arc_eye_inside;
+  fp32_t              eye_x;
+  fp32_t              eye_z;
+  fp32_t              quad_c;
+  fp32_t        [2:0] eye_hit;
+  fp32_t              radius_squared_hit;
+  logic               eye_inside;
   logic               terms_valid;
   // The tangent plane test needs only the layer of the tag
   /* verilator lint_off UNUSEDSIGNAL */
@@ -176,46 +181,66 @@ module slv_binner_cylinder
     eval_tag.point_last = last_layer_q;
   end
 
+  // The eye terms depend on the layer alone, so both rows share them
+  slv_binner_eye u_eye (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_bound          (table_bound),
+      .in_radius         (radius_q),
+      .eye_x             (eye_x),
+      .eye_z             (eye_z),
+      .quad_c            (quad_c),
+      .eye_hit           (eye_hit),
+      .radius_squared_hit(radius_squared_hit),
+      .eye_inside        (eye_inside)
+  );
+
   // Both rows run in step, so the upper row's valid and tag stand for the pair
   slv_binner_arc #(
       .TAG_W($bits(arc_tag_t))
   ) u_arc_upper (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (read_pending_q),
-      .in_tangent    (tangent_q[0]),
-      .in_bound      (table_bound),
-      .in_radius     (radius_q),
-      .in_tag        (eval_tag),
-      .out_valid     (arc_valid),
-      .out_tag       (arc_tag),
-      .out_angle     (arc_angle[0]),
-      .out_height    (arc_height[0]),
-      .out_eye_inside(arc_eye_inside[0]),
-      .terms_valid   (terms_valid),
-      .terms_tag     (terms_tag),
-      .terms         (arc_terms[0])
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (read_pending_q),
+      .in_tangent        (tangent_q[0]),
+      .in_bound          (table_bound),
+      .in_tag            (eval_tag),
+      .eye_x             (eye_x),
+      .eye_z             (eye_z),
+      .quad_c            (quad_c),
+      .eye_hit           (eye_hit),
+      .radius_squared_hit(radius_squared_hit),
+      .out_valid         (arc_valid),
+      .out_tag           (arc_tag),
+      .out_angle         (arc_angle[0]),
+      .out_height        (arc_height[0]),
+      .terms_valid       (terms_valid),
+      .terms_tag         (terms_tag),
+      .terms             (arc_terms[0])
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
   slv_binner_arc #(
       .TAG_W(1)
   ) u_arc_lower (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (read_pending_q),
-      .in_tangent    (tangent_q[1]),
-      .in_bound      (table_bound),
-      .in_radius     (radius_q),
-      .in_tag        (1'b0),
-      .out_valid     (),
-      .out_tag       (),
-      .out_angle     (arc_angle[1]),
-      .out_height    (arc_height[1]),
-      .out_eye_inside(arc_eye_inside[1]),
-      .terms_valid   (),
-      .terms_tag     (),
-      .terms         (arc_terms[1])
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (read_pending_q),
+      .in_tangent        (tangent_q[1]),
+      .in_bound          (table_bound),
+      .in_tag            (1'b0),
+      .eye_x             (eye_x),
+      .eye_z             (eye_z),
+      .quad_c            (quad_c),
+      .eye_hit           (eye_hit),
+      .radius_squared_hit(radius_squared_hit),
+      .out_valid         (),
+      .out_tag           (),
+      .out_angle         (arc_angle[1]),
+      .out_height        (arc_height[1]),
+      .terms_valid       (),
+      .terms_tag         (),
+      .terms             (arc_terms[1])
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -245,7 +270,7 @@ module slv_binner_cylinder
   assign arc_limit = layer_limit[arc_tag.layer];
 
   for (genvar row = 0; row < 2; row++) begin : g_flags
-    assign arc_flags[row].eye_inside = arc_eye_inside[row];
+    assign arc_flags[row].eye_inside = eye_inside;
     assign arc_flags[row].right      = greater(arc_angle[row], arc_limit.angle);
     assign arc_flags[row].left       = greater(negate(arc_limit.angle), arc_angle[row]);
     assign arc_flags[row].back_right = greater(arc_angle[row], HALF_PI);

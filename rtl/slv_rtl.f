@@ -39,6 +39,7 @@ slv_binner_clip.sv
 slv_binner_prep.sv
 slv_binner_test.sv
 slv_binner_pack.sv
+slv_binner_eye.sv
 slv_binner_arc.sv
 slv_binner_plane.sv
 slv_binner_cylinder.sv
