@@ -182,7 +182,7 @@ module slv_binner_cylinder
   end
 
   // The eye terms depend on the layer alone, so both rows share them
-  slv_binner_eye u_eye (
+  slv_binner_eye u_eye_terms (
       .clk               (clk),
       .rst_n             (rst_n),
       .in_bound          (table_bound),
