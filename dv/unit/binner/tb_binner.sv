@@ -1080,6 +1080,66 @@ module tb_binner #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Pipeline use
+  // ---------------------------------------------------------------------------
+  // Cycles in which each pipeline of the binner takes an input, counted from a
+  // slice start to the slice's last cell list. The extent unit takes one
+  // layer every cycle.
+  localparam int unsigned PIPES = 7;
+  localparam string PIPE_NAME[PIPES] = '{
+      "preparation",
+      "extent",
+      "range arcs",
+      "tangent plane",
+      "corner points",
+      "cell test",
+      "pack"
+  };
+
+  bit                      busy_count = 1'b0;
+  bit                      busy_window = 1'b0;
+  int unsigned             busy_cycles = 0;
+  int unsigned             busy_slices = 0;
+  int unsigned             pipe_busy          [PIPES];
+  logic        [PIPES-1:0] pipe_take;
+
+  assign pipe_take = {
+    u_dut.pack_start,
+    u_dut.step_valid_q,
+    u_dut.point_read_q,
+    u_dut.u_cylinder.terms_valid,
+    u_dut.u_cylinder.read_pending_q,
+    1'b1,
+    u_dut.phase_active_q
+  };
+
+  task automatic clear_busy();
+    busy_cycles = 0;
+    busy_slices = 0;
+    for (int pipe = 0; pipe < PIPES; pipe++) pipe_busy[pipe] = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (busy_count && u_dut.slice_start) busy_window = 1'b1;
+    if (busy_window) begin
+      busy_cycles++;
+      for (int pipe = 0; pipe < PIPES; pipe++) pipe_busy[pipe] += pipe_take[pipe];
+      if (u_dut.list_write && u_dut.cell_q == u_dut.last_cell_q) begin
+        busy_window = 1'b0;
+        busy_slices++;
+      end
+    end
+  end
+
+  task automatic report_busy(string scene);
+    $display("pipeline use, %s: %0d slices, %0d cycles", scene, busy_slices, busy_cycles);
+    for (int pipe = 0; pipe < PIPES; pipe++) begin
+      $display("  %s: %0d cycles, %0.1f%%", PIPE_NAME[pipe], pipe_busy[pipe],
+               100.0 * real'(pipe_busy[pipe]) / real'(busy_cycles));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Scenes
   // ---------------------------------------------------------------------------
   task automatic random_scene(int count, int opaque_percent, int cylinder_percent = 0);
@@ -1174,6 +1234,27 @@ module tb_binner #(
     end
     random_scene(BUILD_LAYERS, 20, 30);
     gap = setup_cycles + ((frame == 0) ? 0 : $urandom_range(500));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Full-width slices of sixteen layers
+  // ---------------------------------------------------------------------------
+  // Sixteen cylinders seen from inside, then sixteen random layers
+  localparam int unsigned BUSY_SCENES = 2;
+
+  task automatic busy_scene(int unsigned scene);
+    width  = 1920;
+    height = 128;
+    make_grid(0.1);
+    clear_layers();
+    if (scene == 0) begin
+      for (int layer = 0; layer < 16; layer++) begin
+        place_layer(layer, 0.4 * layer, 0.0, 0.0, 0.05, 0.0, -0.05, 1.0 + 0.1 * layer, 2.0, 1'b0);
+        cylinder[layer] = 1'b1;
+      end
+    end else begin
+      random_scene(BUILD_LAYERS, 20, 30);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1555,19 +1636,41 @@ module tb_binner #(
     int unsigned frames;
     int unsigned gap;
     bit          extremes;
+    bit          busy;
+    int unsigned first_before;
+    int unsigned cell_before;
     extremes = $test$plusargs("extremes");
+    busy = $test$plusargs("busy");
     if (!$value$plusargs("queued_frames=%d", queued_frames)) queued_frames = 0;
     void'($value$plusargs("hold_rows=%d", hold_rows));
-    special_scenes = extremes || queued_frames != 0;
+    special_scenes = extremes || busy || queued_frames != 0;
     if (special_scenes) begin
-      frames = extremes ? EXTREME_SCENES : queued_frames;
+      frames = extremes ? EXTREME_SCENES : busy ? BUSY_SCENES : queued_frames;
       wait (rst_n);
       repeat (5) @(negedge clk);
       for (int unsigned frame = 0; frame < frames; frame++) begin
         gap = 0;
         if (extremes) extreme_scene(frame);
+        else if (busy) busy_scene(frame);
         else queued_scene(frame, gap);
+        clear_busy();
+        busy_count   = busy;
+        first_before = worst_first_cell;
+        cell_before  = worst_cell_cycles;
+        if (busy) begin
+          worst_first_cell  = 0;
+          worst_cell_cycles = 0;
+        end
         run_frame(gap);
+        busy_count = 1'b0;
+        if (busy) begin
+          report_busy((frame == 0) ? "sixteen cylinders" : "sixteen random layers");
+          $display("  first cell %0d cycles after the transforms (worst), worst cell %0d cycles",
+                   worst_first_cell, worst_cell_cycles);
+          if (frame == 0) cylinder_first_cell = worst_first_cell;
+          if (first_before > worst_first_cell) worst_first_cell = first_before;
+          if (cell_before > worst_cell_cycles) worst_cell_cycles = cell_before;
+        end
       end
       make_grid(0.15);
       if (queued_frames != 0) begin
