@@ -58,6 +58,7 @@ module slv_binner
     CELL_IDLE,
     CELL_PREP,
     CELL_FIRST_POINT,
+    CELL_FIRST_LOWER,
     CELL_POINT,
     CELL_BOX,
     CELL_TEST,
@@ -443,7 +444,16 @@ module slv_binner
   // ---------------------------------------------------------------------------
   // Cell corners in fixed point
   // ---------------------------------------------------------------------------
+  // One converter per axis takes the upper row in the cycle after the read
+  // and the lower row, held from the read, in the next one
+  localparam int unsigned POINT_LATENCY = FP_TO_FIXED_LATENCY + 1;
+
   logic                point_read_q;
+  logic                point_lower_q;
+  slv_ray_t            corner_lower_q;
+  slv_ray_t            convert_in;
+  tangent_t [1:0]      convert_out;
+  tangent_t [1:0]      point_upper_q;
   tangent_t [1:0][1:0] point_fixed;
   box_t                point_new_q;
   box_t                point_old_q;
@@ -453,40 +463,56 @@ module slv_binner
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      point_read_q <= 1'b0;
+      point_read_q  <= 1'b0;
+      point_lower_q <= 1'b0;
     end else begin
-      point_read_q <= cell_grid_read;
+      point_read_q  <= cell_grid_read;
+      point_lower_q <= point_read_q;
     end
   end
 
-  for (genvar row = 0; row < 2; row++) begin : g_point_row
-    for (genvar axis = 0; axis < 2; axis++) begin : g_point_axis
-      /* verilator lint_off PINCONNECTEMPTY */
-      slv_fp_to_fixed #(
-          .INT_W (TANGENT_INT_W),
-          .FRAC_W(POINT_FRAC_W)
-      ) u_convert (
-          .clk     (clk),
-          .en      (1'b1),
-          .a       ((axis == 0) ? grid_binner_corner[row].x : grid_binner_corner[row].y),
-          .y       (point_fixed[row][axis]),
-          .overflow()
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
+  always_ff @(posedge clk) begin
+    if (point_read_q) begin
+      corner_lower_q <= grid_binner_corner[1];
     end
   end
 
-  logic [FP_TO_FIXED_LATENCY-1:0] point_pipe_q;
+  assign convert_in = point_lower_q ? corner_lower_q : grid_binner_corner[0];
+
+  for (genvar axis = 0; axis < 2; axis++) begin : g_point_axis
+    /* verilator lint_off PINCONNECTEMPTY */
+    slv_fp_to_fixed #(
+        .INT_W (TANGENT_INT_W),
+        .FRAC_W(POINT_FRAC_W)
+    ) u_convert (
+        .clk     (clk),
+        .en      (1'b1),
+        .a       ((axis == 0) ? convert_in.x : convert_in.y),
+        .y       (convert_out[axis]),
+        .overflow()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  logic [POINT_LATENCY-1:0] point_pipe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       point_pipe_q <= '0;
     end else begin
-      point_pipe_q <= {point_pipe_q[FP_TO_FIXED_LATENCY-2:0], point_read_q};
+      point_pipe_q <= {point_pipe_q[POINT_LATENCY-2:0], point_read_q};
     end
   end
 
-  assign point_ready = point_pipe_q[FP_TO_FIXED_LATENCY-1];
+  always_ff @(posedge clk) begin
+    if (point_pipe_q[POINT_LATENCY-2]) begin
+      point_upper_q <= convert_out;
+    end
+  end
+
+  assign point_fixed[0] = point_upper_q;
+  assign point_fixed[1] = convert_out;
+  assign point_ready    = point_pipe_q[POINT_LATENCY-1];
 
   // Box of the four corners grown by the margin, built from the boxes of the
   // two rows at each grid point
@@ -599,10 +625,11 @@ module slv_binner
         CELL_PREP: begin
           if (prep_done) state_q <= CELL_FIRST_POINT;
         end
-        CELL_FIRST_POINT: state_q <= CELL_POINT;
+        CELL_FIRST_POINT: state_q <= CELL_FIRST_LOWER;
+        CELL_FIRST_LOWER: state_q <= CELL_POINT;
         CELL_POINT: begin
           state_q <= CELL_BOX;
-          wait_q  <= 4'(FP_TO_FIXED_LATENCY + 1);
+          wait_q  <= 4'(POINT_LATENCY + 1);
         end
         CELL_BOX: begin
           if (wait_q != 4'd0) begin

@@ -1106,7 +1106,7 @@ module tb_binner #(
   assign pipe_take = {
     u_dut.pack_start,
     u_dut.step_valid_q,
-    u_dut.point_read_q,
+    u_dut.point_read_q || u_dut.point_lower_q,
     u_dut.u_cylinder.terms_valid,
     u_dut.u_cylinder.read_pending_q,
     1'b1,
@@ -1118,18 +1118,6 @@ module tb_binner #(
     busy_slices = 0;
     for (int pipe = 0; pipe < PIPES; pipe++) pipe_busy[pipe] = 0;
   endtask
-
-  always @(posedge clk) begin
-    if (busy_count && u_dut.slice_start) busy_window = 1'b1;
-    if (busy_window) begin
-      busy_cycles++;
-      for (int pipe = 0; pipe < PIPES; pipe++) pipe_busy[pipe] += pipe_take[pipe];
-      if (u_dut.list_write && u_dut.cell_q == u_dut.last_cell_q) begin
-        busy_window = 1'b0;
-        busy_slices++;
-      end
-    end
-  end
 
   task automatic report_busy(string scene);
     $display("pipeline use, %s: %0d slices, %0d cycles", scene, busy_slices, busy_cycles);
@@ -1239,8 +1227,9 @@ module tb_binner #(
   // ---------------------------------------------------------------------------
   // Full-width slices of sixteen layers
   // ---------------------------------------------------------------------------
-  // Sixteen cylinders seen from inside, then sixteen random layers
-  localparam int unsigned BUSY_SCENES = 2;
+  // Sixteen cylinders seen from inside, sixteen random layers and sixteen
+  // opaque quads stacked over every cell
+  localparam int unsigned BUSY_SCENES = 3;
 
   task automatic busy_scene(int unsigned scene);
     width  = 1920;
@@ -1252,8 +1241,13 @@ module tb_binner #(
         place_layer(layer, 0.4 * layer, 0.0, 0.0, 0.05, 0.0, -0.05, 1.0 + 0.1 * layer, 2.0, 1'b0);
         cylinder[layer] = 1'b1;
       end
-    end else begin
+    end else if (scene == 1) begin
       random_scene(BUILD_LAYERS, 20, 30);
+    end else begin
+      for (int layer = 0; layer < 16; layer++) begin
+        place_layer(layer, 0.0, 0.0, 0.02 * layer, 0.01 * layer, 0.0, -3.0 + 0.1 * layer,
+                    0.5 + 0.5 * layer, 0.5 + 0.5 * layer, 1'b1);
+      end
     end
   endtask
 
@@ -1664,7 +1658,9 @@ module tb_binner #(
         run_frame(gap);
         busy_count = 1'b0;
         if (busy) begin
-          report_busy((frame == 0) ? "sixteen cylinders" : "sixteen random layers");
+          report_busy(
+              (frame == 0) ? "sixteen cylinders" : (frame == 1) ? "sixteen random layers" :
+                          "sixteen opaque quads");
           $display("  first cell %0d cycles after the transforms (worst), worst cell %0d cycles",
                    worst_first_cell, worst_cell_cycles);
           if (frame == 0) cylinder_first_cell = worst_first_cell;
@@ -1698,6 +1694,20 @@ module tb_binner #(
       end
       pending_slice = -1;
       offer_slice(slice + 1);
+    end
+  end
+
+  // Pipeline use, counted in a process placed after the others so that the
+  // regular scenes keep their random draws
+  always @(posedge clk) begin
+    if (busy_count && u_dut.slice_start) busy_window = 1'b1;
+    if (busy_window) begin
+      busy_cycles++;
+      for (int pipe = 0; pipe < PIPES; pipe++) pipe_busy[pipe] += pipe_take[pipe];
+      if (u_dut.list_write && u_dut.cell_q == u_dut.last_cell_q) begin
+        busy_window = 1'b0;
+        busy_slices++;
+      end
     end
   end
 
