@@ -117,7 +117,7 @@ At the start of a slice every visible layer passes once through a preparation pi
 
 The box's half extents and the range test's limits depend only on the layer table. A small pipeline with one reciprocal, four multipliers, one multiply-add and two adders refreshes them for one layer per clock in turn, and a slice waits one full round after a frame start.
 
-Each cell is then tested against every record, one layer per clock. A cylinder seen from inside its radius also needs the range test, which takes the hit angle and height of every grid point's corner rays in a pipeline of about 100 clocks. Two copies of that pipeline take a grid point's upper and lower rays together, one layer per clock, and run up to six cells ahead of the cell tests. While the angle is formed, a third unit tests the rays against the vertical plane that touches the cylinder at the upper ray's hit, both the grid point's own plane and the one kept from the grid point to its left, so the height bound adds no latency. It holds one hit per layer for the next grid point. On the shared transform table port the preparation goes first and the range pipelines take the remaining reads.
+Each cell is then tested against every record, one layer per clock. Its corner tangents are converted to fixed point by one converter per axis, the upper row in the cycle after the grid read and the lower row in the next. A cylinder seen from inside its radius also needs the range test, which takes the hit angle and height of every grid point's corner rays in a pipeline of about 100 clocks. Two copies of that pipeline take a grid point's upper and lower rays together, one layer per clock, and run up to six cells ahead of the cell tests. The eye terms of a cylinder (the eye in layer space, r\ :sup:`2` and the offset term of the quadratic) depend on the layer alone and are formed once for both copies (``slv_binner_eye``). While the angle is formed, a third unit tests the rays against the vertical plane that touches the cylinder at the upper ray's hit, both the grid point's own plane and the one kept from the grid point to its left, so the height bound adds no latency. It holds one hit per layer for the next grid point. On the shared transform table port the preparation goes first and the range pipelines take the remaining reads.
 
 The binner's latencies at MAX_LAYERS 16 are given in the following table, as printed by ``make test-binner_lanes4``.
 
@@ -129,13 +129,49 @@ The binner's latencies at MAX_LAYERS 16 are given in the following table, as pri
      - Measured (cycles)
    * - First cell listed after the eye's transforms, mixed layers
      - 200
-     - 155
+     - 157
    * - First cell listed with sixteen cylinders
      - 200
      - 183
    * - One cell
      - 64
-     - 36
+     - 37
+
+The share of cycles in which each pipeline takes an input over full-width slices (1,920 pixels, four slices of 60 cells) at MAX_LAYERS 16 is given in the following table, as printed by ``make test-binner_busy``. The extent unit takes a layer every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pipeline
+     - Sixteen cylinders seen from inside
+     - Sixteen random layers
+     - Sixteen opaque quads
+   * - Preparation
+     - 2.8%
+     - 2.8%
+     - 2.0%
+   * - Range test arcs and tangent plane
+     - 42.3%
+     - 16.1%
+     - 0.0%
+   * - Corner conversion
+     - 5.3%
+     - 5.4%
+     - 3.8%
+   * - Cell test
+     - 41.6%
+     - 42.1%
+     - 59.3%
+   * - Packing
+     - 2.6%
+     - 2.6%
+     - 1.9%
+   * - First cell, worst cell (cycles)
+     - 183, 36
+     - 156, 36
+     - 172, 52
+
+The preparation, the range test and the cell test are idle more than half the time but are not shared over two clocks, because their work comes in bursts. At half rate the preparation and the range test would delay the first cell past its budget of 200 cycles, and the cell test would need more than 64 cycles for a cell of sixteen opaque quads, each of which is tested twice. The packing unit's stages each do different work, so it has no unit to share.
 
 The box is loose where the arc is wide, because it bounds the sine and cosine of the half angle by their series. In ``make test-binner_outside``, 463 of the 1,720 cell listings of cylinders seen from outside (26.9%) covered no pixel centre of the cell.
 

@@ -71,8 +71,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The detailed router was killed for lack of memory on the shared machine, and the flow was resumed from its saved global route with the same settings. A run of ``make pnr-slv_binner`` straight through was not made. The layout proof of the routed netlist against the joined netlist of the parts then passed (``doc/synthesis.rst``, section 8.4).
    * - The binner laid out from its parts is 46% larger than when synthesized whole
      - Synthesis cannot simplify across the borders of the twelve proved parts, so the joined netlist keeps 158,647 tie cells and 16,198 registers more than the binner synthesized whole, and the layout holds 965,309 cells and 122,097 um2 against 659,275 and 97,347 um2 (``doc/synthesis.rst``, section 7). The flat netlist is not proved from the RTL.
-   * - The binner builds the eye terms of a cylinder twice in the block (``make synth-top``)
-     - Each arc pipeline of the binner's range test forms its own copy of the eye terms, which synthesis of the whole block does not merge, about 24,700 registers and 54,300 cells in the two binners. Forming them once was measured at revision a495a06 (3,123,135 cells against 3,171,808) and taken out again, because the binner's layout and its proof would have had to be run again (``doc/synthesis.rst``, section 9.4).
    * - Lane proof without an answer at the default budget on a loaded machine (``make pnr-slv_lane``)
      - The lane's synthesis proof gave no answer within the default budget of 1,800 s under ``make pnr-slv_lane`` on a machine with about 2 GB free and a load of about 25, although it took 159 s with a peak of 5.9 GB when run again on the same layout (``make equiv-slv_lane EQUIV_BUDGET=3000``). Under load the target can therefore fail with no difference found, and ``equiv.txt`` of the unit tells which proof gave no answer (``doc/synthesis.rst``, section 8.3).
    * - Register file macros read with a changed abstract

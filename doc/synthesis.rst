@@ -164,12 +164,12 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 287
    * - ``slv_binner``
-     - 512,858
-     - 84,721
-     - 17
-     - -342
+     - 506,170
+     - 83,658
+     - 3
+     - -402
      - no clock
-     - 154
+     - 150
    * - ``slv_raygen``
      - 28,671
      - 4,308
@@ -227,7 +227,7 @@ The results at 2,350 ps are given in the following table, as measured by ``make 
      - no clock
      - 240
 
-The block's row was measured by ``make synth-top`` at revision 49acba6, whose RTL is that of e1fe61b, and the unit rows by ``make synth-<unit>`` at revision db41347, whose RTL is also that of e1fe61b, but for the binner's row, which was measured at revision fafab3f, whose binner RTL is that of e1fe61b. Frame control changed after these runs (its layout in section 7 is of the newer RTL). The block holds 3,171,808 cells, of which 843,749 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 832 s on four threads and 11.0 GB of memory, and by the rough count of synthesis the multiply-adds make up about a third of its gates. At revision d680087 (RTL of 147ab0e) the block had 3,167,711 cells, +10 ps of estimated slack and -380 ps of wire slack. At revision 04c5e3e it had 2,582,195 cells, of which 686,424 were registers, +55 ps of estimated slack and -403 ps of wire slack. The growth from 04c5e3e to 49acba6 is traced by unit in section 9.
+The block's row was measured by ``make synth-top`` at revision 49acba6, whose RTL is that of e1fe61b, and the unit rows by ``make synth-<unit>`` at revision db41347, whose RTL is also that of e1fe61b, but for the binner's row, which was measured at revision c148309, where each cylinder's eye terms are formed once (section 9.4). With the binner RTL of e1fe61b the unit had 512,858 cells, 84,721 um2, +17 ps of estimated slack, -342 ps of wire slack and 154 ps of pin slack (``make synth-slv_binner`` at revision f9c4a75). Frame control changed after these runs (its layout in section 7 is of the newer RTL). The block holds 3,171,808 cells, of which 843,749 are registers, and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``). Synthesis of the block took 832 s on four threads and 11.0 GB of memory, and by the rough count of synthesis the multiply-adds make up about a third of its gates. At revision d680087 (RTL of 147ab0e) the block had 3,167,711 cells, +10 ps of estimated slack and -380 ps of wire slack. At revision 04c5e3e it had 2,582,195 cells, of which 686,424 were registers, +55 ps of estimated slack and -403 ps of wire slack. The growth from 04c5e3e to 49acba6 is traced by unit in section 9.
 
 Every design meets the clock by the layout estimate, and every design has positive slack with pin loads alone. Before the timing changes described below, the block had 2,280,964 cells, 437,269 um2, +43 ps of estimated slack and -590 ps of wire slack, whose worst path was the normalizing stage of the lanes' multiply-adds. With wires from the die area, 26 unit instances of the block have negative slack at revision 49acba6, the worst the vertical weights of a filter at -347 ps (169 ps with pin loads alone). At revision d680087 there were 27, and the worst of each kind at that revision are listed in the following table.
 
@@ -1134,7 +1134,7 @@ Every unit is thereby proved from its RTL to its routed netlist at the revisions
 8.4 The Binner in Parts
 -----------------------
 
-The binner synthesizes to 512,858 cells, and its synthesis proof as one design held 6.6 GB after about 150 s and was still growing. It is therefore proved in parts by ``make equiv-rtl-slv_binner``. The top of the binner is proved with its five large modules kept as boxes in the RTL and in the netlist, and each box is then proved alone at the parameters of its instance. The pre-processing and the cylinder test are cut again at their floating-point units (71 and 89 instances), which have no parameters and are proved once each. The cuts are listed in ``syn/syn.mk`` (``EQUIV_CUT_<module>``), the parts with their figures in ``build/equiv/slv_binner_parts.txt``, and the netlists of the parts joined into one design in ``build/equiv/slv_binner_parts.v``. The target reads the boxes of every proof from its reference and runs a proof for each, so no box is left unproved, and a part that is not equivalent or gives no answer fails the target. The parts run one at a time, each with the memory budget of 6 GB and the wall-time budget of 1,800 s.
+The binner synthesizes to 506,170 cells, and its synthesis proof as one design held 6.6 GB after about 150 s and was still growing. It is therefore proved in parts by ``make equiv-rtl-slv_binner``. The top of the binner is proved with its five large modules kept as boxes in the RTL and in the netlist, and each box is then proved alone at the parameters of its instance. The pre-processing and the cylinder test are cut again at their floating-point units (71 and 89 instances), which have no parameters and are proved once each. The cuts are listed in ``syn/syn.mk`` (``EQUIV_CUT_<module>``), the parts with their figures in ``build/equiv/slv_binner_parts.txt``, and the netlists of the parts joined into one design in ``build/equiv/slv_binner_parts.v``. The target reads the boxes of every proof from its reference and runs a proof for each, so no box is left unproved, and a part that is not equivalent or gives no answer fails the target. The parts run one at a time, each with the memory budget of 6 GB and the wall-time budget of 1,800 s.
 
 The floating-point units have no reset, so their proof claims that every power-up of the netlist acts as some power-up of the RTL, with no reset cycles. One gate of the multiply-add's netlist was changed from AND to OR, and that proof reported the difference.
 
@@ -1590,58 +1590,60 @@ The parts of the binner built alone at both revisions are listed in the followin
 
 The growth completes the listing of cylinders. The range test gained the second arc pipeline for the lower corner rows (about 111,000 cells in the block), so that a grid point's rows take one clock per layer and the first cell keeps its budget, and the tangent-plane test (``u_plane``, 46,299 cells in the block), which bounds the heights between the corner rays. The pre-processing gained the projection of both corners of a box edge and the near-plane clipping of the twelve edges of a cylinder's box over its four phases, in five clip units of about 16,000 cells each. The extent unit forms the range test limits once per layer instead of carrying them down each range pipeline, and the cell test gained the crossing heights of the tangent plane. Further cells come from stages added for 425 MHz, among them the edge products over two stages and the split lane packing. The arcs and the tangent-plane test were read for logic that they compute twice or carry unread, and for tables or FIFOs built from registers where a RAM wrapper was meant. The copy of the eye terms of section 9.2 was the only such logic found. The pre-processing, extent unit and cell test were compared by their figures only.
 
-9.4 Eye Terms Built Twice
+9.4 Eye Terms Formed Once
 -------------------------
 
-The eye position, r\ :sup:`2`, the offset term c and the eye-inside flag of a cylinder depend on its bound record and radius alone, yet each of the two arc pipelines of a range test forms its own copy, which whole-block synthesis does not merge (synthesis of the binner alone does). A change that forms them once in a module of their own (``slv_binner_eye``), read by both arc pipelines, was made and measured at revision a495a06 and then taken out again at revision fafab3f, because the binner's layout and its layout proof (sections 7 and 8.4) would have had to be run again, which needs about 9 GB for half an hour, and the machine did not have that free. The release therefore keeps both copies. The term r\ :sup:`2` d\ :sub:`y` of the tangent plane is formed from the direction at the far hit, where the arc already holds it, instead of being carried 57 cycles from the eye stage, and the eye module carried r\ :sup:`2` to the far hit with the eye. Every floating-point operation kept the values of its operands, so the range test's results were bit for bit those of the pipeline in the release. The binner's unit tests (``binner_*``, nine tests) and the top-level tests with cylinders (``top_cylinders``, ``top_cylinder_rim``, ``top_uc3_random_cylinders`` and its two other seeds, ``top_cylinders_beside_stack`` and the three ``top_mixed_random`` tests) passed on the change at a495a06.
+The eye position, r\ :sup:`2`, the offset term c and the eye-inside flag of a cylinder depend on its bound record and radius alone. They are formed once for both arc pipelines of the range test, in a module of their own (``slv_binner_eye``). With a copy in each arc, synthesis of the binner alone merged the lower copy into the upper one, while synthesis of the whole block kept both. The term r\ :sup:`2` d\ :sub:`y` of the tangent plane is formed from the direction at the far hit, where the arc already holds it, instead of being carried 57 cycles from the eye stage, and the eye module carries r\ :sup:`2` to the far hit with the eye. Every floating-point operation keeps the values of its operands, so the range test's results are bit for bit those of the pipeline with two copies.
 
-The figures of the release's RTL and of the change are listed in the following table.
+The figures with two copies and with one are listed in the following table. The binner built alone with one copy was measured at revision 4bb8265 and, together with the two corner converters of section 5 of the architecture document, at revision c148309. The block and its range tests were measured at revision a495a06, whose RTL differs from that of e1fe61b by the eye terms alone.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - RTL of e1fe61b (release)
-     - Revision a495a06 (change taken out)
+     - Two copies (RTL of e1fe61b)
+     - One copy
      - Make target
    * - Binner built alone, cells and registers
      - 512,858 and 139,749
-     - 506,115 and 137,669
+     - 506,115 (4bb8265), 506,170 and 137,611 (c148309)
      - ``make synth-slv_binner``
    * - Range test in the binner built alone, cells and registers
      - 261,451 and 78,795
-     - 256,876 and 76,715
+     - 257,010 and 76,715 (c148309)
+     - ``make synth-cells-slv_binner``
+   * - Corner converters and top of the binner built alone, cells
+     - 1,892 and 4,733
+     - 1,044 and 5,002 (c148309)
      - ``make synth-cells-slv_binner``
    * - Range test of each eye in the block, cells
      - 287,676 and 288,597
-     - 259,789 and 259,684
+     - 259,789 and 259,684 (a495a06)
      - ``make synth-top``
    * - Range test of each eye in the block, registers
      - 89,428
-     - 76,715
+     - 76,715 (a495a06)
      - ``make synth-top``
    * - Both binners in the block, cells and registers
      - 1,084,710 and 301,461
-     - 1,030,403 and 276,740
+     - 1,030,403 and 276,740 (a495a06)
      - ``make synth-top``
    * - Block, cells and registers
      - 3,171,808 and 843,749
-     - 3,123,135 and 819,027
+     - 3,123,135 and 819,027 (a495a06)
      - ``make synth-top``
    * - Block, area (um2)
      - 587,575
-     - 577,725
+     - 577,725 (a495a06)
      - ``make synth-top``
    * - Block, estimated slack and wire slack (ps)
      - +25 and -347
-     - +8 and -327
+     - +8 and -327 (a495a06)
      - ``make synth-top``
 
-With the change, the block lost 48,673 cells and 24,722 registers, of which the binners lost 54,307 cells and 24,721 registers. The cells of the other units moved by a few thousand in both directions (2,389 more in the lanes), because any change of the design draws the cells anew, and their registers did not change. In the block the range test then held as many registers as built alone. The estimated slack fell from +25 ps to +8 ps, with its latest path in a filter's vertical weights, which did not change, and the block still met the clock by the layout estimate, with 29 unit instances below zero in the wire timing, the worst a rotation step of a lane's arctangent at -327 ps.
-
-The binner's twelve parts were proved from the changed RTL (``make equiv-rtl-slv_binner``, section 8.4), and every part was equivalent, in 252 s for the target. The range test part held 50,876 cells against 59,192 and was proved in 48 s at a peak of 1,305 MB. The change is to be taken in again together with a new layout of the binner.
+With one copy, the block has 48,673 fewer cells and 24,722 fewer registers, of which 54,307 cells and 24,721 registers are in the binners. The cells of the other units moved by a few thousand in both directions (2,389 more in the lanes), because any change of the design draws the cells anew, and their registers did not change. In the block the range test then holds as many registers as built alone. The estimated slack fell from +25 ps to +8 ps, with its latest path in a filter's vertical weights, which did not change, and the block still met the clock by the layout estimate, with 29 unit instances below zero in the wire timing, the worst a rotation step of a lane's arctangent at -327 ps. The block was not synthesized again with the two corner converters. Built alone, the two converters and the binner's top hold 579 cells fewer than the four converters and the top with two copies, while the whole unit came out 55 cells larger than at 4bb8265, because the rest of it is drawn anew.
 
 9.5 What Remains Untraced
 -------------------------
 
-Nothing of the growth remains untraced. Of the 589,613 cells and 157,325 registers, the binners account for 562,734 cells and 152,565 registers, the completed listing of cylinders of section 9.3 and the second copy of the eye terms of section 9.4, which the block keeps.
+Nothing of the growth remains untraced. Of the 589,613 cells and 157,325 registers, the binners account for 562,734 cells and 152,565 registers, the completed listing of cylinders of section 9.3 and the second copy of the eye terms of section 9.4, which is since formed once.

@@ -615,9 +615,9 @@ The tests in the following table were written for the missed points. Each checks
    * - binner_queued_rows
      - As binner_queued with ``+hold_rows=50``, four frames. Each slice's last grid row is reported loaded at an offset from the next slice's offer, from 5 cycles before it to 4 cycles after it in turn or 50 cycles after it, so that each slice job waits until about the time the next one arrives.
      - As binner_queued
-     - A second slice job queued behind the first (lines 123 and 141 reached)
+     - A second slice job queued behind the first (lines 124 and 142 reached)
 
-Gaps in coverage are closed with tests. The binner tests of the table above were measured together with ``make coverage COVER_TESTS="binner_queued binner_queued_rows binner_extremes"``, and ``top_limits_small`` alone with ``make coverage COVER_TESTS=top_limits_small``. Both runs stop at the merge of cover points, which needs the log of every registered test from ``make test``, so their line and branch points were read from the runs' point files with ``dv/coverage.py``. The binner tests reach three of the missed points, lines 123 and 141 of ``slv_binner.sv`` (a slice job offered while another waits) and line 530 of ``slv_binner_prep.sv`` (an edge of zero length). ``top_limits_small`` reaches none of the two it was aimed at. The points still missed lie in the files and lines of the following table, each with its reason. None of them is excluded.
+Gaps in coverage are closed with tests. The binner tests of the table above were measured together with ``make coverage COVER_TESTS="binner_queued binner_queued_rows binner_extremes"``, and ``top_limits_small`` alone with ``make coverage COVER_TESTS=top_limits_small``. Both runs stop at the merge of cover points, which needs the log of every registered test from ``make test``, so their line and branch points were read from the runs' point files with ``dv/coverage.py``. The binner tests reach three of the missed points, lines 124 and 142 of ``slv_binner.sv`` (a slice job offered while another waits) and line 530 of ``slv_binner_prep.sv`` (an edge of zero length). ``top_limits_small`` reaches none of the two it was aimed at. The points still missed lie in the files and lines of the following table, each with its reason. None of them is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -647,11 +647,11 @@ Gaps in coverage are closed with tests. The binner tests of the table above were
      - The take waiting for the frame start
      - Reachable only at the top level, with a take point that comes while the slice setup runs. ``top_limits_small`` was aimed at it and does not reach it (``make coverage COVER_TESTS=top_limits_small``). Its frame of one slice is produced only after that slice's setup, and the take point waits for the frame, so it never falls inside a setup. No test yet.
    * - slv_binner.sv
-     - 130, 148, 151
+     - 131, 149, 152
      - A slice job offered in the cycle that another one starts, with and without a job queued behind it
-     - No test yet. ``binner_queued_rows`` releases the grid rows of a waiting job from 5 cycles before to 4 cycles after the next offer and did not reach them. Lines 123 and 141, a job offered while another waits, are now reached by it.
+     - No test yet. ``binner_queued_rows`` releases the grid rows of a waiting job from 5 cycles before to 4 cycles after the next offer and did not reach them. Lines 124 and 142, a job offered while another waits, are now reached by it.
    * - slv_binner.sv
-     - 502, 503
+     - 528, 529
      - Both tangent clamps of a grown cell bound
      - Not countable. Each is an if arm that returns from a function, which Verilator counts at zero even when it runs, as a small test case of the same form showed under the same Verilator. ``binner_extremes`` gives them grid corners at 128 - 2^-11 on both sides, whose cell bounds grown by the margin pass 128, and its cell lists match the model.
    * - slv_binner_extent.sv

@@ -158,7 +158,7 @@ equiv-rtl-%:
 equiv-run-%:
 	$(EQUIV_RUN)
 
-# The binner's 512,858 cells are proved in parts. Its top is proved with the
+# The binner's 506,170 cells are proved in parts. Its top is proved with the
 # modules below kept as boxes, and each box alone at the parameters of its
 # instance, cut again at its floating-point units, which are proved once
 # each. The folders of the parts are those of equiv-run-<module>, and the
