@@ -67,8 +67,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The testbench's aim is under a minute per test. In ``.ci/run`` at revision e1fe61b the 55 top-level tests used 7,242 s of processor time, and their wall times were 13 to 322 s with six tests at a time and other jobs beside them. A one-frame test simulates about 105,000 core cycles with eight FP32 lanes, and the simulator's compile takes most of its processor time (45% of the samples of ``top_quad_world``, with the design, checkers, testbench and model at about 2.5% of the samples tied to source). Tests that run two to four frames take the longest, and lead-ins were not shortened. The simulator's batch mode and compile cache were tried for sharing a compile among tests and did not serve (``doc/build.rst``).
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built.
-   * - The binner's layout from its proved parts was resumed by hand (``make layout-slv_binner``)
-     - The detailed router was killed for lack of memory on the shared machine, and the flow was resumed from its saved global route with the same settings. A run of ``make pnr-slv_binner`` straight through was not made. The layout proof of the routed netlist against the joined netlist of the parts then passed (``doc/synthesis.rst``, section 8.4).
    * - The binner laid out from its parts is 46% larger than when synthesized whole
      - Synthesis cannot simplify across the borders of the twelve proved parts, so the joined netlist keeps 158,647 tie cells and 16,198 registers more than the binner synthesized whole, and the layout holds 965,309 cells and 122,097 um2 against 659,275 and 97,347 um2 (``doc/synthesis.rst``, section 7). The flat netlist is not proved from the RTL.
    * - Lane proof without an answer at the default budget on a loaded machine (``make pnr-slv_lane``)

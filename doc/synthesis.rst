@@ -626,6 +626,8 @@ The binner is laid out from the netlists of its twelve proved parts joined into 
      - 1,684 s
      - 3,620 s
 
+The binner of revision c148309, with each cylinder's eye terms formed once and two corner converters (section 9.4), was laid out from its parts straight through by ``make pnr-slv_binner PNR_CORES=3``. Its layout holds 882,927 cells and the 12 macros in 111,999 um2, with no DRC error and no unrouted net. Its setup slack is 224 ps at the slow corner and 989 ps at the fast corner, and its hold slack 51 ps and 13 ps. The layout took 3,352 s on three threads, with a peak of 8.1 GB in detailed routing, and the twelve parts and the routed netlist were proved equivalent (392 s and 92 s).
+
 The layout from the parts has 46% more cells and 25% more area than the whole one. Synthesis cannot carry constants and unread results across the borders of the parts, which most likely accounts for the 158,647 tie cells, many of them on constant operands of the floating-point units, and for the 16,198 registers that the whole synthesis had removed. Its setup slack at the slow corner is 31 ps smaller, and its hold slack at the fast corner 3 ps larger. After the clock tree, hold repair found 57,526 endpoints short of its 20 ps margin. The paths of these endpoints were not broken down.
 
 The first run of the detailed router was ended by the operating system after about three minutes, at 8.4 GB, while other jobs held most of the machine's memory. The flow was resumed from the global route that it had written (``5_1_grt.odb``) with the same settings, and the figures above are those of the resumed run. The layout time is the wall time of the completed steps up to the merged GDS, without the three minutes of the stopped router run. The checks of ``make layout-slv_binner`` (``syn/pnr_report.tcl`` and the checks of section 6) were run on the result.
