@@ -63,12 +63,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The testbench's aim is under a minute per test. A one-frame test simulates about 105,000 core cycles with eight FP32 lanes, and the simulator's compile takes close to half of its processor time. Tests that run two to four frames take the longest. This sets the CI time of the next item.
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built, so the routed figures hold for each unit and not for the assembled block.
-   * - The binner's layout from its proved parts was resumed by hand (``make layout-slv_binner``)
-     - The detailed router was killed for lack of memory on the shared machine, and the flow was resumed from its saved global route with the same settings. A run of ``make pnr-slv_binner`` straight through was not made. The layout proof of the routed netlist against the joined netlist of the parts then passed (``doc/synthesis.rst``, section 8.4).
-   * - The binner laid out from its parts is 46% larger than when synthesized whole
-     - Synthesis cannot simplify across the borders of the twelve proved parts, so the joined netlist keeps 158,647 tie cells and 16,198 registers more than the binner synthesized whole, and the layout holds 965,309 cells and 122,097 um2 against 659,275 and 97,347 um2 (``doc/synthesis.rst``, section 7). The flat netlist is not proved from the RTL.
-   * - The binner builds the eye terms of a cylinder twice in the block (``make synth-top``)
-     - Each arc pipeline of the binner's range test forms its own copy of the eye terms, which synthesis of the whole block does not merge, about 24,700 registers and 54,300 cells in the two binners. Forming them once was measured at revision a495a06 (3,123,135 cells against 3,171,808) and taken out again, because the binner's layout and its proof would have had to be run again (``doc/synthesis.rst``, section 9.4).
+   * - The binner laid out from its parts is much larger than when synthesized whole (``make pnr-slv_binner``)
+     - Synthesis cannot carry constants and unread results across the borders of the twelve proved parts, so the layout from the parts holds 882,927 cells against 506,170 for the binner synthesized whole before layout (``make synth-slv_binner``). Laying out the whole netlist would save area, but that netlist has no proof from the RTL, because the proof of the whole binner grows past 6.6 GB.
    * - Lane proof without an answer at the default budget on a loaded machine (``make pnr-slv_lane``)
      - On a heavily loaded machine the lane's synthesis proof can give no answer within the default budget of 1,800 s, while the same proof on the same layout takes 159 s and 5.9 GB otherwise (``make equiv-slv_lane EQUIV_BUDGET=3000``). The target then fails with no difference found, and ``equiv.txt`` of the unit tells which proof gave no answer.
    * - Register file macros read with a changed abstract

@@ -168,7 +168,7 @@ Design               Cells      Area (um2)  Estimated slack (ps)  Wire slack (ps
 ``slv_lane``         140,972    24,885      13                    -308             62              41829e6
 ``slv_texel_fetch``  195,210    47,792      13                    -61              456             41829e6
 ``slv_axi_read``     1,623      271         127                   377              287             db41347
-``slv_binner``       512,858    84,721      17                    -342             154             fafab3f
+``slv_binner``       506,170    83,658      3                     -402             150             c148309
 ``slv_raygen``       28,671     4,308       17                    -109             193             db41347
 ``slv_filter``       30,447     4,108       2                     -145             249             41829e6
 ``slv_blend``        18,429     2,708       2                     -98              242             db41347
@@ -202,7 +202,7 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_filter``       32,428   0       4,321       237            64            1,292          19            41829e6
 ``slv_blend``        20,163   0       2,887       279            65            1,317          19            147ab0e
 ``slv_xform_table``  17,435   45      6,571       278            47            1,260          19            480647d
-``slv_binner``       965,309  12      122,097     190            44            962            11            847ec51
+``slv_binner``       882,927  12      111,999     224            51            989            13            c148309
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 
-The binner was laid out with ``PNR_CORES=4`` and the transform table with ``PNR_CORES=1``. The register file's setup slack is large because its ports are timed to ``pclk``.
+The binner was laid out straight through with ``PNR_CORES=3`` in 3,352 s, with a peak of 8.1 GB in detailed routing, and the transform table with ``PNR_CORES=1``. The register file's setup slack is large because its ports are timed to ``pclk``.

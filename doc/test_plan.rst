@@ -617,7 +617,7 @@ The tests in the following table were written for the missed points. Each checks
    * - binner_queued_rows
      - As binner_queued with ``+hold_rows=50``, four frames. Each slice's last grid row is reported loaded at an offset from the next slice's offer, from 5 cycles before it to 4 cycles after it in turn or 50 cycles after it, so that each slice job waits until about the time the next one arrives.
      - As binner_queued
-     - A second slice job queued behind the first (lines 123 and 141 reached)
+     - A second slice job queued behind the first (lines 124 and 142 reached)
    * - binner_limits
      - ``tb_binner`` at four lanes with ``+sweep``, 64 frames of four quads at seed 10. Each quad is 2^20 m wide, high or both in half of the draws, and otherwise 2^-6 to 2^20 m on each side. It is placed by a point on an edge, whose distance from the edge's middle is drawn evenly in its logarithm from 2^-24 of the half length to all of it, by a point near a corner or by one inside. The eye sees that point at a depth of 0.5 to 4 times the near distance, or from 2^-8 to 2^21 m away, seen facing (0 to 1.4 radians from the normal), grazing (2^-20 to 1/4 radian from the plane) or edge-on (2^-20 to 2^-18 of the eye's distance from the layer origin from the plane). The point is seen in the view, just beyond its sides, nearly at right angles to it or behind the eye, with any roll. Every fourth frame has a grid whose corner tangents reach 100, and the top quad is opaque in every other frame. Frame 0 also holds a floor 2^20 m wide whose near edge lies in the eye's plane z = 0. Draws where the transform's accuracy of 2^-20 of the eye's distance e from the layer origin moves the quad by more than the margin are set aside: e above 2^10 times the eye's distance from an edge line, above 2^20 times its distance from the plane, or above 1 m with the plane within 1/8 m. The test prints each quad and the number set aside, and takes about 13 s of processor time.
      - Every cell list against the listing model of ``binner_lanes4``: every quad that a pixel centre hits at z <= -2^-10 is listed or dropped (no quad is dropped with four per frame), and none is listed that lies more than twice the margin from the cell
@@ -627,7 +627,7 @@ The tests in the following table were written for the missed points. Each checks
      - As binner_limits
      - Quad listing beyond the accuracy of the transform
 
-Gaps in coverage are closed with tests. The binner tests of the table above were measured together with ``make coverage COVER_TESTS="binner_queued binner_queued_rows binner_extremes"``, and ``top_limits_small`` alone with ``make coverage COVER_TESTS=top_limits_small``. Both runs stop at the merge of cover points, which needs the log of every registered test from ``make test``, so their line and branch points were read from the runs' point files with ``dv/coverage.py``. The binner tests reach three of the missed points, lines 123 and 141 of ``slv_binner.sv`` (a slice job offered while another waits) and line 530 of ``slv_binner_prep.sv`` (an edge plane with no x or y component, given then by an edge of zero length). An edge of zero length no longer gives such a plane, because the plane is now formed from the edge's midpoint and axis. The floor of ``binner_limits`` gives one instead, and a simulator run of that test with a print on the branch showed it taken in four phases. The coverage run was not repeated. ``top_limits_small`` reaches none of the two it was aimed at. The points still missed lie in the files and lines of the following table, each with its reason. None of them is excluded.
+Gaps in coverage are closed with tests. The binner tests of the table above were measured together with ``make coverage COVER_TESTS="binner_queued binner_queued_rows binner_extremes"``, and ``top_limits_small`` alone with ``make coverage COVER_TESTS=top_limits_small``. Both runs stop at the merge of cover points, which needs the log of every registered test from ``make test``, so their line and branch points were read from the runs' point files with ``dv/coverage.py``. The binner tests reach three of the missed points, lines 124 and 142 of ``slv_binner.sv`` (a slice job offered while another waits) and line 530 of ``slv_binner_prep.sv`` (an edge plane with no x or y component, given then by an edge of zero length). An edge of zero length no longer gives such a plane, because the plane is now formed from the edge's midpoint and axis. The floor of ``binner_limits`` gives one instead, and a simulator run of that test with a print on the branch showed it taken in four phases. The coverage run was not repeated. ``top_limits_small`` reaches none of the two it was aimed at. The points still missed lie in the files and lines of the following table, each with its reason. None of them is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -657,11 +657,11 @@ Gaps in coverage are closed with tests. The binner tests of the table above were
      - The take waiting for the frame start
      - Reachable only at the top level, with a take point that comes while the slice setup runs. ``top_limits_small`` was aimed at it and does not reach it (``make coverage COVER_TESTS=top_limits_small``). Its frame of one slice is produced only after that slice's setup, and the take point waits for the frame, so it never falls inside a setup. No test yet.
    * - slv_binner.sv
-     - 130, 148, 151
+     - 131, 149, 152
      - A slice job offered in the cycle that another one starts, with and without a job queued behind it
-     - No test yet. ``binner_queued_rows`` releases the grid rows of a waiting job from 5 cycles before to 4 cycles after the next offer and did not reach them. Lines 123 and 141, a job offered while another waits, are now reached by it.
+     - No test yet. ``binner_queued_rows`` releases the grid rows of a waiting job from 5 cycles before to 4 cycles after the next offer and did not reach them. Lines 124 and 142, a job offered while another waits, are now reached by it.
    * - slv_binner.sv
-     - 502, 503
+     - 528, 529
      - Both tangent clamps of a grown cell bound
      - Not countable. Each is an if arm that returns from a function, which Verilator counts at zero even when it runs, as a small test case of the same form showed under the same Verilator. ``binner_extremes`` gives them grid corners at 128 - 2^-11 on both sides, whose cell bounds grown by the margin pass 128, and its cell lists match the model.
    * - slv_binner_extent.sv
