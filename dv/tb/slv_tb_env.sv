@@ -812,6 +812,7 @@ module slv_tb_env
   task automatic finish();
     if (first_pose_waiting)
       sb.error("the pose offered in the first cycle after a reset was never taken");
+    sb.check_pose_stopped();
     sb.report_cover();
     sb.report_pixels();
     $display("FIGURE slot to transfer at most %0d cycles left, %0d right", u_left.longest_lag,

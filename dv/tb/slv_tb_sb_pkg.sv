@@ -65,6 +65,9 @@ package slv_tb_sb_pkg;
     longint                ready_first;
     longint                ready_last;
     int                    ready_count;
+    int                    handshake_count;
+    longint                handshake_first;
+    longint                stray_handshakes;
 
     slv_tb_rowpair         rowpair[longint];
     bit                    binned[longint];
@@ -119,6 +122,7 @@ package slv_tb_sb_pkg;
       test_name = name;
       errors = 0;
       error_limit = 8;
+      stray_handshakes = 0;
       cycle = 0;
       enable = 0;
       reset_images();
@@ -240,6 +244,8 @@ package slv_tb_sb_pkg;
       ready_first = -1;
       ready_last = -1;
       ready_count = 0;
+      handshake_count = 0;
+      handshake_first = -1;
       take_cycle = -1;
       expect_frames = 0;
       expect_late_poses = 0;
@@ -389,6 +395,8 @@ package slv_tb_sb_pkg;
       end
       if (valid === 1'b1 && ready === 1'b1) begin
         if (offered_valid) mark("second pose in one window");
+        if (handshake_first < 0) handshake_first = cycle;
+        handshake_count++;
         offered = pose_from_bits(data);
         offered_cycle = cycle;
         offered_valid = 1;
@@ -401,9 +409,11 @@ package slv_tb_sb_pkg;
       int     window;
       int     slack;
       bit     checked;
+      bit     skipped;
       key = longint'(boundary_frame) * 64 + boundary_slice;
       window = timing.pose_window;
       checked = (mode_of(boundary_frame) == MODE_PRODUCED);
+      skipped = (mode_of(boundary_frame) == MODE_IDLE);
       // A window that opens before its line start is placed from the
       // measured line lengths, which the display's fractional slots make
       // vary by a cycle. Its first cycle may come a cycle earlier for each
@@ -426,7 +436,31 @@ package slv_tb_sb_pkg;
                 cycle - 1
                 ));
       end
-      if (offered_valid) begin
+
+      // No window opens for a frame that is not produced, so a pose handed
+      // over there is an error and is dropped
+      if (skipped && ready_count > 0)
+        error($sformatf(
+              "pose_ready high for %0d cycles from %0d to %0d before boundary %0d of frame %0d slice %0d, a frame that is not produced",
+              ready_count,
+              ready_first,
+              ready_last,
+              cycle,
+              boundary_frame,
+              boundary_slice
+              ), "pose window of a frame not produced");
+      if (skipped && handshake_count > 0) begin
+        stray_handshakes += handshake_count;
+        error($sformatf(
+              "%0d poses handed over from cycle %0d before boundary %0d of frame %0d slice %0d, a frame that is not produced",
+              handshake_count,
+              handshake_first,
+              cycle,
+              boundary_frame,
+              boundary_slice
+              ), "pose handed over in a frame not produced");
+      end
+      if (offered_valid && !skipped) begin
         latched = offered;
         slice_handshake[key] = offered_cycle;
       end else begin
@@ -444,6 +478,19 @@ package slv_tb_sb_pkg;
       ready_first = -1;
       ready_last = -1;
       ready_count = 0;
+      handshake_count = 0;
+      handshake_first = -1;
+    endfunction
+
+    // With the engine stopped no window may open after the last boundary
+    function void check_pose_stopped();
+      if (!running && !core_in_reset && ready_count > 0)
+        error($sformatf(
+              "pose_ready high for %0d cycles from %0d to %0d with the engine stopped",
+              ready_count,
+              ready_first,
+              ready_last
+              ));
     endfunction
 
     // -------------------------------------------------------------------------
