@@ -68,7 +68,7 @@ The model computes every output pixel of a produced frame and, for each kept lay
      - Take points from the display lines, slice boundaries, frames produced after an immediate take
    * - Pose window and late rule
      - 8.3
-     - Newest handshake before the boundary, previous pose held otherwise, identity after a core reset
+     - Newest handshake before the boundary of a produced frame, previous pose held otherwise, identity after a core reset
    * - Layer transforms
      - 9.1
      - M = S A\ :sup:`-1` H E in doubles from the FP32 register values
@@ -145,7 +145,7 @@ The checks in the following table run in every top-level test. A check that fail
    * - Frames not produced
      - Every slot carries the background
    * - Pose window
-     - While the engine runs, ``pose_ready`` is high in one run of cycles that ends at b - 1 before each boundary b. The run starts exactly at b - POSE_WINDOW where POSE_WINDOW is at most LEAD_CYCLES, and within two cycles of it otherwise
+     - While the engine runs, ``pose_ready`` is high in one run of cycles that ends at b - 1 before each boundary b. The run starts exactly at b - POSE_WINDOW where POSE_WINDOW is at most LEAD_CYCLES, and within two cycles of it otherwise. Between a boundary and the next one of a frame that is not produced, and at the end of a test with the engine stopped, ``pose_ready`` stays low. A pose handed over there is reported and does not become a slice pose
    * - AXI read address
      - ARLEN 3, ARSIZE 5, ARBURST 1, ARCACHE 0b0011, other attributes zero, line-aligned address, used IDs only, request held until accepted, at most 128 outstanding
    * - Core reset
@@ -312,7 +312,7 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - ``pose_ready``, ARVALID, RREADY, each stream's TVALID, TUSER and TLAST, PREADY, PSLVERR and ``irq`` known in and after reset
      - Reset from unknown state
    * - top_ctl_random, top_ctl_random_s2, top_ctl_random_s3
-     - Seeds 1 and 2 at 4 layers, 2 lanes, 8 KiB and 256 pixels, and seed 3 at the default build, five frames of random register traffic with ARREADY withheld in 20% and R idle in 10% of cycles. Layer entries are rewritten whole or in one byte of CTRL, the background is written under random strobes, COMMIT is written plain, with bit 0 clear or with byte lane 0 disabled, ENABLE is toggled, the pose source skips windows or pauses, pending writes run from a take point on, and two new display sizes are taken at an immediate take in the last lines of blanking
+     - Seeds 1 and 2 at 4 layers, 2 lanes, 8 KiB and 256 pixels, and seed 3 at the default build (seeds 4 to 8 of the long list at the build of seeds 1 and 2), five frames of random register traffic with ARREADY withheld in 20% and R idle in 10% of cycles. Layer entries are rewritten whole or in one byte of CTRL, the background is written under random strobes, COMMIT is written plain, with bit 0 clear or with byte lane 0 disabled, ENABLE is toggled, the pose source skips windows or pauses, pending writes run from a take point on, and two new display sizes are taken at an immediate take in the last lines of blanking
      - Every pixel against the model, the pending copy read back against a register model after strobed writes at addresses with random low bits, PSLVERR on read-only and unmapped offsets and on layer entries past MAX_LAYERS with nothing changed, counters never falling, each IRQ_STATUS bit set when its counter moved after the bit was cleared, kept until cleared and set only after its counter moved, ``irq`` high while an enabled bit is set, STATUS in mid-frame, pending writes from the take point on completed within 4 pclk cycles, counters at the end. UNDERFLOW counts must match the slots that the streams filled, and fills are not themselves an error
      - Registers, commit, ENABLE, late pose, display size
    * - top_ctl_reset_core, top_ctl_reset_core_mid, top_ctl_reset_core_line41
@@ -327,6 +327,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, one panel, the engine stopped and ENABLE raised at line 268 of 276, after slice 0's boundary, so the next frame is skipped. top_ctl_display_size commits 192 x 160 and new grids first, and the display follows from its next line 0
      - The skipped frame shows the background, and the frame after it is produced with no underflow cycle and no slot filled
      - Immediate take, display size
+   * - top_ctl_skip_pose_window, top_ctl_skip_pose_window_early
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, a 128 x 128 display with V_TOTAL 152, a wall over the whole view and a translucent panel. From reset the engine is stopped, the display size, grids and layers are committed, and ENABLE rises at line 144, after slice 0's boundary at line 141, so the next frame is skipped. The pose source offers a new pose in every cycle, so a handshake follows in every cycle of an open window. One frame is produced, then the engine stops. top_ctl_skip_pose_window_early sets LEAD_CYCLES 100 and POSE_WINDOW 800, so that every window begins three line starts before its boundary
+     - No handshake in the skipped frame or while the engine is stopped, every handshake inside a window of the produced frame, each slice's pose handed over in the last cycle of its own window, LATE_POSES zero, every pixel against the model
+     - Pose window of a skipped frame, immediate take
 
 The stream output's unit testbench has a restart mode, selected by the plusarg ``+restart=N``. Slots passed over by the display leave the stream behind, so the next line 0 restarts it, and the next frame's first N rows are produced too late for their slots. The testbench records when each pixel reaches the stream. A slot reached inside a run must carry its pixel if the pixel was there four cycles before the slot was reached, and the background if it came four cycles after or later. The restart tests are listed in the following table.
 
@@ -378,7 +382,7 @@ A stall must fill slots in at least two row pairs (one for the short stalls), no
      - A whole row pair after the first filled one in each overloaded frame, counters and events per frame, the third frame clean
      - R10
 
-The tests in the following table are registered in ``dv/tests_long.list``, which ``make test`` does not read. Each runs alone with ``make test-NAME``. The long list also holds further seeds, builds and display starts of the geometry, control and full-width tests of the tables below (top_full_width_row800, top_geo_binner_scene_s2, _lanes2 and _layers8, top_geo_display_narrow_lens, _start_active, _vtotal290, _enable_before_take_point, _start_last_enable_late, _enable_after_take_point, _start_last_frames2, _vtotal300_start_last, _vtotal300_idle_frames, _enable_after_idle_frames and _tall_start_active, top_geo_uc1_hits_layers4, top_ctl_random_s3 and top_ctl_reset_apb), which add about 4,000 s of processor time and are kept out of CI for its time on two cores. Each of them passed when it was registered, or after the fix of the fault it found.
+The tests in the following table are registered in ``dv/tests_long.list``, which ``make test`` does not read. Each runs alone with ``make test-NAME``. The long list also holds further seeds, builds and display starts of the geometry, control and full-width tests of the tables below (top_full_width_row800, top_geo_binner_scene_s2, _lanes2 and _layers8, top_geo_display_narrow_lens, _start_active, _vtotal290, _enable_before_take_point, _start_last_enable_late, _enable_after_take_point, _start_last_frames2, _vtotal300_start_last, _vtotal300_idle_frames, _enable_after_idle_frames and _tall_start_active, top_geo_uc1_hits_layers4, top_ctl_random_s3 to _s8, top_ctl_skip_pose_window_early and top_ctl_reset_apb), which add about 4,000 s of processor time and are kept out of CI for its time on two cores. Each of them passed when it was registered, or after the fix of the fault it found.
 
 .. list-table::
    :header-rows: 1
