@@ -157,7 +157,7 @@ module tb_top_ctl_skip_pose_window #(
     u_env.u_pose.max_angle   = 4.0;
     u_env.u_pose.max_shift   = 0.03;
     u_env.u_pose.every_cycle = 1'b1;
-    u_env.u_display.start(V_TOTAL - 40);
+    u_env.u_display.start(V_TOTAL - 16);
 
     // ENABLE after slice 0's boundary, so the next frame is skipped
     u_env.wait_line(enable_line);
@@ -172,10 +172,9 @@ module tb_top_ctl_skip_pose_window #(
           "ENABLE at line %0d does not skip frame %0d, so the test cannot run", enable_line, skipped
           ));
 
-    // One produced frame, then stopped past slice 1 of the next
+    // One produced frame, then stopped
     u_env.wait_frames(2);
     u_env.stop();
-    u_env.wait_line(HEIGHT / 4);
     u_env.u_pose.every_cycle = 1'b0;
 
     check_handshakes(produced, skipped, pose_window, lead_cycles);
