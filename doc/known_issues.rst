@@ -13,12 +13,6 @@ Every failing test, missed target, open check and missing feature is listed in t
 
    * - Item
      - Reason
-   * - Wrong pixels in slice 1 of the first frame after an immediate take at a new display size (``top_ctl_random_s2``, a known failure)
-     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, seed 2, the engine is stopped, the display size 160 x 128 and new grids are committed, and ENABLE rises at line 268 of 276, after slice 0's boundary of frame 3. Frame 3 is therefore skipped and frame 4 is produced from that immediate take, in the design and in the model alike. Rows 32 to 63 of frame 4 are wrong in both eyes, for example right eye pixel (49, 32) 0x139774F9 against the background 0x048EEE05, where lane 1 samples layer 3 and the model finds a miss (u 3.30, v -6.11). ``make test-top_ctl_random_s2 KNOWN_TIMEOUT=1800`` at revision 1a92d22 reports 99.3620% of 311,296 pixels within 1 LSB and a largest error of 497 LSB, and frames 5 onwards match the model.
-
-       The wrong pixels come from the slice pose. While frame 4 is armed, ``slv_frame_ctrl`` opens the pose windows of slices 1 to 3 of the skipped frame 3, because ``window_engaged`` follows ``armed_q`` for every slice other than slice 0. The pose source completes handshakes in the windows of slices 2 and 3 (testbench times 2,206,675 to 2,318,865, 10 time units per core cycle). At those boundaries ``boundary_engaged`` is low, so ``pending_valid_q`` is cleared and ``slice_pose_q`` keeps the pose of frame 1, slice 7. The pose source then misses the windows of slices 0 and 1 of frame 4, and both slices hold a pose. The design starts both setups with the pose of frame 1 (``frame_setup_slice_pose`` at times 2,950,975 and 3,062,565, transform banks 0 and 1), while the model holds the pose handed over in the window of slice 3 of frame 3. The two poses differ by 1.5 degrees and 37 mm. Slice 0 shows no error only because no layer covers rows 0 to 31 of either eye in frame 4. The layer 3 commit in frame 3 plays no part, since both sides take frame 4 from the immediate take's copy. These signals were printed from a copy of the design and testbench outside the repository. A copy of the model that keeps only the poses handed over for produced frames passed the same run, with 100.0000% of pixels within 1 LSB and no error.
-
-       Section 8.3 of the specification decides against the design, because a window opens only for slices of a frame that the engine produces. The design must keep the windows of a skipped frame closed, and open a window under ``armed_q`` only for a slice of the armed frame whose window begins before its line 0. No pose is then handed over in frame 3, and a slice whose window is missed holds the pose of the last produced slice on both sides. The scoreboard checks the window only for produced frames, so it did not report the open windows and the fault showed only in pixels. It must also report ``pose_ready`` high in a window of a frame that is not produced. Neither change has been made, so the test stays a known failure.
    * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. Full rate is measured at 32 and 64 KiB and with three lanes.
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)

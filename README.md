@@ -2,7 +2,7 @@
 
 Silvester-LCE is a dual-eye VR layer compositor in SystemVerilog. It intersects up to 16 quad and cylinder layers per eye along lens-distorted view rays, picks a mip level per 2 x 2 pixel quad, filters bilinearly and blends the layers back to front in linear light into two AXI4-Stream outputs of up to 1920 x 1920 pixels. A new head pose is taken for every slice of 32 rows, a fixed time before the slice is scanned out. The target clock is 425 MHz in ASAP7.
 
-Version 1.0 (git tag v1.0), with the fixes made since. Every unit is built and runs at the top level, each unit is routed and proved equal to its RTL, and the gate-level runs pass on the netlist of the release's RTL. Since the release, faults at frame start and after a core reset were fixed in the stream output, frame control and configuration crossing (the first frame after ENABLE was placed in the wrong slots when the display had passed line H before it, a core reset released with a line strobe left a frame without TLAST or a line unserved, and the frame after a skipped one underflowed after a late immediate take), and the pose window is placed by the rule of section 8.3 of the specification. The gate-level runs were not repeated on that RTL. One random control sequence still gives wrong pixels in one slice of one frame (`top_ctl_random_s2`), because frame control opens pose windows in a frame that it skips and the poses taken there are lost, a fault of the design by section 8.3 of the specification that is not yet fixed. This state therefore does not meet the release condition of no known data corruption. Missed targets and failing tests are listed in `doc/known_issues.rst`.
+Version 1.0 (git tag v1.0), with the fixes made since. Every unit is built and runs at the top level, each unit is routed and proved equal to its RTL, and the gate-level runs pass on the netlist of the release's RTL. Since the release, faults at frame start and after a core reset were fixed in the stream output, frame control and configuration crossing (the first frame after ENABLE was placed in the wrong slots when the display had passed line H before it, a core reset released with a line strobe left a frame without TLAST or a line unserved, and the frame after a skipped one underflowed after a late immediate take), and the pose window is placed by the rule of section 8.3 of the specification and stays closed in frames that the engine skips or does not produce (a skipped frame took poses that were then lost, `top_ctl_random_s2`). The gate-level runs were not repeated on that RTL. Missed targets and failing tests are listed in `doc/known_issues.rst`.
 
 ## Block Diagram
 
