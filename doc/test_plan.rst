@@ -145,7 +145,7 @@ The checks in the following table run in every top-level test. A check that fail
    * - Frames not produced
      - Every slot carries the background
    * - Pose window
-     - While the engine runs, ``pose_ready`` is high in one run of cycles that ends at b - 1 before each boundary b. The run starts exactly at b - POSE_WINDOW where POSE_WINDOW is at most LEAD_CYCLES, and within two cycles of it otherwise. Between a boundary and the next one of a frame that is not produced, and at the end of a test with the engine stopped, ``pose_ready`` stays low. A pose handed over there is reported and does not become a slice pose
+     - While the engine runs, ``pose_ready`` is high in one run of cycles that ends at b - 1 before each boundary b. The run starts exactly at b - POSE_WINDOW where POSE_WINDOW is at most LEAD_CYCLES, and within two cycles of it otherwise. From the previous boundary up to a boundary of a frame that is not produced, and after the last boundary of a test that ends with the engine stopped, ``pose_ready`` stays low. A pose handed over there is reported and does not become a slice pose
    * - AXI read address
      - ARLEN 3, ARSIZE 5, ARBURST 1, ARCACHE 0b0011, other attributes zero, line-aligned address, used IDs only, request held until accepted, at most 128 outstanding
    * - Core reset
