@@ -328,7 +328,7 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - The skipped frame shows the background, and the frame after it is produced with no underflow cycle and no slot filled
      - Immediate take, display size
    * - top_ctl_skip_pose_window, top_ctl_skip_pose_window_early
-     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, a 128 x 128 display with V_TOTAL 152, a wall over the whole view and a translucent panel. From reset the engine is stopped, the display size, grids and layers are committed, and ENABLE rises at line 144, after slice 0's boundary at line 141, so the next frame is skipped. The pose source offers a new pose in every cycle, so a handshake follows in every cycle of an open window. One frame is produced, then the engine stops. top_ctl_skip_pose_window_early sets LEAD_CYCLES 100 and POSE_WINDOW 800, so that every window begins three line starts before its boundary
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, a 128 x 128 display with 160 slots per line, V_TOTAL 156 and LEAD_LINES 13, a wall over the whole view and a translucent panel. From reset the engine is stopped, the display size, grids and layers are committed, and ENABLE rises at line 148, after slice 0's boundary, which comes LEAD_CYCLES after the start of line 143, so the next frame is skipped. The pose source offers a new pose in every cycle, so a handshake follows in every cycle of an open window. One frame is produced, then the engine stops. top_ctl_skip_pose_window_early sets LEAD_CYCLES 100 and POSE_WINDOW 800, so that every window begins four line starts before its boundary
      - No handshake in the skipped frame or while the engine is stopped, every handshake inside a window of the produced frame, each slice's pose handed over in the last cycle of its own window, LATE_POSES zero, every pixel against the model
      - Pose window of a skipped frame, immediate take
 

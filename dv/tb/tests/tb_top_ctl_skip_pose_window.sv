@@ -25,8 +25,9 @@ module tb_top_ctl_skip_pose_window #(
   localparam int WIDTH = 128;
   localparam int HEIGHT = 128;
   localparam int SLICES = HEIGHT / 32;
-  localparam int V_TOTAL = 152;
-  localparam int LEAD_LINES = 11;
+  localparam int H_TOTAL = 160;
+  localparam int V_TOTAL = 156;
+  localparam int LEAD_LINES = 13;
 
   // Handshakes at the pose port
   longint handshake_cycle[$];
@@ -130,7 +131,7 @@ module tb_top_ctl_skip_pose_window #(
 
     // Engine stopped, new size, grids and layers committed
     u_env.reset_all();
-    u_env.set_display(WIDTH, HEIGHT, 288, V_TOTAL, LEAD_LINES, lead_cycles, pose_window);
+    u_env.set_display(WIDTH, HEIGHT, H_TOTAL, V_TOTAL, LEAD_LINES, lead_cycles, pose_window);
     u_env.set_grids(50.0, 0.15, 40'h4000);
     u_env.write_pose(REG_EYE_POSE_LEFT, pose_axis_angle(0.0, 1.0, 0.0, 0.01, -0.032, 0.0, 0.0));
     u_env.write_pose(REG_EYE_POSE_RIGHT, pose_axis_angle(0.0, 1.0, 0.0, -0.01, 0.032, 0.0, 0.0));
