@@ -62,28 +62,6 @@ module slv_tb_pose
   endtask
 
   // ---------------------------------------------------------------------------
-  // A pose on offer in every cycle, a new one after each handshake
-  // ---------------------------------------------------------------------------
-  bit every_cycle = 1'b0;
-
-  initial begin
-    bit taken;
-    taken = 1'b0;
-    forever begin
-      @(negedge clk);
-      #1;
-      if (!every_cycle) begin
-        taken = 1'b0;
-        continue;
-      end
-      if (taken || pose_valid !== 1'b1) pose_data = random_pose();
-      if (taken) sent++;
-      pose_valid = 1'b1;
-      taken = pose_ready === 1'b1 && rst_n === 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // One pose per window, at a random point of it
   // ---------------------------------------------------------------------------
   initial begin
@@ -107,6 +85,29 @@ module slv_tb_pose
         if (pose_ready === 1'b1) offer(random_pose());
       end
       while (pose_ready === 1'b1) @(negedge clk);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // A pose on offer in every cycle, a new one after each handshake
+  // ---------------------------------------------------------------------------
+  // Placed last, so that the processes above keep their random streams
+  bit every_cycle = 1'b0;
+
+  initial begin
+    bit taken;
+    taken = 1'b0;
+    forever begin
+      @(negedge clk);
+      #1;
+      if (!every_cycle) begin
+        taken = 1'b0;
+        continue;
+      end
+      if (taken || pose_valid !== 1'b1) pose_data = random_pose();
+      if (taken) sent++;
+      pose_valid = 1'b1;
+      taken = pose_ready === 1'b1 && rst_n === 1'b1;
     end
   end
 
