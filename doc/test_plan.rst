@@ -382,7 +382,7 @@ A stall must fill slots in at least two row pairs (one for the short stalls), no
      - A whole row pair after the first filled one in each overloaded frame, counters and events per frame, the third frame clean
      - R10
 
-The tests in the following table are registered in ``dv/tests_long.list``, which ``make test`` does not read. Each runs alone with ``make test-NAME``. The long list also holds further seeds, builds and display starts of the geometry, control and full-width tests of the tables below (top_full_width_row800, top_geo_binner_scene_s2, _lanes2 and _layers8, top_geo_display_narrow_lens, _start_active, _vtotal290, _enable_before_take_point, _start_last_enable_late, _enable_after_take_point, _start_last_frames2, _vtotal300_start_last, _vtotal300_idle_frames, _enable_after_idle_frames and _tall_start_active, top_geo_uc1_hits_layers4, top_ctl_random_s3 to _s8, top_ctl_skip_pose_window_early and top_ctl_reset_apb), which add about 4,000 s of processor time and are kept out of CI for its time on two cores. Each of them passed when it was registered, or after the fix of the fault it found.
+The tests in the following table are registered in ``dv/tests_long.list``, which ``make test`` does not read. Each runs alone with ``make test-NAME``. The long list also holds further seeds, builds and display starts of the geometry, control and full-width tests of the tables below (top_full_width_row800, top_geo_binner_scene_s2, _lanes2 and _layers8, top_geo_display_narrow_lens, _start_active, _vtotal290, _enable_before_take_point, _start_last_enable_late, _enable_after_take_point, _start_last_frames2, _vtotal300_start_last, _vtotal300_idle_frames, _enable_after_idle_frames and _tall_start_active, top_geo_uc1_hits_layers4, top_ctl_random_s3 to _s8, top_ctl_skip_pose_window_early and top_ctl_reset_apb), which add about 5,800 s of processor time and are kept out of CI for its time on two cores. Of these, ``make test-top_ctl_random_s4`` to ``_s8`` took 298 to 363 s each and ``make test-top_ctl_skip_pose_window_early`` 92 s. Each of them passed when it was registered, or after the fix of the fault it found.
 
 .. list-table::
    :header-rows: 1
