@@ -209,7 +209,7 @@ module slv_frame_ctrl
   logic unused_global;
 
   assign unused_global = ^{cdc_frame_global.width, cdc_frame_global.background,
-                           cdc_frame_global.grid_base, cdc_frame_global.eye_pose};
+                           cdc_frame_global.grid_base, cdc_frame_global.eye_position};
 
   function automatic logic [SUM_W-1:0] wrap_line(logic [SUM_W-1:0] sum, logic [COORD_W-1:0] total);
     return (sum >= SUM_W'(total)) ? sum - SUM_W'(total) : sum;

@@ -94,8 +94,8 @@ package slv_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_GRID_BASE_LEFT_HI = 13'h044;
   localparam logic [APB_ADDR_W-1:0] REG_GRID_BASE_RIGHT_LO = 13'h048;
   localparam logic [APB_ADDR_W-1:0] REG_GRID_BASE_RIGHT_HI = 13'h04C;
-  localparam logic [APB_ADDR_W-1:0] REG_EYE_POSE_LEFT = 13'h060;
-  localparam logic [APB_ADDR_W-1:0] REG_EYE_POSE_RIGHT = 13'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_EYE_POSITION_LEFT = 13'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_EYE_POSITION_RIGHT = 13'h090;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 13'h100;
   localparam logic [APB_ADDR_W-1:0] REG_LAYER_BASE = 13'h1000;
   localparam int unsigned LAYER_STRIDE = 64;
@@ -239,7 +239,7 @@ package slv_pkg;
     logic [15:0]                      pose_window;
     logic [PIXEL_W-1:0]               background;
     logic [EYES-1:0][LINE_ADDR_W-1:0] grid_base;
-    slv_pose_t [EYES-1:0]             eye_pose;
+    slv_vec3_t [EYES-1:0]             eye_position;
   } slv_global_cfg_t;
 
   // Reset values of the shadowed global registers
@@ -249,19 +249,10 @@ package slv_pkg;
       v_total: COORD_W'(300),
       lead_lines: 8'd2,
       lead_cycles: 16'd0,
-      pose_window: 16'd500,
+      pose_window: 16'd400,
       background: '0,
       grid_base: '0,
-      eye_pose: '{
-          '{
-              orientation: '{x: FP32_ZERO, y: FP32_ZERO, z: FP32_ZERO, w: FP32_ONE},
-              position: '0
-          },
-          '{
-              orientation: '{x: FP32_ZERO, y: FP32_ZERO, z: FP32_ZERO, w: FP32_ONE},
-              position: '0
-          }
-      }
+      eye_position: '0
   };
 
   typedef struct packed {

@@ -60,10 +60,10 @@ module slv_regs
   localparam logic [WORD_W-1:0] WORD_GRID_LEFT_HI = REG_GRID_BASE_LEFT_HI[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] WORD_GRID_RIGHT_LO = REG_GRID_BASE_RIGHT_LO[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] WORD_GRID_RIGHT_HI = REG_GRID_BASE_RIGHT_HI[APB_ADDR_W-1:2];
-  localparam logic [WORD_W-1:0] WORD_EYE_LEFT = REG_EYE_POSE_LEFT[APB_ADDR_W-1:2];
-  localparam logic [WORD_W-1:0] WORD_EYE_RIGHT = REG_EYE_POSE_RIGHT[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_EYE_LEFT = REG_EYE_POSITION_LEFT[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_EYE_RIGHT = REG_EYE_POSITION_RIGHT[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] WORD_COUNTER = REG_COUNTER_BASE[APB_ADDR_W-1:2];
-  localparam logic [WORD_W-1:0] POSE_WORDS = WORD_W'(7);
+  localparam logic [WORD_W-1:0] POSITION_WORDS = WORD_W'(3);
 
   typedef enum logic [3:0] {
     ACCESS_NONE,
@@ -81,30 +81,22 @@ module slv_regs
   // ---------------------------------------------------------------------------
   // Word packing of the shadowed registers
   // ---------------------------------------------------------------------------
-  function automatic logic [31:0] pose_word(slv_pose_t pose, logic [WORD_W-1:0] index);
+  function automatic logic [31:0] position_word(slv_vec3_t position, logic [WORD_W-1:0] index);
     unique case (index)
-      WORD_W'(0): return pose.orientation.x;
-      WORD_W'(1): return pose.orientation.y;
-      WORD_W'(2): return pose.orientation.z;
-      WORD_W'(3): return pose.orientation.w;
-      WORD_W'(4): return pose.position.x;
-      WORD_W'(5): return pose.position.y;
-      WORD_W'(6): return pose.position.z;
+      WORD_W'(0): return position.x;
+      WORD_W'(1): return position.y;
+      WORD_W'(2): return position.z;
       default: return '0;
     endcase
   endfunction
 
-  function automatic slv_pose_t pose_write(slv_pose_t pose, logic [WORD_W-1:0] index,
-                                           logic [31:0] data);
-    slv_pose_t result = pose;
+  function automatic slv_vec3_t position_write(slv_vec3_t position, logic [WORD_W-1:0] index,
+                                               logic [31:0] data);
+    slv_vec3_t result = position;
     unique case (index)
-      WORD_W'(0): result.orientation.x = data;
-      WORD_W'(1): result.orientation.y = data;
-      WORD_W'(2): result.orientation.z = data;
-      WORD_W'(3): result.orientation.w = data;
-      WORD_W'(4): result.position.x = data;
-      WORD_W'(5): result.position.y = data;
-      WORD_W'(6): result.position.z = data;
+      WORD_W'(0): result.x = data;
+      WORD_W'(1): result.y = data;
+      WORD_W'(2): result.z = data;
       default: ;
     endcase
     return result;
@@ -138,10 +130,10 @@ module slv_regs
       data = base_word(cfg.grid_base[1], 1'b0);
     end else if (word == WORD_GRID_RIGHT_HI) begin
       data = base_word(cfg.grid_base[1], 1'b1);
-    end else if ((word >= WORD_EYE_LEFT) && (word < WORD_EYE_LEFT + POSE_WORDS)) begin
-      data = pose_word(cfg.eye_pose[0], word - WORD_EYE_LEFT);
-    end else if ((word >= WORD_EYE_RIGHT) && (word < WORD_EYE_RIGHT + POSE_WORDS)) begin
-      data = pose_word(cfg.eye_pose[1], word - WORD_EYE_RIGHT);
+    end else if ((word >= WORD_EYE_LEFT) && (word < WORD_EYE_LEFT + POSITION_WORDS)) begin
+      data = position_word(cfg.eye_position[0], word - WORD_EYE_LEFT);
+    end else if ((word >= WORD_EYE_RIGHT) && (word < WORD_EYE_RIGHT + POSITION_WORDS)) begin
+      data = position_word(cfg.eye_position[1], word - WORD_EYE_RIGHT);
     end
     return data;
   endfunction
@@ -170,10 +162,10 @@ module slv_regs
       result.grid_base[1][24:0] = data[31:7];
     end else if (word == WORD_GRID_RIGHT_HI) begin
       result.grid_base[1][LINE_ADDR_W-1:25] = data[7:0];
-    end else if ((word >= WORD_EYE_LEFT) && (word < WORD_EYE_LEFT + POSE_WORDS)) begin
-      result.eye_pose[0] = pose_write(cfg.eye_pose[0], word - WORD_EYE_LEFT, data);
-    end else if ((word >= WORD_EYE_RIGHT) && (word < WORD_EYE_RIGHT + POSE_WORDS)) begin
-      result.eye_pose[1] = pose_write(cfg.eye_pose[1], word - WORD_EYE_RIGHT, data);
+    end else if ((word >= WORD_EYE_LEFT) && (word < WORD_EYE_LEFT + POSITION_WORDS)) begin
+      result.eye_position[0] = position_write(cfg.eye_position[0], word - WORD_EYE_LEFT, data);
+    end else if ((word >= WORD_EYE_RIGHT) && (word < WORD_EYE_RIGHT + POSITION_WORDS)) begin
+      result.eye_position[1] = position_write(cfg.eye_position[1], word - WORD_EYE_RIGHT, data);
     end
     return result;
   endfunction
@@ -306,8 +298,8 @@ module slv_regs
       setup_kind = ACCESS_IRQ_ENABLE;
     end else if (((setup_word >= WORD_DISPLAY_SIZE) && (setup_word <= WORD_BACKGROUND))
                  || ((setup_word >= WORD_GRID_LEFT_LO) && (setup_word <= WORD_GRID_RIGHT_HI))
-                 || ((setup_word >= WORD_EYE_LEFT) && (setup_word < WORD_EYE_LEFT + POSE_WORDS))
-                 || ((setup_word >= WORD_EYE_RIGHT) && (setup_word < WORD_EYE_RIGHT + POSE_WORDS))) begin
+                 || ((setup_word >= WORD_EYE_LEFT) && (setup_word < WORD_EYE_LEFT + POSITION_WORDS))
+                 || ((setup_word >= WORD_EYE_RIGHT) && (setup_word < WORD_EYE_RIGHT + POSITION_WORDS))) begin
       setup_kind = ACCESS_GLOBAL;
     end else if ((setup_word >= WORD_COUNTER) && (setup_word < WORD_COUNTER + WORD_W'(COUNTERS))) begin
       setup_kind = ACCESS_COUNTER;

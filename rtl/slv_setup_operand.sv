@@ -51,7 +51,7 @@ module slv_setup_operand
 
   layer_fields_t layer_fields_s1;
   layer_fields_t layer_fields_s2;
-  slv_pose_t     eye_pose_s2;
+  slv_vec3_t     eye_position_s2;
 
   assign layer_fields_s1.cylinder   = cdc_setup_active.layer[setup_operand_layer_s1].cylinder;
   assign layer_fields_s1.pose       = cdc_setup_active.layer[setup_operand_layer_s1].pose;
@@ -64,7 +64,7 @@ module slv_setup_operand
   always_ff @(posedge clk) begin
     if (setup_operand_valid_s1) begin
       layer_fields_s2 <= layer_fields_s1;
-      eye_pose_s2     <= cdc_setup_active.general.eye_pose[setup_operand_eye_s1];
+      eye_position_s2 <= cdc_setup_active.general.eye_position[setup_operand_eye_s1];
     end
   end
 
@@ -156,13 +156,10 @@ module slv_setup_operand
       SETUP_CFG_H0: config_a = height_fp32;
       SETUP_CFG_SEED_A: config_a = seed_a;
       SETUP_CFG_SEED_B: config_a = seed_b;
-      SETUP_CFG_EYE_QX: config_a = eye_pose_s2.orientation.x;
-      SETUP_CFG_EYE_QY: config_a = eye_pose_s2.orientation.y;
-      SETUP_CFG_EYE_QZ: config_a = eye_pose_s2.orientation.z;
-      SETUP_CFG_EYE_QW: config_a = eye_pose_s2.orientation.w;
-      SETUP_CFG_EYE_PX: config_a = eye_pose_s2.position.x;
-      SETUP_CFG_EYE_PY: config_a = eye_pose_s2.position.y;
-      SETUP_CFG_EYE_PZ: config_a = eye_pose_s2.position.z;
+      SETUP_CFG_EYE_QW: config_a = FP32_ONE;
+      SETUP_CFG_EYE_PX: config_a = eye_position_s2.x;
+      SETUP_CFG_EYE_PY: config_a = eye_position_s2.y;
+      SETUP_CFG_EYE_PZ: config_a = eye_position_s2.z;
       SETUP_CFG_HEAD_QX: config_a = setup_head_pose.orientation.x;
       SETUP_CFG_HEAD_QY: config_a = setup_head_pose.orientation.y;
       SETUP_CFG_HEAD_QZ: config_a = setup_head_pose.orientation.z;

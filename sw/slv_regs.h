@@ -26,8 +26,8 @@
 #define SLV_REG_GRID_BASE_LEFT_HI    0x044u
 #define SLV_REG_GRID_BASE_RIGHT_LO   0x048u
 #define SLV_REG_GRID_BASE_RIGHT_HI   0x04Cu
-#define SLV_REG_EYE_POSE_LEFT        0x060u
-#define SLV_REG_EYE_POSE_RIGHT       0x080u
+#define SLV_REG_EYE_POSITION_LEFT    0x070u
+#define SLV_REG_EYE_POSITION_RIGHT   0x090u
 #define SLV_REG_COUNTER_BASE         0x100u
 #define SLV_REG_LAYER_BASE           0x1000u
 
@@ -81,14 +81,10 @@
 #define SLV_BASE_HI_MASK             0x000000FFu
 #define SLV_BASE_ALIGN               128u
 
-/* Eye pose words: head-from-eye quaternion, then position, FP32 */
-#define SLV_POSE_QX                  0x00u
-#define SLV_POSE_QY                  0x04u
-#define SLV_POSE_QZ                  0x08u
-#define SLV_POSE_QW                  0x0Cu
-#define SLV_POSE_PX                  0x10u
-#define SLV_POSE_PY                  0x14u
-#define SLV_POSE_PZ                  0x18u
+/* Eye position words: eye in head space, FP32 */
+#define SLV_EYE_POSITION_X           0x00u
+#define SLV_EYE_POSITION_Y           0x04u
+#define SLV_EYE_POSITION_Z           0x08u
 
 /* -----------------------------------------------------------------------------
  * Reset values
@@ -96,8 +92,7 @@
 #define SLV_DISPLAY_SIZE_RESET       0x01000100u
 #define SLV_V_TOTAL_RESET            300u
 #define SLV_LEAD_LINES_RESET         2u
-#define SLV_POSE_WINDOW_RESET        500u
-#define SLV_POSE_QW_RESET            0x3F800000u
+#define SLV_POSE_WINDOW_RESET        400u
 
 /* -----------------------------------------------------------------------------
  * Counters, read-only, 32 bits, wrapping

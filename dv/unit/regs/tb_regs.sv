@@ -97,7 +97,7 @@ module tb_regs;
       32'h030: begin
         spec.kind  = KIND_SHADOW;
         spec.mask  = 32'hFFFF;
-        spec.reset = 500;
+        spec.reset = 400;
       end
       32'h034: begin
         spec.kind = KIND_SHADOW;
@@ -112,12 +112,9 @@ module tb_regs;
         spec.mask = 32'hFF;
       end
       default: begin
-        if ((addr >= 32'h060 && addr <= 32'h078) || (addr >= 32'h080 && addr <= 32'h098)) begin
+        if ((addr >= 32'h070 && addr <= 32'h078) || (addr >= 32'h090 && addr <= 32'h098)) begin
           spec.kind = KIND_SHADOW;
           spec.mask = 32'hFFFF_FFFF;
-          if (addr == 32'h06C || addr == 32'h08C) begin
-            spec.reset = 32'h3F80_0000;
-          end
         end else if (addr >= 32'h100 && addr <= 32'h124) begin
           spec.kind = KIND_COUNTER;
         end
@@ -303,14 +300,10 @@ module tb_regs;
     cfg.general.grid_base[0] = {words['h44/4][7:0], words['h40/4][31:7]};
     cfg.general.grid_base[1] = {words['h4C/4][7:0], words['h48/4][31:7]};
     for (int eye = 0; eye < 2; eye++) begin
-      int unsigned base = (eye == 0) ? 'h60 / 4 : 'h80 / 4;
-      cfg.general.eye_pose[eye].orientation.x = words[base+0];
-      cfg.general.eye_pose[eye].orientation.y = words[base+1];
-      cfg.general.eye_pose[eye].orientation.z = words[base+2];
-      cfg.general.eye_pose[eye].orientation.w = words[base+3];
-      cfg.general.eye_pose[eye].position.x    = words[base+4];
-      cfg.general.eye_pose[eye].position.y    = words[base+5];
-      cfg.general.eye_pose[eye].position.z    = words[base+6];
+      int unsigned base = (eye == 0) ? 'h70 / 4 : 'h90 / 4;
+      cfg.general.eye_position[eye].x = words[base+0];
+      cfg.general.eye_position[eye].y = words[base+1];
+      cfg.general.eye_position[eye].z = words[base+2];
     end
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
       int unsigned base = ('h1000 + LAYER_BYTES * layer) / 4;

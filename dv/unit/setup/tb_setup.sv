@@ -183,8 +183,7 @@ module tb_setup;
   task automatic randomize_config(int unsigned enabled_layers);
     active = '0;
     for (int eye = 0; eye < EYES; eye++) begin
-      active.general.eye_pose[eye].orientation = random_quat(0.1);
-      active.general.eye_pose[eye].position    = random_vec(0.05);
+      active.general.eye_position[eye] = random_vec(0.05);
     end
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
       slv_layer_cfg_t entry;
@@ -211,7 +210,8 @@ module tb_setup;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Model: M = S A^-1 H E and the eye-from-layer record (A^-1 H E)^-1
+  // Model: M = S A^-1 H E and the eye-from-layer record (A^-1 H E)^-1, with E
+  // the translation by the eye position
   // ---------------------------------------------------------------------------
   function automatic matrix_t pose_matrix(slv_pose_t pose);
     matrix_t m;
@@ -232,6 +232,15 @@ module tb_setup;
     m[0][3] = to_real(pose.position.x);
     m[1][3] = to_real(pose.position.y);
     m[2][3] = to_real(pose.position.z);
+    return m;
+  endfunction
+
+  function automatic matrix_t translation(slv_vec3_t position);
+    matrix_t m;
+    for (int r = 0; r < 3; r++) for (int c = 0; c < 3; c++) m[r][c] = (r == c) ? 1.0 : 0.0;
+    m[0][3] = to_real(position.x);
+    m[1][3] = to_real(position.y);
+    m[2][3] = to_real(position.z);
     return m;
   endfunction
 
@@ -285,7 +294,7 @@ module tb_setup;
     matrix_t eye_from_layer_unscaled;
     matrix_t layer_from_eye;
     matrix_t view;
-    view = pose_matrix(active.general.eye_pose[eye]);
+    view = translation(active.general.eye_position[eye]);
     if (!active.layer[layer].head_locked) view = multiply(pose_matrix(head), view);
     layer_from_eye = multiply(rigid_inverse(pose_matrix(active.layer[layer].pose)), view);
     xform = multiply(texture_scale(active.layer[layer]), layer_from_eye);
