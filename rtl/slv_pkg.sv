@@ -449,10 +449,6 @@ package slv_pkg;
   localparam int unsigned SETUP_CFG_H0 = 12;
   localparam int unsigned SETUP_CFG_SEED_A = 13;
   localparam int unsigned SETUP_CFG_SEED_B = 14;
-  localparam int unsigned SETUP_CFG_EYE_QX = 16;
-  localparam int unsigned SETUP_CFG_EYE_QY = 17;
-  localparam int unsigned SETUP_CFG_EYE_QZ = 18;
-  localparam int unsigned SETUP_CFG_EYE_QW = 19;
   localparam int unsigned SETUP_CFG_EYE_PX = 20;
   localparam int unsigned SETUP_CFG_EYE_PY = 21;
   localparam int unsigned SETUP_CFG_EYE_PZ = 22;
@@ -469,7 +465,8 @@ package slv_pkg;
   localparam int unsigned SETUP_CONST_CYLINDER = 4;
   localparam int unsigned SETUP_CONST_QUAD = 5;
 
-  // Head-locked layers read the eye-from-head copy kept at this offset
+  // Head-locked layers read the identity and the eyes' head positions kept at
+  // this offset in place of the head rotation and the eyes' world positions
   localparam int unsigned SETUP_ALT_BIT = 4;
 
   typedef enum logic [1:0] {
@@ -496,6 +493,7 @@ package slv_pkg;
     logic                    reg_write;
     logic [SETUP_REG_W-1:0]  reg_index;
     logic                    table_write;
+    logic                    table_both;
     logic [TABLE_WORD_W-1:0] table_word;
     logic                    eye_done;
   } slv_setup_instr_t;

@@ -20,9 +20,10 @@ module slv_setup
     input  slv_pose_t               frame_setup_slice_pose,
     output logic                    setup_frame_slice_done,
 
-    // Transform table writes, both eyes
+    // Transform table writes, to one eye or both
     output logic                     setup_table_write,
     output logic                     setup_table_eye,
+    output logic                     setup_table_both,
     output logic                     setup_table_bank,
     output logic  [     LAYER_W-1:0] setup_table_layer,
     output logic  [TABLE_WORD_W-1:0] setup_table_word,
@@ -34,9 +35,9 @@ module slv_setup
     output logic               setup_eye_bank
 );
 
-  // Register file: fixed block of 64 words, 17 words a layer and 32 temporaries,
+  // Register file: fixed block of 32 words, 17 words a layer and 32 temporaries,
   // the same rule as the program generator.
-  localparam int unsigned REG_NEED = 96 + 17 * MAX_LAYERS;
+  localparam int unsigned REG_NEED = 64 + 17 * MAX_LAYERS;
   localparam int unsigned REG_DEPTH = 1 << $clog2(REG_NEED);
   localparam int unsigned REG_ADDR_W = $clog2(REG_DEPTH);
   localparam int unsigned WRITE_DELAY = SETUP_OPERAND_STAGES + FP_FMA_LATENCY;
@@ -55,6 +56,7 @@ module slv_setup
     logic                    reg_write;
     logic [SETUP_REG_W-1:0]  reg_index;
     logic                    table_write;
+    logic                    table_both;
     logic [TABLE_WORD_W-1:0] table_word;
     logic                    eye_done;
   } result_route_t;
@@ -174,7 +176,8 @@ module slv_setup
     end
   end
 
-  // Head-locked layers take the eye-from-head matrix in place of world-from-eye
+  // Head-locked layers take the identity and the eyes' head positions in place
+  // of the head rotation and the eyes' world positions
   assign head_locked_s1 = cdc_setup_active.layer[instr_s1.layer].head_locked;
 
   always_comb begin
@@ -288,6 +291,7 @@ module slv_setup
     route_s1.reg_write   = instr_s1.reg_write;
     route_s1.reg_index   = instr_s1.reg_index;
     route_s1.table_write = instr_s1.table_write;
+    route_s1.table_both  = instr_s1.table_both;
     route_s1.table_word  = instr_s1.table_word;
     route_s1.eye_done    = instr_s1.eye_done;
   end
@@ -327,6 +331,7 @@ module slv_setup
   always_ff @(posedge clk) begin
     if (route_valid_wb && route_wb.table_write) begin
       setup_table_eye   <= route_wb.eye;
+      setup_table_both  <= route_wb.table_both;
       setup_table_layer <= route_wb.layer;
       setup_table_word  <= route_wb.table_word;
       setup_table_data  <= fma_result;
@@ -339,18 +344,20 @@ module slv_setup
 
   // Ready and done wait until the table has formed the last entry's origin
   typedef struct packed {
-    logic eye_done;
-    logic eye;
-    logic retire;
+    logic [EYES-1:0] eye_done;
+    logic            retire;
   } completion_t;
 
   completion_t completion_now;
   completion_t completion_late;
   logic        completion_late_valid;
 
+  // The last write of one eye can be a write to both only if it ends both
   assign completion_now = '{
-          eye_done: table_eye_done_q,
-          eye: table_eye_done_q && setup_table_eye,
+          eye_done: {
+            table_eye_done_q && (setup_table_both || setup_table_eye),
+            table_eye_done_q && (setup_table_both || !setup_table_eye)
+          },
           retire: retire_last_q
       };
 
@@ -378,8 +385,8 @@ module slv_setup
       setup_eye_ready        <= '0;
       setup_frame_slice_done <= retire_done && program_slice_q;
       setup_frame_frame_done <= retire_done && !program_slice_q;
-      if (completion_late_valid && completion_late.eye_done) begin
-        setup_eye_ready[completion_late.eye] <= 1'b1;
+      if (completion_late_valid) begin
+        setup_eye_ready <= completion_late.eye_done;
       end
     end
   end

@@ -156,7 +156,6 @@ module slv_setup_operand
       SETUP_CFG_H0: config_a = height_fp32;
       SETUP_CFG_SEED_A: config_a = seed_a;
       SETUP_CFG_SEED_B: config_a = seed_b;
-      SETUP_CFG_EYE_QW: config_a = FP32_ONE;
       SETUP_CFG_EYE_PX: config_a = eye_position_s2.x;
       SETUP_CFG_EYE_PY: config_a = eye_position_s2.y;
       SETUP_CFG_EYE_PZ: config_a = eye_position_s2.z;

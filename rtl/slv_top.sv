@@ -213,6 +213,8 @@ module slv_top
   // ---------------------------------------------------------------------------
   logic                     setup_table_write;
   logic                     setup_table_eye;
+  logic                     setup_table_both;
+  logic  [        EYES-1:0] setup_table_eye_write;
   logic                     setup_table_bank;
   logic  [     LAYER_W-1:0] setup_table_layer;
   logic  [TABLE_WORD_W-1:0] setup_table_word;
@@ -236,6 +238,7 @@ module slv_top
       .setup_frame_slice_done (setup_frame_slice_done),
       .setup_table_write      (setup_table_write),
       .setup_table_eye        (setup_table_eye),
+      .setup_table_both       (setup_table_both),
       .setup_table_bank       (setup_table_bank),
       .setup_table_layer      (setup_table_layer),
       .setup_table_word       (setup_table_word),
@@ -244,6 +247,11 @@ module slv_top
       .setup_eye_slice        (setup_eye_slice),
       .setup_eye_bank         (setup_eye_bank)
   );
+
+  for (genvar eye = 0; eye < EYES; eye++) begin : g_table_write
+    assign setup_table_eye_write[eye] = setup_table_write &&
+        (setup_table_both || (setup_table_eye == 1'(eye)));
+  end
 
   // ---------------------------------------------------------------------------
   // Grid fetch
@@ -335,7 +343,7 @@ module slv_top
         .frame_eye_abandon     (frame_eye_abandon),
         .eye_frame_slice_done  (eye_frame_slice_done[eye]),
         .eye_frame_frame_done  (eye_frame_frame_done[eye]),
-        .setup_table_write     (setup_table_write && (setup_table_eye == 1'(eye))),
+        .setup_table_write     (setup_table_eye_write[eye]),
         .setup_table_bank      (setup_table_bank),
         .setup_table_layer     (setup_table_layer),
         .setup_table_word      (setup_table_word),

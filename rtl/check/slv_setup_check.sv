@@ -15,6 +15,7 @@ module slv_setup_check
     input logic               setup_frame_slice_done,
     input logic               setup_table_write,
     input logic               setup_table_eye,
+    input logic               setup_table_both,
     input logic [LAYER_W-1:0] setup_table_layer,
     input logic [   EYES-1:0] setup_eye_ready,
     input logic               route_valid_wb
@@ -38,24 +39,28 @@ module slv_setup_check
   // Words written of the entry in progress, per eye
   logic [EYES-1:0][TABLE_WORD_W-1:0] entry_count_q;
   logic [EYES-1:0][     LAYER_W-1:0] entry_layer_q;
+  logic [EYES-1:0]                   eye_write;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_count_q <= '0;
-      entry_layer_q <= '0;
-    end else if (setup_table_write) begin
-      entry_layer_q[setup_table_eye] <= setup_table_layer;
-      entry_count_q[setup_table_eye] <=
-          (32'(entry_count_q[setup_table_eye]) == TABLE_WORDS - 1) ? '0 :
-          entry_count_q[setup_table_eye] + 1'b1;
+  for (genvar eye = 0; eye < EYES; eye++) begin : g_eye
+    assign eye_write[eye] = setup_table_write && (setup_table_both || (setup_table_eye == 1'(eye)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_count_q[eye] <= '0;
+        entry_layer_q[eye] <= '0;
+      end else if (eye_write[eye]) begin
+        entry_layer_q[eye] <= setup_table_layer;
+        entry_count_q[eye] <= (32'(entry_count_q[eye]) == TABLE_WORDS - 1) ? '0 :
+            entry_count_q[eye] + 1'b1;
+      end
     end
-  end
 
-  a_entry_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (setup_table_write && (entry_count_q[setup_table_eye] != '0)) |->
-      (setup_table_layer == entry_layer_q[setup_table_eye]))
-  else $error("%m: table entry interleaved with another of the same eye");
+    a_entry_whole :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (eye_write[eye] && (entry_count_q[eye] != '0)) |->
+        (setup_table_layer == entry_layer_q[eye]))
+    else $error("%m: table entry interleaved with another of the same eye");
+  end
 
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -78,7 +83,8 @@ module slv_setup_check
   else $error("%m: table written by the per-frame program");
 
   a_left_first :
-  assert property (@(posedge clk) disable iff (!rst_n) setup_eye_ready[1] |-> left_ready_seen)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup_eye_ready[1] |-> (left_ready_seen || setup_eye_ready[0]))
   else $error("%m: right eye ready before the left");
 
   a_slice_done_after_eyes :
@@ -108,6 +114,7 @@ bind slv_setup slv_setup_check u_setup_check (
     .setup_frame_slice_done (setup_frame_slice_done),
     .setup_table_write      (setup_table_write),
     .setup_table_eye        (setup_table_eye),
+    .setup_table_both       (setup_table_both),
     .setup_table_layer      (setup_table_layer),
     .setup_eye_ready        (setup_eye_ready),
     .route_valid_wb         (route_valid_wb)

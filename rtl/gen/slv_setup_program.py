@@ -34,6 +34,7 @@ FIELDS = [
     ("reg_write", 1),
     ("reg_index", REG_W),
     ("table_write", 1),
+    ("table_both", 1),
     ("table_word", 5),
     ("eye_done", 1),
 ]
@@ -45,7 +46,6 @@ CFG = {
     "PX": 4, "PY": 5, "PZ": 6,
     "SIZE_A": 7, "SIZE_B": 8, "ASPECT_OR_ONE": 9, "W0_OR_ONE": 10,
     "W0_IF_QUAD": 11, "H0": 12, "SEED_A": 13, "SEED_B": 14,
-    "EYE_QX": 16, "EYE_QY": 17, "EYE_QZ": 18, "EYE_QW": 19,
     "EYE_PX": 20, "EYE_PY": 21, "EYE_PZ": 22,
     "HEAD_QX": 24, "HEAD_QY": 25, "HEAD_QZ": 26, "HEAD_QW": 27,
 }
@@ -55,11 +55,12 @@ CONST = {"ZERO": 0, "ONE": 1, "TWO": 2, "HALF": 3, "CYL": 4, "QUAD": 5}
 
 C_REG, C_CONST, C_POSE = 0, 1, 2
 
-# Fixed registers: per-eye world-from-eye at 32 e, eye-from-head copy 16 above
+# Fixed registers: head rotation and the eyes' world positions, and 16 above
+# them the identity and the eyes' head positions read by head-locked layers
 ALT_BIT = 16
-X_BASE = [0, 32]
-E_BASE = [X_BASE[0] + ALT_BIT, X_BASE[1] + ALT_BIT]
-LAYER_BASE = 64
+HEAD_BASE = 0
+EYE_T_BASE = [9, 12]
+LAYER_BASE = 32
 LAYER_WORDS = 17
 TABLE_WORDS = 24
 SEED_INDEX_W = 6
@@ -84,7 +85,7 @@ def package_int(name):
 # Operations
 # -----------------------------------------------------------------------------
 class Op:
-    def __init__(self, dest, a, b, c, layer=0, eye=0, group=0, word=None):
+    def __init__(self, dest, a, b, c, layer=0, eye=0, group=0, word=None, both=False):
         self.dest = dest
         self.a = a
         self.b = b
@@ -93,6 +94,7 @@ class Op:
         self.eye = eye
         self.group = group
         self.word = word
+        self.both = both
         self.preds = []
         self.succs = []
         self.height = 0
@@ -166,21 +168,26 @@ def layer_names(layer):
     return rotation, inverse_t, scale, offset
 
 
-def eye_names(eye, prefix):
-    rotation = [[f"{prefix}{eye}.R{r}{c}.final" for c in range(3)] for r in range(3)]
-    translation = [f"{prefix}{eye}.t{r}" for r in range(3)]
-    return rotation, translation
+def head_names(prefix):
+    return [[f"{prefix}.R{r}{c}.final" for c in range(3)] for r in range(3)]
+
+
+def eye_translation(eye, prefix):
+    return [f"{prefix}{eye}.t{r}" for r in range(3)]
 
 
 def fixed_registers(layers):
     fixed = {}
+    for prefix, offset in (("H", 0), ("I", ALT_BIT)):
+        rotation = head_names(prefix)
+        for r in range(3):
+            for c in range(3):
+                fixed[rotation[r][c]] = HEAD_BASE + offset + 3 * r + c
     for eye in range(EYES):
-        for prefix, base in (("X", X_BASE[eye]), ("E", E_BASE[eye])):
-            rotation, translation = eye_names(eye, prefix)
+        for prefix, offset in (("X", 0), ("E", ALT_BIT)):
+            translation = eye_translation(eye, prefix)
             for r in range(3):
-                for c in range(3):
-                    fixed[rotation[r][c]] = base + 3 * r + c
-                fixed[translation[r]] = base + 9 + r
+                fixed[translation[r]] = EYE_T_BASE[eye] + offset + r
     for layer in range(layers):
         rotation, inverse_t, scale, offset = layer_names(layer)
         base = LAYER_BASE + LAYER_WORDS * layer
@@ -195,14 +202,22 @@ def fixed_registers(layers):
 
 
 # -----------------------------------------------------------------------------
-# Per-frame program: eye poses, layer rotations, inverses and texture scales
+# Per-frame program: head-locked copies, layer rotations, inverses and scales
 # -----------------------------------------------------------------------------
 def frame_program(layers):
     program = Program()
+
+    # Identity in place of the head rotation, from H0 of layer 0, which is
+    # always finite, times zero
+    identity = head_names("I")
+    for r in range(3):
+        for c in range(3):
+            program.fma(identity[r][c], cfg("H0"), const("ZERO"),
+                        const("ONE") if r == c else const("ZERO"), group=0)
+
+    # Eye positions in head space
     for eye in range(EYES):
-        rotation, translation = eye_names(eye, "E")
-        quat = [cfg("EYE_QX"), cfg("EYE_QY"), cfg("EYE_QZ"), cfg("EYE_QW")]
-        program.rotation(quat, rotation, eye=eye, group=0)
+        translation = eye_translation(eye, "E")
         for r, code in enumerate(("EYE_PX", "EYE_PY", "EYE_PZ")):
             program.fma(translation[r], cfg(code), const("ONE"), const("ZERO"), eye=eye, group=0)
 
@@ -243,78 +258,86 @@ def frame_program(layers):
 
 
 # -----------------------------------------------------------------------------
-# Per-slice program: head pose, eye poses in world, layer-from-eye transforms
+# Per-slice program: head rotation, eye origins in world, layer-from-eye
+# transforms
 # -----------------------------------------------------------------------------
+# Eye space has the head's axes, so the rotation of a layer's transform is the
+# same for both eyes. It is formed once and written to both eyes' entries, and
+# only the translation is formed per eye.
 def slice_program(layers):
     program = Program()
-    head = [[f"H.R{r}{c}.final" for c in range(3)] for r in range(3)]
+    head = head_names("H")
     quat = [cfg("HEAD_QX"), cfg("HEAD_QY"), cfg("HEAD_QZ"), cfg("HEAD_QW")]
     program.rotation(quat, head, group=0)
 
+    # Eye origins in world: X_e = H e + h
     for eye in range(EYES):
-        group = 1 if eye == 0 else 2 + layers
-        x_rotation, x_translation = eye_names(eye, "X")
-        e_rotation, _ = eye_names(eye, "E")
+        origin = eye_translation(eye, "X")
+        for i in range(3):
+            tag = f"X{eye}.acct{i}"
+            program.fma(tag + "a", cfg("EYE_PX"), reg(head[i][0]), pose(i), eye=eye, group=1)
+            program.fma(tag + "b", cfg("EYE_PY"), reg(head[i][1]), reg(tag + "a"),
+                        eye=eye, group=1)
+            program.fma(origin[i], cfg("EYE_PZ"), reg(head[i][2]), reg(tag + "b"),
+                        eye=eye, group=1)
+
+    for layer in range(layers):
+        kw = {"layer": layer, "group": 2 + layer}
+        rotation, inverse_t, scale, offset = layer_names(layer)
+        tag = f"N.{layer}"
+        unscaled = [[f"{tag}.R{i}{j}" for j in range(3)] for i in range(3)]
+
+        # Unscaled rotation A^-1 H, both eyes, written transposed as the bound
         for i in range(3):
             for j in range(3):
-                tag = f"X{eye}.acc{i}{j}"
-                program.fma(tag + "a", reg(head[i][0]), reg(e_rotation[0][j]), const("ZERO"),
-                            eye=eye, group=group)
-                program.fma(tag + "b", reg(head[i][1]), reg(e_rotation[1][j]), reg(tag + "a"),
-                            eye=eye, group=group)
-                program.fma(x_rotation[i][j], reg(head[i][2]), reg(e_rotation[2][j]),
-                            reg(tag + "b"), eye=eye, group=group)
-            tag = f"X{eye}.acct{i}"
-            program.fma(tag + "a", cfg("EYE_PX"), reg(head[i][0]), pose(i), eye=eye, group=group)
-            program.fma(tag + "b", cfg("EYE_PY"), reg(head[i][1]), reg(tag + "a"),
-                        eye=eye, group=group)
-            program.fma(x_translation[i], cfg("EYE_PZ"), reg(head[i][2]), reg(tag + "b"),
-                        eye=eye, group=group)
-
-        for layer in range(layers):
-            group = (2 if eye == 0 else 3 + layers) + layer
-            kw = {"layer": layer, "eye": eye, "group": group}
-            rotation, inverse_t, scale, offset = layer_names(layer)
-            tag = f"N{eye}.{layer}"
-            unscaled = [[f"{tag}.R{i}{j}" for j in range(3)] for i in range(3)]
-            eye_t = [f"{tag}.t{i}" for i in range(3)]
-
-            # Unscaled layer-from-eye, rotation written transposed as the bound
-            for i in range(3):
-                for j in range(3):
-                    acc = f"{tag}.acc{i}{j}"
-                    program.fma(acc + "a", reg(rotation[0][i]), reg(x_rotation[0][j], alt=True),
-                                const("ZERO"), **kw)
-                    program.fma(acc + "b", reg(rotation[1][i]), reg(x_rotation[1][j], alt=True),
-                                reg(acc + "a"), **kw)
-                    program.fma(unscaled[i][j], reg(rotation[2][i]),
-                                reg(x_rotation[2][j], alt=True), reg(acc + "b"),
-                                word=12 + 4 * j + i, **kw)
-            for i in range(3):
-                acc = f"{tag}.acct{i}"
-                program.fma(acc + "a", reg(rotation[0][i]), reg(x_translation[0], alt=True),
-                            reg(inverse_t[i]), **kw)
-                program.fma(acc + "b", reg(rotation[1][i]), reg(x_translation[1], alt=True),
+                acc = f"{tag}.acc{i}{j}"
+                program.fma(acc + "a", reg(rotation[0][i]), reg(head[0][j], alt=True),
+                            const("ZERO"), **kw)
+                program.fma(acc + "b", reg(rotation[1][i]), reg(head[1][j], alt=True),
                             reg(acc + "a"), **kw)
-                program.fma(eye_t[i], reg(rotation[2][i]), reg(x_translation[2], alt=True),
-                            reg(acc + "b"), word=12 + 4 * i + 3, **kw)
+                program.fma(unscaled[i][j], reg(rotation[2][i]), reg(head[2][j], alt=True),
+                            reg(acc + "b"), word=12 + 4 * j + i, both=True, **kw)
 
-            # Scaled transform for the lanes
+        # Unscaled translation A^-1 X_e + inverse translation, per eye
+        eye_t = []
+        for eye in range(EYES):
+            origin = eye_translation(eye, "X")
+            names = [f"{tag}.e{eye}.t{i}" for i in range(3)]
             for i in range(3):
-                for j in range(3):
-                    program.fma(None, reg(scale[i]), reg(unscaled[i][j]), const("ZERO"),
-                                word=4 * i + j, **kw)
+                acc = f"{tag}.e{eye}.acct{i}"
+                program.fma(acc + "a", reg(rotation[0][i]), reg(origin[0], alt=True),
+                            reg(inverse_t[i]), eye=eye, **kw)
+                program.fma(acc + "b", reg(rotation[1][i]), reg(origin[1], alt=True),
+                            reg(acc + "a"), eye=eye, **kw)
+                program.fma(names[i], reg(rotation[2][i]), reg(origin[2], alt=True),
+                            reg(acc + "b"), word=12 + 4 * i + 3, eye=eye, **kw)
+            eye_t.append(names)
+
+        # Scaled transform for the lanes
+        for i in range(3):
+            for j in range(3):
+                program.fma(None, reg(scale[i]), reg(unscaled[i][j]), const("ZERO"),
+                            word=4 * i + j, both=True, **kw)
+        for eye in range(EYES):
+            for i in range(3):
                 addend = reg(offset[i]) if i < 2 else const("ZERO")
-                program.fma(None, reg(scale[i]), reg(eye_t[i]), addend, word=4 * i + 3, **kw)
+                program.fma(None, reg(scale[i]), reg(eye_t[eye][i]), addend,
+                            word=4 * i + 3, eye=eye, **kw)
     return program
 
 
 # -----------------------------------------------------------------------------
 # List scheduling and register allocation
 # -----------------------------------------------------------------------------
+def writes_eye(op, eye):
+    return op is not None and op.word is not None and (op.both or op.eye == eye)
+
+
 def schedule(program, latency, fixed, temp_base, reg_limit, origin_latency):
     producer = {}
     for op in program.ops:
+        op.order_preds = []
+        op.order_succs = []
         if op.dest is not None:
             if op.dest in producer:
                 raise SystemExit(f"{op.dest} written twice")
@@ -328,16 +351,34 @@ def schedule(program, latency, fixed, temp_base, reg_limit, origin_latency):
             elif kind == "reg" and value not in fixed:
                 raise SystemExit(f"{value} read but never written")
 
-    # Height: longest latency path to any sink
-    for op in reversed(program.ops):
-        op.height = latency + max((succ.height for succ in op.succs), default=0)
+    # The table takes the words of one entry of an eye before any word of its
+    # next, and the next entry's last word must come origin_latency cycles
+    # after this one's. Every write of an entry therefore waits for the
+    # previous entry of the same eye by the gap below.
+    entry_gap = max(1, origin_latency - (TABLE_WORDS - 1))
+    for eye in range(EYES):
+        entries = {}
+        for op in program.ops:
+            if writes_eye(op, eye):
+                entries.setdefault(op.layer, []).append(op)
+        layers = sorted(entries)
+        for first, second in zip(layers, layers[1:]):
+            for pred in entries[first]:
+                for succ in entries[second]:
+                    pred.order_succs.append(succ)
+                    succ.order_preds.append(pred)
 
-    waiting = {id(op): len(op.preds) for op in program.ops}
+    # Height: longest path to any sink
+    for op in reversed(program.ops):
+        op.height = max([latency + succ.height for succ in op.succs] +
+                        [entry_gap + succ.height for succ in op.order_succs] + [latency])
+
+    waiting = {id(op): len(op.preds) + len(op.order_preds) for op in program.ops}
     earliest = {id(op): 0 for op in program.ops}
     ready = []
     for index, op in enumerate(program.ops):
         op.index = index
-        if not op.preds:
+        if waiting[id(op)] == 0:
             heapq.heappush(ready, (op.group, -op.height, index, op))
     timed = []
     cycle = 0
@@ -352,9 +393,10 @@ def schedule(program, latency, fixed, temp_base, reg_limit, origin_latency):
             op.issue = cycle
             slots.append(op)
             issued += 1
-            for succ in op.succs:
+            for succ, step in ([(s, latency) for s in op.succs] +
+                               [(s, entry_gap) for s in op.order_succs]):
                 waiting[id(succ)] -= 1
-                earliest[id(succ)] = max(earliest[id(succ)], cycle + latency)
+                earliest[id(succ)] = max(earliest[id(succ)], cycle + step)
                 if waiting[id(succ)] == 0:
                     heapq.heappush(timed, (earliest[id(succ)], succ.index, succ))
         else:
@@ -390,7 +432,7 @@ def schedule(program, latency, fixed, temp_base, reg_limit, origin_latency):
 
     # The table gathers an entry's words and writes it whole with its last word
     for eye in range(EYES):
-        writes = [op for op in slots if op is not None and op.word is not None and op.eye == eye]
+        writes = [op for op in slots if writes_eye(op, eye)]
         for start in range(0, len(writes), TABLE_WORDS):
             entry = writes[start:start + TABLE_WORDS]
             if len({op.layer for op in entry}) != 1 or len({op.word for op in entry}) != TABLE_WORDS:
@@ -399,18 +441,26 @@ def schedule(program, latency, fixed, temp_base, reg_limit, origin_latency):
     # The table forms each entry's origin after its last word, which takes
     # TABLE_ORIGIN_LATENCY cycles before the next entry of that eye may end.
     for eye in range(EYES):
-        ends = [op.issue for op in slots if op is not None and op.word is not None and op.eye == eye]
+        ends = [op.issue for op in slots if writes_eye(op, eye)]
         ends = ends[TABLE_WORDS - 1::TABLE_WORDS]
         for first, second in zip(ends, ends[1:]):
             if second - first < origin_latency:
                 raise SystemExit(f"entries of eye {eye} end {second - first} cycles apart, "
                                  f"the table needs {origin_latency}")
 
-    # Markers: the last table write of each eye, the last operation
+    # Markers: the last table write of each eye, the last operation. A write
+    # to both eyes marks both, so it must end both eyes or neither.
+    finals = []
     for eye in range(EYES):
-        writes = [op for op in slots if op is not None and op.word is not None and op.eye == eye]
+        writes = [op for op in slots if writes_eye(op, eye)]
         if writes:
             writes[-1].eye_done = True
+            finals.append(writes[-1])
+    for op in finals:
+        if op.both and any(other is not op for other in finals):
+            raise SystemExit("a write to both eyes ends one eye only")
+    if len(finals) == EYES and finals[0].issue > finals[1].issue:
+        raise SystemExit("the right eye ends before the left")
     slots[-1].last = True
     return slots, next_reg
 
@@ -464,6 +514,7 @@ def encode(op, producer_regs, fixed):
         fields["reg_index"] = op.reg
     if op.word is not None:
         fields["table_write"] = 1
+        fields["table_both"] = int(op.both)
         fields["table_word"] = op.word
     fields["eye_done"] = int(op.eye_done)
 

@@ -47,6 +47,7 @@ module tb_setup;
   logic                                slice_done;
   logic                                table_write;
   logic                                table_eye;
+  logic                                table_both;
   logic                                table_bank;
   logic             [     LAYER_W-1:0] table_layer;
   logic             [TABLE_WORD_W-1:0] table_word;
@@ -75,6 +76,7 @@ module tb_setup;
       .setup_frame_slice_done (slice_done),
       .setup_table_write      (table_write),
       .setup_table_eye        (table_eye),
+      .setup_table_both       (table_both),
       .setup_table_bank       (table_bank),
       .setup_table_layer      (table_layer),
       .setup_table_word       (table_word),
@@ -94,7 +96,7 @@ module tb_setup;
     ) u_table (
         .clk              (clk),
         .rst_n            (rst_n),
-        .setup_table_write(table_write && (table_eye == 1'(eye))),
+        .setup_table_write(table_write && (table_both || (table_eye == 1'(eye)))),
         .setup_table_bank (table_bank),
         .setup_table_layer(table_layer),
         .setup_table_word (table_word),
@@ -320,16 +322,20 @@ module tb_setup;
 
   always @(posedge clk) begin
     if (table_write) begin
-      writes[table_eye][table_layer][table_word]++;
-      eye_writes[table_eye]++;
+      for (int eye = 0; eye < EYES; eye++) begin
+        if (table_both || (table_eye == 1'(eye))) begin
+          writes[eye][table_layer][table_word]++;
+          eye_writes[eye]++;
+          if (eye_seen[eye]) begin
+            errors++;
+            $display("ERROR %0d: eye %0d written after its ready", cycle, eye);
+          end
+        end
+      end
       if (table_bank !== slice_bank) begin
         errors++;
         $display("ERROR %0d: write to bank %0d during setup of bank %0d", cycle, table_bank,
                  slice_bank);
-      end
-      if (eye_seen[table_eye]) begin
-        errors++;
-        $display("ERROR %0d: eye %0d written after its ready", cycle, table_eye);
       end
     end
     for (int eye = 0; eye < EYES; eye++) begin
