@@ -99,14 +99,16 @@ The design point is a 2,000 x 1,950 total display at a 351 MHz pixel clock again
    * - Head start of the first row pair
      - 1,515 cycles
 
-The pose-to-pixel budget at MAX_LAYERS 16 is 1,675 cycles of setup as measured (``make test-setup_layers16``), 200 to the first cell list, 700 of pipeline including one cold miss, and the 1,515-cycle head start. The lead must therefore be at least 4,089 cycles (section 8.4 of the specification), and a lead of 4,500 cycles with a pose window of up to 498 cycles keeps the figure within 5,000 cycles, because a window that begins in the line before its boundary can last one cycle longer than POSE_WINDOW and the lead can exceed its nominal value by one cycle (section 8.3 of the specification). The head start holds for a row pair produced at one pixel per clock. At full width the first row pair of a slice misses on most lines and takes up to 4,794 cycles (``make test-top_full_width``), and the eye written last keeps its slots only because the read master serves its lanes first for 6,144 cycles after its transforms are written (section 7). The eye written first has about 800 cycles more lead and gives up bus share in that window.
+The pose-to-pixel budget at MAX_LAYERS 16 is 1,045 cycles of setup as measured (``make test-setup_layers16``), 200 to the first cell list, 700 of pipeline including one cold miss, and the 1,515-cycle head start. The lead must therefore be at least 3,459 cycles (section 8.4 of the specification), and a lead of 4,500 cycles with a pose window of up to 498 cycles keeps the figure within 5,000 cycles, because a window that begins in the line before its boundary can last one cycle longer than POSE_WINDOW and the lead can exceed its nominal value by one cycle (section 8.3 of the specification). The head start holds for a row pair produced at one pixel per clock. At full width the first row pair of a slice misses on most lines and takes up to 4,794 cycles (``make test-top_full_width``), and the read master serves the lanes of the eye written last first for 6,144 cycles after its transforms are written (section 7). Both eyes' transforms are written within three cycles of each other, so neither eye has more lead than the other. The full-width figures were measured while the right eye's transforms were written about 800 cycles after the left eye's.
 
 4. Slice Setup
 ==============
 
-The setup owns one FP32 fused multiply-add and a program held in a constant table, which a committed generator schedules so that independent operations of different layers hide the adder's latency. Per frame, it converts each layer's quaternion to a matrix, inverts the layer pose and folds the texture scale into the rows. Per slice, it forms world-from-eye for both eyes and composes a layer-from-eye matrix for every world-locked layer and eye. The program always runs the full MAX_LAYERS schedule, so its latency does not depend on the number of enabled layers. Each eye's entries are written as a group, left eye first, so the left binner starts about halfway through.
+The setup owns one FP32 fused multiply-add and a program held in a constant table, which a committed generator schedules so that independent operations of different layers hide the multiply-add's latency. Per frame, it converts each layer's quaternion to a matrix, inverts the layer pose and folds the texture scale into the rows. Per slice, it converts the head pose to a rotation H and places each eye's origin in world space, H e + h. Eye space has the head's axes, so the rotation A^-1 H of a layer and its scaled rows are the same for both eyes. They are formed once and written to both eyes' entries by one instruction, whose both-eyes bit enables both transform tables, and only the translation is formed per eye. A layer takes 60 operations, 36 of them shared. Head-locked layers read the identity and the eyes' head positions, which the per-frame program keeps beside the head rotation, in place of H and the world origins.
 
-The binner's record holds the layer's axes and origin in eye space. The origin, o = -B t with B the axes and t the layer-from-eye translation, is needed by the binner alone, so the setup writes t in its place and the transform table forms o on a multiply-add of its own while it stores the entry. Three chains of three steps take 25 cycles after the entry's last word, and the generator checks that entries of one eye end at least that far apart. This takes 9 of 57 operations per layer and eye out of the program and brings the right eye's transforms from 1,938 to 1,675 cycles. The scaled transform of the lanes stays on the setup's multiply-add, so the whole layer-from-eye composition is done there.
+The program always runs the full MAX_LAYERS schedule, so its latency does not depend on the number of enabled layers. The layers are written in order, both eyes' entries of a layer together, and both eyes' transforms are written at 1,042 and 1,045 cycles at MAX_LAYERS 16 (``make test-setup_layers16``).
+
+The binner's record holds the layer's axes and origin in eye space. The origin, o = -B t with B the axes and t the layer-from-eye translation, is needed by the binner alone, so the setup writes t in its place and the transform table forms o on a multiply-add of its own while it stores the entry. Three chains of three steps take 25 cycles after the entry's last word. The generator therefore holds every write of an entry until two cycles after the last write of the same eye's previous entry, so that the entries of one eye arrive one at a time and end at least 25 cycles apart, and it checks both. The scaled transform of the lanes stays on the setup's multiply-add, so the whole layer-from-eye composition is done there.
 
 5. Cell Binning
 ===============

@@ -473,12 +473,12 @@ The setup runs the full program of the build's MAX_LAYERS whatever the number of
      - Both eyes written (cycles)
      - Make target
    * - 16
-     - 871
-     - 1,675
+     - 1,042
+     - 1,045
      - ``make test-setup_layers16``
    * - 4
-     - 295
-     - 523
+     - 322
+     - 325
      - ``make test-setup_layers4``
 
 The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start of its slice's first line, must cover the setup, the binner's first cell list, the pixel pipeline and the head start of the first row pair. The terms for MAX_LAYERS 16 and a display 1,920 pixels wide whose active line lasts 2,325 core cycles are given in the following table.
@@ -490,7 +490,7 @@ The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start 
      - Cycles
      - Source
    * - Setup, both eyes written
-     - 1,675
+     - 1,045
      - Measured (``make test-setup_layers16``)
    * - First cell list after the transforms
      - 199
@@ -502,10 +502,10 @@ The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start 
      - 1,515
      - Derived
    * - Lead, at least
-     - 4,089
+     - 3,459
      -
 
-With this lead, a pose window of up to 910 cycles keeps the handshake-to-pixel time of section 8.3 within 5,000 cycles (911 cycles where the window begins in its boundary's own line).
+With this lead, a pose window of up to 1,540 cycles keeps the handshake-to-pixel time of section 8.3 within 5,000 cycles (1,541 cycles where the window begins in its boundary's own line).
 
 The head start assumes that the first row pair is produced at one pixel per clock. Where the row pair misses the texel caches on most of its lines, it is produced more slowly and needs a longer head start. In ``make test-top_full_width`` (1,920 pixels wide, a wall and a translucent panel) without the read master's eye priority of section 12, the first row pair took 4,343 to 4,794 cycles from its first pixel, and the first pixel came 303 to 571 cycles after the first cell list. With it, the eye written last ends its first row pair in time at a lead of 4,500 cycles.
 

@@ -565,7 +565,7 @@ The figures in the following table were measured by ``make coverage`` in continu
      - 90%
      - 98.8% (1,261 of 1,276 points)
 
-The case arms that return from the eye pose word function of ``slv_regs.sv`` and the constant operand function of ``slv_setup_operand.sv`` are excluded. Verilator counts such an arm's line after the return statement, so the point stays at zero whichever arm runs, as a small test case run under the same Verilator showed. The arms are exercised by ``regs_cdc``, which reads back every eye pose word, and by ``setup_layers16``, whose transforms use every constant.
+The case arms that return from the eye position word function of ``slv_regs.sv`` and the constant operand function of ``slv_setup_operand.sv`` are excluded. Verilator counts such an arm's line after the return statement, so the point stays at zero whichever arm runs, as a small test case run under the same Verilator showed. The arms are exercised by ``regs_cdc``, which reads back every eye position word, and by ``setup_layers16``, whose transforms use every constant.
 
 The tests in the following table were written for the missed points. Each checks the outcome that the specification gives for its case, with expected values from the reference model or, in the unit tests, from the formulas of the specification. The limits tests are one testbench, ``tb_top_limits``, selected by plusargs, so they share one coverage build.
 

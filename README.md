@@ -67,7 +67,7 @@ The results in the following table were measured by the make target named in eac
 | Full-size frame, 1920 x 1920 per eye on the 2,000 x 1,950 timing, a wall over both eyes and a translucent panel over half of each eye's width, latency 100 to 425 cycles | at least 99.9% of pixels within 1 LSB, 0 underflow cycles | 100.0% of 7,372,332 produced pixels within 1 LSB, 5 underflow cycles and 463 background slots in the right eye (missed), 10.60 bytes per pixel and 51.7% bus occupancy, at revisions e1fe61b and f0a9c34, 2,556 s and 2,618 s of processor time | `make test-top_full_frame` (outside `make test`) |
 | Full-width slices, the full-size frame's scene on rows 576 to 703, same lead and memory | 0 underflow cycles | 0 in both eyes, 100.0% of 491,520 pixels within 1 LSB | `make test-top_full_width` |
 | Full-width slices on rows 800 to 927, where the full-size frame's right eye first underflows | 0 underflow cycles | 0 in both eyes, 100.0% of 491,520 pixels within 1 LSB; the right eye's first row pair ends 30 to 229 cycles before its first row's last slot | `make test-top_full_width_row800` |
-| Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | left eye written at 871 cycles, both at 1,675 | `make test-setup_layers16` |
+| Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | left eye written at 1,042 cycles, both at 1,045 | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +25 ps estimated slack, -347 ps with wires, 170 ps with pin loads alone, 3.17 million cells, at revision 49acba6 | `make synth-top` |
 | Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation, every port timed from a register's clock, least slack 190 ps setup (binner, slow) and 11 ps hold (binner, fast), the binner at 965,309 cells from the netlists of its 12 proved parts; every unit proved equal from its RTL to its routed netlist at the revisions of doc/synthesis.rst section 8.3, the binner through its 12 parts of at most 1.8 GB each and a layout proof of 3.0 GB | `make pnr`, `make pnr-slv_binner` |
