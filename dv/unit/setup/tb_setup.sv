@@ -47,6 +47,7 @@ module tb_setup;
   logic                                slice_done;
   logic                                table_write;
   logic                                table_eye;
+  logic                                table_both;
   logic                                table_bank;
   logic             [     LAYER_W-1:0] table_layer;
   logic             [TABLE_WORD_W-1:0] table_word;
@@ -75,6 +76,7 @@ module tb_setup;
       .setup_frame_slice_done (slice_done),
       .setup_table_write      (table_write),
       .setup_table_eye        (table_eye),
+      .setup_table_both       (table_both),
       .setup_table_bank       (table_bank),
       .setup_table_layer      (table_layer),
       .setup_table_word       (table_word),
@@ -94,7 +96,7 @@ module tb_setup;
     ) u_table (
         .clk              (clk),
         .rst_n            (rst_n),
-        .setup_table_write(table_write && (table_eye == 1'(eye))),
+        .setup_table_write(table_write && (table_both || (table_eye == 1'(eye)))),
         .setup_table_bank (table_bank),
         .setup_table_layer(table_layer),
         .setup_table_word (table_word),
@@ -183,8 +185,7 @@ module tb_setup;
   task automatic randomize_config(int unsigned enabled_layers);
     active = '0;
     for (int eye = 0; eye < EYES; eye++) begin
-      active.general.eye_pose[eye].orientation = random_quat(0.1);
-      active.general.eye_pose[eye].position    = random_vec(0.05);
+      active.general.eye_position[eye] = random_vec(0.05);
     end
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
       slv_layer_cfg_t entry;
@@ -211,7 +212,8 @@ module tb_setup;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Model: M = S A^-1 H E and the eye-from-layer record (A^-1 H E)^-1
+  // Model: M = S A^-1 H E and the eye-from-layer record (A^-1 H E)^-1, with E
+  // the translation by the eye position
   // ---------------------------------------------------------------------------
   function automatic matrix_t pose_matrix(slv_pose_t pose);
     matrix_t m;
@@ -232,6 +234,15 @@ module tb_setup;
     m[0][3] = to_real(pose.position.x);
     m[1][3] = to_real(pose.position.y);
     m[2][3] = to_real(pose.position.z);
+    return m;
+  endfunction
+
+  function automatic matrix_t translation(slv_vec3_t position);
+    matrix_t m;
+    for (int r = 0; r < 3; r++) for (int c = 0; c < 3; c++) m[r][c] = (r == c) ? 1.0 : 0.0;
+    m[0][3] = to_real(position.x);
+    m[1][3] = to_real(position.y);
+    m[2][3] = to_real(position.z);
     return m;
   endfunction
 
@@ -285,7 +296,7 @@ module tb_setup;
     matrix_t eye_from_layer_unscaled;
     matrix_t layer_from_eye;
     matrix_t view;
-    view = pose_matrix(active.general.eye_pose[eye]);
+    view = translation(active.general.eye_position[eye]);
     if (!active.layer[layer].head_locked) view = multiply(pose_matrix(head), view);
     layer_from_eye = multiply(rigid_inverse(pose_matrix(active.layer[layer].pose)), view);
     xform = multiply(texture_scale(active.layer[layer]), layer_from_eye);
@@ -311,16 +322,20 @@ module tb_setup;
 
   always @(posedge clk) begin
     if (table_write) begin
-      writes[table_eye][table_layer][table_word]++;
-      eye_writes[table_eye]++;
+      for (int eye = 0; eye < EYES; eye++) begin
+        if (table_both || (table_eye == 1'(eye))) begin
+          writes[eye][table_layer][table_word]++;
+          eye_writes[eye]++;
+          if (eye_seen[eye]) begin
+            errors++;
+            $display("ERROR %0d: eye %0d written after its ready", cycle, eye);
+          end
+        end
+      end
       if (table_bank !== slice_bank) begin
         errors++;
         $display("ERROR %0d: write to bank %0d during setup of bank %0d", cycle, table_bank,
                  slice_bank);
-      end
-      if (eye_seen[table_eye]) begin
-        errors++;
-        $display("ERROR %0d: eye %0d written after its ready", cycle, table_eye);
       end
     end
     for (int eye = 0; eye < EYES; eye++) begin
