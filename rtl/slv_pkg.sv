@@ -96,6 +96,8 @@ package slv_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_GRID_BASE_RIGHT_HI = 13'h04C;
   localparam logic [APB_ADDR_W-1:0] REG_EYE_POSE_LEFT = 13'h060;
   localparam logic [APB_ADDR_W-1:0] REG_EYE_POSE_RIGHT = 13'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_EYE_POSITION_LEFT = 13'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_EYE_POSITION_RIGHT = 13'h090;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 13'h100;
   localparam logic [APB_ADDR_W-1:0] REG_LAYER_BASE = 13'h1000;
   localparam int unsigned LAYER_STRIDE = 64;
