@@ -23,6 +23,7 @@ module slv_tb_env
   localparam longint unsigned GRID_BASE_LEFT = 40'h10_0000_0000;
   localparam longint unsigned GRID_BASE_RIGHT = 40'h10_0010_0000;
   localparam longint unsigned TEXTURE_AREA = 40'h20_0000_0000;
+  localparam real EYE_CANT = 0.01;
 
   // ---------------------------------------------------------------------------
   // Clocks and resets
@@ -373,34 +374,32 @@ module slv_tb_env
     u_apb.write(REG_BACKGROUND, {2'b00, colour});
   endtask
 
-  task automatic write_pose(input logic [APB_ADDR_W-1:0] address, input tb_pose_t pose);
-    slv_pose_t bits;
-    bits = pose_to_bits(pose);
-    u_apb.write(address, bits.orientation.x);
-    u_apb.write(address + 4, bits.orientation.y);
-    u_apb.write(address + 8, bits.orientation.z);
-    u_apb.write(address + 12, bits.orientation.w);
-    u_apb.write(address + 16, bits.position.x);
-    u_apb.write(address + 20, bits.position.y);
-    u_apb.write(address + 24, bits.position.z);
+  task automatic write_position(input logic [APB_ADDR_W-1:0] address, input real x, input real y,
+                                input real z);
+    u_apb.write(address, real_to_fp32(x));
+    u_apb.write(address + 4, real_to_fp32(y));
+    u_apb.write(address + 8, real_to_fp32(z));
   endtask
 
-  // Lens grids for both eyes, at an offset from the usual bases
+  // Lens grids for both eyes, at an offset from the usual bases, each eye
+  // canted outward by EYE_CANT radians about y
   task automatic set_grids(input real half_fov = 50.0, input real k1 = 0.15,
                            input longint unsigned offset = 0);
-    sb.memory.write_grid(GRID_BASE_LEFT + offset, width, height, half_fov, 0.04, k1, 0.03);
-    sb.memory.write_grid(GRID_BASE_RIGHT + offset, width, height, half_fov, -0.04, k1, 0.03);
+    sb.memory.write_grid(GRID_BASE_LEFT + offset, width, height, half_fov, 0.04, k1, 0.03,
+                         EYE_CANT);
+    sb.memory.write_grid(GRID_BASE_RIGHT + offset, width, height, half_fov, -0.04, k1, 0.03,
+                         -EYE_CANT);
     u_apb.write(REG_GRID_BASE_LEFT_LO, 32'(GRID_BASE_LEFT + offset));
     u_apb.write(REG_GRID_BASE_LEFT_HI, 32'((GRID_BASE_LEFT + offset) >> 32));
     u_apb.write(REG_GRID_BASE_RIGHT_LO, 32'(GRID_BASE_RIGHT + offset));
     u_apb.write(REG_GRID_BASE_RIGHT_HI, 32'((GRID_BASE_RIGHT + offset) >> 32));
   endtask
 
-  // Lens grids and the eye poses of a 64 mm head
+  // Lens grids and the eye positions of a 64 mm head
   task automatic set_optics(input real half_fov = 50.0);
     set_grids(half_fov);
-    write_pose(REG_EYE_POSE_LEFT, pose_axis_angle(0.0, 1.0, 0.0, 0.01, -0.032, 0.0, 0.0));
-    write_pose(REG_EYE_POSE_RIGHT, pose_axis_angle(0.0, 1.0, 0.0, -0.01, 0.032, 0.0, 0.0));
+    write_position(REG_EYE_POSITION_LEFT, -0.032, 0.0, 0.0);
+    write_position(REG_EYE_POSITION_RIGHT, 0.032, 0.0, 0.0);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -440,26 +440,37 @@ package slv_tb_pkg;
       end
     endfunction
 
-    // Tangent pairs of a lens with radial distortion, centred per eye
+    // Tangent pairs of a lens with radial distortion, centred per eye. The
+    // eye's cant, a turn about y, is folded into each ray before its
+    // tangent pair is stored. The rows can be a window of a taller display,
+    // starting at first_row of full_height rows.
     function void write_grid(input longint unsigned base, input int width, input int height,
                              input real half_fov_degrees, input real centre_x, input real k1,
-                             input real k2);
+                             input real k2, input real cant = 0.0, input int first_row = 0,
+                             input int full_height = 0);
       int points;
       int rows;
       int pitch;
-      real nx, ny, r2, scale, tan_half;
+      int lens_height;
+      real nx, ny, r2, scale, tan_half, x, y, depth;
       points = width / 32 + 1;
       rows = height / 32 + 1;
       pitch = 128 * ((points + 15) / 16);
+      lens_height = (full_height > 0) ? full_height : height;
       tan_half = $tan(half_fov_degrees * PI / 180.0);
       for (int j = 0; j < rows; j++) begin
         for (int i = 0; i < points; i++) begin
           nx = 2.0 * (32.0 * i) / width - 1.0 - centre_x;
-          ny = 1.0 - 2.0 * (32.0 * j) / height;
+          ny = 1.0 - 2.0 * (32.0 * j + first_row) / lens_height;
           r2 = nx * nx + ny * ny;
           scale = tan_half * (1.0 + k1 * r2 + k2 * r2 * r2);
-          write_word(base + j * pitch + 8 * i, real_to_fp32(nx * scale));
-          write_word(base + j * pitch + 8 * i + 4, real_to_fp32(ny * scale));
+
+          // Ray (x, y, -1) turned about y, then divided back to z = -1
+          x = nx * scale;
+          y = ny * scale;
+          depth = $sin(cant) * x + $cos(cant);
+          write_word(base + j * pitch + 8 * i, real_to_fp32(($cos(cant) * x - $sin(cant)) / depth));
+          write_word(base + j * pitch + 8 * i + 4, real_to_fp32(y / depth));
         end
       end
     endfunction
@@ -478,7 +489,7 @@ package slv_tb_pkg;
     int                     pose_window;
     logic            [29:0] background;
     longint unsigned        grid_base   [          2];
-    tb_pose_t               eye_pose    [          2];
+    real                    eye_position[          2] [3];
     tb_layer_t              layer       [LAYER_LIMIT];
 
     function void decode(input logic [31:0] source[REG_WORDS], input int max_layers);
@@ -498,9 +509,8 @@ package slv_tb_pkg;
         image[REG_GRID_BASE_RIGHT_HI/4][7:0], image[REG_GRID_BASE_RIGHT_LO/4][31:7], 7'h0
       };
       for (int e = 0; e < 2; e++) begin
-        word = ((e == 0) ? REG_EYE_POSE_LEFT : REG_EYE_POSE_RIGHT) / 4;
-        for (int k = 0; k < 4; k++) eye_pose[e].x[k] = fp32_to_real(image[word+k]);
-        for (int k = 0; k < 3; k++) eye_pose[e].p[k] = fp32_to_real(image[word+4+k]);
+        word = ((e == 0) ? REG_EYE_POSITION_LEFT : REG_EYE_POSITION_RIGHT) / 4;
+        for (int k = 0; k < 3; k++) eye_position[e][k] = fp32_to_real(image[word+k]);
       end
       for (int n = 0; n < LAYER_LIMIT; n++) begin
         word = (REG_LAYER_BASE + LAYER_STRIDE * n) / 4;
@@ -605,11 +615,14 @@ package slv_tb_pkg;
       ray_at(cfg, eye, c / 32, r / 32, (c % 32 + 0.5) / 32.0, (r % 32 + 0.5) / 32.0, x, y);
     endfunction
 
-    // Layer (unscaled) from eye
+    // Layer (unscaled) from eye, eye space having the head's axes
     function tb_mat_t layer_from_eye(input slv_tb_cfg cfg, input tb_pose_t head, input int eye,
                                      input int n);
-      tb_mat_t m;
-      m = mat_from_pose(cfg.eye_pose[eye]);
+      tb_pose_t eye_offset;
+      tb_mat_t  m;
+      eye_offset = pose_identity();
+      for (int k = 0; k < 3; k++) eye_offset.p[k] = cfg.eye_position[eye][k];
+      m = mat_from_pose(eye_offset);
       if (!cfg.layer[n].head_locked) m = mat_mul(mat_from_pose(head), m);
       return mat_mul(mat_rigid_inverse(mat_from_pose(cfg.layer[n].pose)), m);
     endfunction
@@ -1036,7 +1049,7 @@ package slv_tb_pkg;
         gap  = fmax(low + 2.0 * PI * turn - half_angle, -half_angle - high - 2.0 * PI * turn);
         best = fmin(best, gap);
       end
-      low  = fmin(fmin(height[0], height[1]), fmin(height[2], height[3]));
+      low = fmin(fmin(height[0], height[1]), fmin(height[2], height[3]));
       high = fmax(fmax(height[0], height[1]), fmax(height[2], height[3]));
 
       // Heights where the corner rays cross the plane touching the far side
@@ -1120,8 +1133,8 @@ package slv_tb_pkg;
         y = (k / 2) ? fmax(fmax(cy[0], cy[1]), fmax(cy[2], cy[3])) + MARGIN :
             fmin(fmin(cy[0], cy[1]), fmin(cy[2], cy[3])) - MARGIN;
         hit = ray_hit(cfg.layer[n], m, x, y);
-        du  = 0.02 * cfg.layer[n].w0;
-        dv  = 0.02 * cfg.layer[n].h0;
+        du = 0.02 * cfg.layer[n].w0;
+        dv = 0.02 * cfg.layer[n].h0;
         if (!hit.point) return 0;
         if (hit.u < -du || hit.u > cfg.layer[n].w0 + du || hit.v < -dv
             || hit.v > cfg.layer[n].h0 + dv)

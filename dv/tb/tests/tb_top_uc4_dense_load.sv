@@ -88,8 +88,10 @@ module tb_top_uc4_dense_load #(
 
     // Rectilinear lens in place of the distorted one, so that the texel
     // density is the same at every pixel
-    sb.memory.write_grid(u_env.GRID_BASE_LEFT, WIDTH, WIDTH, HALF_FOV, 0.04, 0.0, 0.0);
-    sb.memory.write_grid(u_env.GRID_BASE_RIGHT, WIDTH, WIDTH, HALF_FOV, -0.04, 0.0, 0.0);
+    sb.memory.write_grid(u_env.GRID_BASE_LEFT, WIDTH, WIDTH, HALF_FOV, 0.04, 0.0, 0.0,
+                         u_env.EYE_CANT);
+    sb.memory.write_grid(u_env.GRID_BASE_RIGHT, WIDTH, WIDTH, HALF_FOV, -0.04, 0.0, 0.0,
+                         -u_env.EYE_CANT);
     u_env.set_background(30'h0040_1004);
 
     // Four full-view layers, nearest with the highest index, rolled 0 to
