@@ -90,7 +90,7 @@ module tb_top_ctl_random #(
     if (choice == 0) return REG_DISPLAY_SIZE / 4 + int'($urandom % 6);
     if (choice == 1) return REG_GRID_BASE_LEFT_LO / 4 + int'($urandom % 4);
     if (choice == 2)
-      return ($urandom % 2 ? REG_EYE_POSE_LEFT : REG_EYE_POSE_RIGHT) / 4 + int'($urandom % 7);
+      return ($urandom % 2 ? REG_EYE_POSITION_LEFT : REG_EYE_POSITION_RIGHT) / 4 + int'($urandom % 3);
     return (REG_LAYER_BASE + LAYER_STRIDE * ($urandom % MAX_LAYERS)) / 4 + int'($urandom % 16);
   endfunction
 

@@ -46,15 +46,15 @@ module tb_top_regs #(
     add(REG_V_TOTAL, 32'h12C, 32'h0000_0FFF);
     add(REG_LEAD_LINES, 32'd2, 32'h0000_00FF);
     add(REG_LEAD_CYCLES, 32'd0, 32'h0000_FFFF);
-    add(REG_POSE_WINDOW, 32'd500, 32'h0000_FFFF);
+    add(REG_POSE_WINDOW, 32'd400, 32'h0000_FFFF);
     add(REG_BACKGROUND, 32'h0, 32'h3FFF_FFFF);
     add(REG_GRID_BASE_LEFT_LO, 32'h0, 32'hFFFF_FF80);
     add(REG_GRID_BASE_LEFT_HI, 32'h0, 32'h0000_00FF);
     add(REG_GRID_BASE_RIGHT_LO, 32'h0, 32'hFFFF_FF80);
     add(REG_GRID_BASE_RIGHT_HI, 32'h0, 32'h0000_00FF);
-    for (int k = 0; k < 7; k++) begin
-      add(REG_EYE_POSE_LEFT + 4 * k, (k == 3) ? FP32_ONE : 32'h0, 32'hFFFF_FFFF);
-      add(REG_EYE_POSE_RIGHT + 4 * k, (k == 3) ? FP32_ONE : 32'h0, 32'hFFFF_FFFF);
+    for (int k = 0; k < 3; k++) begin
+      add(REG_EYE_POSITION_LEFT + 4 * k, 32'h0, 32'hFFFF_FFFF);
+      add(REG_EYE_POSITION_RIGHT + 4 * k, 32'h0, 32'hFFFF_FFFF);
     end
     for (int n = 0; n < MAX_LAYERS; n += (n < 2) ? 1 : MAX_LAYERS - 3) begin
       add(REG_LAYER_BASE + LAYER_STRIDE * n, 32'h0, 32'hFF0F_037F);
@@ -110,6 +110,25 @@ module tb_top_regs #(
     u_env.u_apb.expect_error(13'h018, 1'b1, 32'h1);
     u_env.u_apb.expect_error(13'h050, 1'b0);
     u_env.u_apb.expect_error(13'h07C, 1'b1, 32'h1);
+    u_env.u_apb.expect_error(13'h09C, 1'b0);
+
+    // Words of the former eye orientation are unmapped, and a write there
+    // leaves the eye positions alone
+    u_env.u_apb.write(REG_EYE_POSITION_LEFT, 32'h3D03_126F);
+    u_env.u_apb.write(REG_EYE_POSITION_RIGHT, 32'hBD03_126F);
+    for (int k = 0; k < 4; k++) begin
+      u_env.u_apb.expect_error(13'h060 + 13'(4 * k), 1'b0);
+      u_env.u_apb.expect_error(13'h060 + 13'(4 * k), 1'b1, FP32_ONE);
+      u_env.u_apb.expect_error(13'h080 + 13'(4 * k), 1'b0);
+      u_env.u_apb.expect_error(13'h080 + 13'(4 * k), 1'b1, FP32_ONE);
+    end
+    u_env.u_apb.expect_read(REG_EYE_POSITION_LEFT, 32'h3D03_126F);
+    u_env.u_apb.expect_read(REG_EYE_POSITION_RIGHT, 32'hBD03_126F);
+    for (int k = 1; k < 3; k++) begin
+      u_env.u_apb.expect_read(REG_EYE_POSITION_LEFT + 4 * k, sb.pending[REG_EYE_POSITION_LEFT/4+k]);
+      u_env.u_apb.expect_read(REG_EYE_POSITION_RIGHT + 4 * k,
+                              sb.pending[REG_EYE_POSITION_RIGHT/4+k]);
+    end
     u_env.u_apb.expect_error(13'h0FC, 1'b0);
     u_env.u_apb.expect_error(13'h128, 1'b0);
     u_env.u_apb.expect_error(13'h0FFC, 1'b1, 32'h1);
