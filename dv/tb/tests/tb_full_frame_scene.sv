@@ -19,7 +19,9 @@ module tb_full_frame_scene #(
   // slice's first slot, the lead that the pose-to-pixel budget assumes.
   localparam int LEAD_LINES = 2;
   localparam int LEAD_CYCLES = 343;
-  localparam int POSE_WINDOW = 500;
+
+  // Pose window at its reset value
+  localparam int POSE_WINDOW = 400;
 
   // Level-0 texels per metre at one metre that give about 0.9 texel per
   // pixel at the lens centre (tangent step 2 tan(50 deg) / 1920 per pixel)

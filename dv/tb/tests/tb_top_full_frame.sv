@@ -18,6 +18,9 @@ module tb_top_full_frame #(
   localparam int HEIGHT = 1920;
   localparam int V_TOTAL = 1950;
 
+  // Pose handshake to the first pixel slot of its slice
+  localparam int POSE_BOUND = 5000;
+
   slv_tb_env #(
       .MAX_LAYERS     (MAX_LAYERS),
       .LANES_PER_EYE  (LANES_PER_EYE),
@@ -93,6 +96,23 @@ module tb_top_full_frame #(
     if (sb.underflow_cycles[0] + sb.underflow_cycles[1] != 0)
       sb.error($sformatf(
                "%0d underflow cycles, target 0", sb.underflow_cycles[0] + sb.underflow_cycles[1]));
+    if (sb.background_slots[0] + sb.background_slots[1] != 0)
+      sb.error($sformatf(
+               "%0d background slots, target 0", sb.background_slots[0] + sb.background_slots[1]));
+    for (int e = 0; e < EYES; e++) begin
+      $display("FIGURE %s eye: pose to first pixel of its slice at most %0d cycles, bound %0d",
+               e == 0 ? "left" : "right", sb.largest_eye_pose_latency[e], POSE_BOUND);
+      if (sb.largest_eye_pose_latency[e] == 0)
+        sb.error($sformatf(
+                 "%s eye: no slice delivered its first pixel in time", e == 0 ? "left" : "right"));
+      if (sb.largest_eye_pose_latency[e] > POSE_BOUND)
+        sb.error($sformatf(
+                 "%s eye: pose to pixel %0d cycles, bound %0d",
+                 e == 0 ? "left" : "right",
+                 sb.largest_eye_pose_latency[e],
+                 POSE_BOUND
+                 ));
+    end
     sb.check_accuracy(2 * WIDTH * HEIGHT);
     u_env.finish();
   end

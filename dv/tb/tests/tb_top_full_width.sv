@@ -24,6 +24,10 @@ module tb_top_full_width #(
   // rows 576 to 703, where the panel's lines begin.
   localparam int FULL_HEIGHT = 1920;
 
+  // Cycles by which each slice's first row pair must end before the slot of
+  // its first row's last pixel, in both eyes
+  localparam int MARGIN_TARGET = 400;
+
   slv_tb_env #(
       .MAX_LAYERS     (MAX_LAYERS),
       .LANES_PER_EYE  (LANES_PER_EYE),
@@ -34,33 +38,6 @@ module tb_top_full_width #(
   ) u_env ();
 
   tb_full_frame_scene #(.MAX_LAYERS(MAX_LAYERS)) u_scene ();
-
-  // ---------------------------------------------------------------------------
-  // Lens grids of the full-size display, cut to the rows shown
-  // ---------------------------------------------------------------------------
-  task automatic write_window_grid(input longint unsigned base, input real centre_x);
-    int  points;
-    int  pitch;
-    real nx;
-    real ny;
-    real r2;
-    real scale;
-    real tan_half;
-
-    points   = WIDTH / 32 + 1;
-    pitch    = 128 * ((points + 15) / 16);
-    tan_half = $tan(50.0 * PI / 180.0);
-    for (int j = 0; j <= SLICES; j++) begin
-      for (int i = 0; i < points; i++) begin
-        nx    = 2.0 * (32.0 * i) / WIDTH - 1.0 - centre_x;
-        ny    = 1.0 - 2.0 * (32.0 * j + FIRST_ROW) / FULL_HEIGHT;
-        r2    = nx * nx + ny * ny;
-        scale = tan_half * (1.0 + 0.15 * r2 + 0.03 * r2 * r2);
-        sb.memory.write_word(base + j * pitch + 8 * i, real_to_fp32(nx * scale));
-        sb.memory.write_word(base + j * pitch + 8 * i + 4, real_to_fp32(ny * scale));
-      end
-    end
-  endtask
 
   // ---------------------------------------------------------------------------
   // Timeline of each slice's first row pair
@@ -280,6 +257,45 @@ module tb_top_full_width #(
     end
   endtask
 
+  // Smallest margin of each eye over the slices
+  task automatic check_margins();
+    longint margin;
+    longint smallest;
+    int     slice;
+    for (int e = 0; e < EYES; e++) begin
+      smallest = -1;
+      slice = -1;
+      for (int k = 0; k < SLICES; k++) begin
+        if (pair_cycle[e][k] < 0 || last_slot_cycle[k] < 0) begin
+          sb.error($sformatf(
+                   "slice %0d %s eye: no first row pair or no last slot to time it by",
+                   k,
+                   e == 0 ? "left" : "right"
+                   ));
+          continue;
+        end
+        margin = last_slot_cycle[k] - pair_cycle[e][k];
+        if (slice < 0 || margin < smallest) begin
+          smallest = margin;
+          slice = k;
+        end
+      end
+      if (slice < 0) continue;
+      $display(
+          "FIGURE %s eye: first row pairs end at least %0d cycles before their first rows' last slots (slice %0d, rows %0d to %0d), target %0d",
+          e == 0 ? "left" : "right", smallest, slice, FIRST_ROW + 32 * slice,
+          FIRST_ROW + 32 * slice + 31, MARGIN_TARGET);
+      if (smallest < MARGIN_TARGET)
+        sb.error($sformatf(
+                 "%s eye: first row pair of slice %0d ends %0d cycles before its first row's last slot, target %0d",
+                 e == 0 ? "left" : "right",
+                 slice,
+                 smallest,
+                 MARGIN_TARGET
+                 ));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Scene
   // ---------------------------------------------------------------------------
@@ -287,8 +303,10 @@ module tb_top_full_width #(
   initial begin
     u_env.reset_all();
     u_scene.set_display(WIDTH, HEIGHT, V_TOTAL);
-    write_window_grid(u_env.GRID_BASE_LEFT, 0.04);
-    write_window_grid(u_env.GRID_BASE_RIGHT, -0.04);
+    sb.memory.write_grid(u_env.GRID_BASE_LEFT, WIDTH, HEIGHT, 50.0, 0.04, 0.15, 0.03,
+                         u_env.EYE_CANT, FIRST_ROW, FULL_HEIGHT);
+    sb.memory.write_grid(u_env.GRID_BASE_RIGHT, WIDTH, HEIGHT, 50.0, -0.04, 0.15, 0.03,
+                         -u_env.EYE_CANT, FIRST_ROW, FULL_HEIGHT);
     u_scene.write_layers();
 
     // Run
@@ -301,6 +319,7 @@ module tb_top_full_width #(
 
     // Verdict
     report_timeline();
+    check_margins();
     u_env.check_counters();
     if (sb.underflow_cycles[0] + sb.underflow_cycles[1] != 0)
       sb.error($sformatf(
