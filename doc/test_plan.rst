@@ -48,6 +48,8 @@ The parts of the testbench are listed in the following table. All of them sit in
 
 The core clock runs 3.4 times faster than the APB clock. Only cycle counts matter, so the time unit is left at the default. The display of most tests is 256 x 256 with 288 slots per line, which gives about 349 core cycles per line, and 276 lines per frame. LEAD_LINES is 11, LEAD_CYCLES is 600 and POSE_WINDOW is 500, so the pose-to-pixel bound is about 3,740 cycles and the blanking meets the specification's minimum with 274 lines. The display starts 40 lines before the end of a frame, so the first produced frame follows about 14,000 cycles after the engine is enabled, and a test stops the engine in the middle of its last produced frame.
 
+The eyes of the tests are those of a 64 mm head, with EYE_POSITION_LEFT at x = -0.032 m and EYE_POSITION_RIGHT at x = 0.032 m. Each eye is also canted outward by 0.01 rad about y. The cant is folded into the lens grids that the harness generates, so every grid ray is turned by the eye's rotation before its tangent pair is stored.
+
 The line-start strobe and the TREADY of the line's first slot come in the same cycle. The plusarg ``+slot_delay=N`` moves every slot N cycles after its strobe, for a display whose pipe starts later.
 
 Tests drive and sample every task-driven signal on the falling clock edge, one time unit after the edge. This gives the same order of events in the simulator and in Verilator, which resumes waiting tasks after the block's own clock edge.
@@ -71,7 +73,7 @@ The model computes every output pixel of a produced frame and, for each kept lay
      - Newest handshake before the boundary, previous pose held otherwise, identity after a core reset
    * - Layer transforms
      - 9.1
-     - M = S A\ :sup:`-1` H E in doubles from the FP32 register values
+     - M = S A\ :sup:`-1` H E in doubles from the FP32 register values, E the translation by the eye position
    * - Rays
      - 6.2
      - Bilinear interpolation of the grid words read back from the memory model
@@ -217,7 +219,7 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Use case 4, R6
    * - top_full_width
      - The scene of top_full_frame on rows 576 to 703 of the full-size frame, shown as a 1920 x 128 display with V_TOTAL 140, the same lead, pose window and memory
-     - Zero underflow cycles and every pixel against the model. For each slice and eye it prints the time from the boundary to the transforms, first cell, first ray, first pixel and whole first row pair, the margin from the row pair's end to the slot of its first row's last pixel, the eye's share of the read beats, the cycles its lanes waited for the address channel and the read master sat at 128 reads, and the cycles its fetch waited for credits, the tag stage, a full latency FIFO, fills and the stream
+     - Zero underflow cycles, every pixel against the model, and in each eye a margin of at least 400 cycles from every slice's first row pair end to the slot of its first row's last pixel. The smallest margin of each eye is printed. For each slice and eye it prints the time from the boundary to the transforms, first cell, first ray, first pixel and whole first row pair, the margin from the row pair's end to the slot of its first row's last pixel, the eye's share of the read beats, the cycles its lanes waited for the address channel and the read master sat at 128 reads, and the cycles its fetch waited for credits, the tag stage, a full latency FIFO, fills and the stream
      - Full-size frame, use case 2 at full width, V3
    * - top_full_width_row800
      - As top_full_width on rows 800 to 927 (FIRST_ROW 800), where the right eye of the full-size frame first underflows
@@ -301,7 +303,7 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Quad corner cases, R6
    * - top_regs, top_regs_layers4
      - Register map at 16 and at 4 layers
-     - Reset values, implemented bits, byte strobes, PSLVERR on read-only and unmapped offsets, W1C interrupt status, ``irq``, counter reads during a core reset, accesses in the first cycle after each reset
+     - Reset values (POSE_WINDOW 400, eye positions 0), implemented bits, byte strobes, PSLVERR on read-only and unmapped offsets, among them reads and writes of 0x060 to 0x06C and 0x080 to 0x08C, which leave the eye positions unchanged, W1C interrupt status, ``irq``, counter reads during a core reset, accesses in the first cycle after each reset
      - Registers, R15
    * - top_mixed_random, top_mixed_random_lanes2, top_mixed_random_lanes3
      - A wall around the viewer, a drum in front, panels stacked three deep in each quadrant of the view and four deep in one, and an opaque quad nearest, 16 layers in all, so that most cells of a quadrant list four layers and some five or six. Formats in turn, texture alpha used or ignored, premultiplied or straight colour, a quarter of the layers head-locked and an eighth seen by one eye, LOD bias from -2 to +2 with at most 0.9 level-0 texels per pixel under a negative bias and 1.8 otherwise. Poses up to 4 degrees and 3 cm per slice, latency 100 to 425 cycles, ARREADY withheld in 20% and R idle in 10% of cycles, one frame. Seed 1 at the default build, seed 6 at LANES_PER_EYE 2 and seed 7 at LANES_PER_EYE 3
@@ -388,8 +390,8 @@ The tests in the following table are registered in ``dv/tests_long.list``, which
      - What it checks
      - Covers
    * - top_full_frame
-     - 1920 x 1920 per eye on the 2,000 x 1,950 timing at the default build, LEAD_LINES 2 and LEAD_CYCLES 343 (a lead of 4,500 cycles), an opaque RGBA8 wall over both eyes and a translucent RGB10A2 panel over about half of each eye's width, both at about 0.9 level-0 texels per pixel at the lens centre, latency 100 to 425, one frame
-     - Every pixel of one full-size frame against the model, zero underflow cycles, bus figures and pose latency at full width, with a PROGRESS line every 160 rows
+     - 1920 x 1920 per eye on the 2,000 x 1,950 timing at the default build, LEAD_LINES 2 and LEAD_CYCLES 343 (a lead of 4,500 cycles), POSE_WINDOW at its reset value of 400, an opaque RGBA8 wall over both eyes and a translucent RGB10A2 panel over about half of each eye's width, both at about 0.9 level-0 texels per pixel at the lens centre, latency 100 to 425, one frame
+     - Every pixel of one full-size frame against the model, zero underflow cycles and no background slot, bus figures, and per eye the largest time from a latched pose handshake to the first pixel slot of its slice against the 5,000-cycle bound, with a PROGRESS line every 160 rows
      - Full-size frame, use case 2 at full width
    * - top_full_width_row928
      - As top_full_width on rows 928 to 1,055 (FIRST_ROW 928)
