@@ -27,32 +27,30 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The stall tests check the bound of section 14 of the specification on the flight measured before a stall, and that once a row without a background slot has ended only row pairs whose first slot has passed are skipped. Under overload each eye falls behind and recovers many times in a frame, and the stream shows neither when a row pair was judged nor whether the eye was behind then, so the overload test checks only that whole row pairs follow each late one. In ``make test-top_recovery_stall_data`` both eyes are in time again from row 128 or earlier (3,513 slots filled left, 3,033 right), against row 140 for a ray generator that skips only the row pairs whose first slot has passed.
    * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
      - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses a few slots at the end of the first row of some slices that meet the panel, between rows 800 and 1,120 (the first near pixel (1723, 800)). At revision e1fe61b that gave 5 underflow cycles and 463 background slots (468 counted by the block, with the slots of the runs) against a target of 0, where revision 147ab0e gave 8 and 499. The left eye has none, and every one of the 7,372,332 produced pixels is within 1 LSB of the model. The run used 2,556 s of processor time and about 1.5 GB. The design's RTL is unchanged since then, and ``make test-top_full_frame`` at revision f0a9c34 gave the same figures in 2,618 s of processor time, with further misses near (1731, 928) and (1842, 1120). The cause is given in the next item. ``make test-top_full_width_row800`` runs the slices of rows 800 to 927 in about 300 s of processor time. It passes, because its first slice follows a vertical blank and its slices see other head poses than those of the full-size frame, but its right eye ends the row pair of rows 800 and 801 only 116 cycles before the slot of pixel (1919, 800), and that of rows 896 and 897 only 30 cycles before its own.
-   * - The eye written last keeps little margin at full width (``make test-top_full_width``, ``make test-top_full_width_row800``, ``make test-top_full_width_row928``)
-     - The tests pass, but the right eye ends the first row pair of a slice only just before the slot of its first row's last pixel. The margins in cycles at revision f0a9c34 are given in the following table.
+   * - The left eye keeps less than 400 cycles of margin at full width (``top_full_width`` and ``top_full_width_row928``, known failures)
+     - Each eye must end the first row pair of every slice at least 400 cycles before the slot of its first row's last pixel. The setup now writes both eyes' entries of a layer together, so the left eye's transforms are written 1,042 cycles after the boundary and the right eye's at 1,045. The read master's eye priority of section 13 of the specification then serves the right eye first for 6,144 cycles, because its transforms were written last, and the left eye has priority for 3 cycles only. On rows 576 to 703 the left eye's lanes wait 1,102 to 1,521 cycles for the address channel against 409 to 620 for the right eye, and its latency FIFO is full for 587 to 1,056 cycles against 273 to 356. The design follows the specification here, so the rule of section 13 must change before the left eye can keep its margin. The smallest margins over each test's four slices, at revision ab4245f, are given in the following table.
 
        .. list-table::
           :header-rows: 1
 
           * - Rows
-            - Right eye
             - Left eye
+            - Right eye
             - Make target
           * - 576 to 703
-            - 171 to 209
-            - 124 to 719
-            - ``make test-top_full_width``
+            - 95 (missed)
+            - 793
+            - ``make test-top_full_width KNOWN_TIMEOUT=1800``
           * - 800 to 927
-            - 30 to 229
-            - 345 to 833
+            - 405
+            - 703
             - ``make test-top_full_width_row800``
           * - 928 to 1,055
-            - 59 to 264
-            - 230 to 1,096
+            - 141 (missed)
+            - 708
             - ``make test-top_full_width_row928``
 
-       The right eye's transforms are written 804 cycles after the left eye's, so its first ray comes at 1,780 cycles from the boundary against 976. Both eyes then produce the row pair at 0.74 to 0.92 pixels per clock from the first pixel, where the texel fetch alone keeps 1 pixel per clock at 425 cycles of latency (``make test-fetch_default``). While both eyes fetch, the read master sits at its 128 outstanding reads for 579 to 1,670 cycles from a slice's boundary to the right eye's row pair end. The right eye's lanes then wait 199 to 803 cycles for the address channel although they go first, its latency FIFO is full for 255 to 488 cycles, its head waits for fills for 765 to 1,010 cycles, and its ray generator is out of skid buffer credits for 1,700 to 2,324 cycles. The right eye still receives only 46.6 to 49.9% of the read beats up to its row pair's end, because the memory serves the IDs that have data ready in turn, whatever the order of the addresses.
-
-       Several changes of the read master were tried and measured with ``make test-top_full_width_row928`` or ``make test-top_full_width_row800``, and none was kept. Holding the other eye to 64 outstanding reads in the window left the smallest right-eye margin at 16 and 40 cycles. Holding it to 16 made the left eye underflow in the first row of the first slice. Favouring the eye whose latency FIFO head lies further back, with the other eye held to 16 reads or kept out of the last 32 or 64 read slots, made one eye or both underflow within the first three slices, with or without a dead band of 64 columns. A latency FIFO of 1,024 pixels moved the waits to the tag stage, which was then held for up to 1,184 cycles, and on rows 928 to 1,055 the right eye's margin fell to 21 cycles. The bus and the read limit are shared while both eyes fetch, so a fix needs more head start for the eye written last (the setup writes the left eye first) or fewer bytes per pixel in the first row pair. Neither was made.
+       No test underflowed, and every pixel of the three runs was within 1 LSB of the model. The pose-to-pixel time of the three runs, at POSE_WINDOW 400, was 4,657 to 4,888 cycles. As known failures, ``top_full_width`` is stopped after 30 s in ``make test``, so its figures come from ``make test-top_full_width KNOWN_TIMEOUT=1800``.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
      - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because one top-level build under coverage generates about 330 MB of C++ and took 431 s of processor time (``top_quad_world``, whose run then took 66 s). The 37 top-level tests need 33 builds, about four hours of processor time in all. ``make coverage-full`` runs the whole suite, and it was not run. The figures of the CI set are given in ``doc/test_plan.rst``.
    * - One mutant is waived (``make mutants``)
@@ -79,8 +77,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The platform's LEFs of the register file macros leave M4 open for 0.1 um inside the side edges beside the signal pins, and routing there left thousands of violations (5,662 in the stream output). The layout reads copies whose M4 obstruction covers the whole macro, as the platform's RAM macros do. The real macros' abstracts decide whether this holds.
    * - Simulator restarts under load
      - Some top-level runs print a note of the simulator starting anew after an internal fault and then take twice their processor time or more. It was seen with the machine loaded far beyond its core count, and once with a load of about 12 and one compile thread, where ``top_full_width`` ran past 19 minutes. Tests have a limit of 1,800 s, which leaves room for a restart. No run of ``make test`` in ``.ci/run`` at revision e1fe61b started anew at two compile threads, and none of the 120 runs of ``make test NPROC=3`` at one compile thread did so on a machine with a load of about 20. The cause lies in the simulator and is not known.
-   * - The full-size frame's pose window may exceed the pose-to-pixel bound by two cycles (``make test-top_full_frame``)
-     - The full-size frame runs with POSE_WINDOW 500 (the register's reset value) and a lead of 4,500 cycles. Its window begins one line before its boundary, so by the placement rule of section 8.3 of the specification it can last 501 cycles, and the handshake-to-pixel time can reach 5,002 cycles against the use case's 5,000. The figure is derived from the rule and not measured at full size. ``top_uc2_pose_latency`` measures at most 3,733 cycles on its 256 x 256 display. A window of 498 cycles keeps the bound, and the reset value was not changed.
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (41,309 of 131,072 in ``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
    * - CI needs about 1 hour 44 minutes on two cores (``.ci/run``)
