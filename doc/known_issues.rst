@@ -25,8 +25,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0, 15, 30 and 45 degrees, with slow memory and read backpressure, give 99 underflow cycles and 87,208 background slots (48,510 left, 38,698 right) against a target of 0, and keep 43,765 of the frame's 131,072 pixels. The scene reads 18.46 bytes per slot with 128 reads outstanding, at 78.6% bus occupancy over the frame and 90.3% over rows 0 to 31. The layers rolled 30 and 45 degrees exceed the reuse limit of a 64-line slice (section 12.2 of the specification), so their lines are read 3 to 4 times, and the lines that the queued pixels pin fill the slice, so misses wait on memory latency. The texel fetch then delivers a row pair of 512 pixels in well over the 697 cycles of its display. Read once, the scene's texels alone would take two thirds of the bus. The engine skips the row pairs that would end late and keeps the others, every kept pixel within 1 LSB. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
    * - The overload test does not check the skip rule (``top_recovery_overload``)
      - The stall tests check the bound of section 14 of the specification on the flight measured before a stall, and that once a row without a background slot has ended only row pairs whose first slot has passed are skipped. Under overload each eye falls behind and recovers many times in a frame, and the stream shows neither when a row pair was judged nor whether the eye was behind then, so the overload test checks only that whole row pairs follow each late one. In ``make test-top_recovery_stall_data`` both eyes are in time again from row 128 or earlier (3,513 slots filled left, 3,033 right), against row 140 for a ray generator that skips only the row pairs whose first slot has passed.
-   * - The full-size frame underflows in the right eye (``make test-top_full_frame``, a known failure)
-     - At 1920 x 1920 with a lead of 4,500 cycles, the right eye misses a few slots at the end of the first row of some slices that meet the panel, between rows 800 and 1,120 (the first near pixel (1723, 800)). At revision e1fe61b that gave 5 underflow cycles and 463 background slots (468 counted by the block, with the slots of the runs) against a target of 0, where revision 147ab0e gave 8 and 499. The left eye has none, and every one of the 7,372,332 produced pixels is within 1 LSB of the model. The run used 2,556 s of processor time and about 1.5 GB. The design's RTL is unchanged since then, and ``make test-top_full_frame`` at revision f0a9c34 gave the same figures in 2,618 s of processor time, with further misses near (1731, 928) and (1842, 1120). The cause is given in the next item. ``make test-top_full_width_row800`` runs the slices of rows 800 to 927 in about 300 s of processor time. It passes, because its first slice follows a vertical blank and its slices see other head poses than those of the full-size frame, but its right eye ends the row pair of rows 800 and 801 only 116 cycles before the slot of pixel (1919, 800), and that of rows 896 and 897 only 30 cycles before its own.
+   * - The full-size frame is not yet measured to its end on the current design (``make test-top_full_frame``, a known failure)
+     - The test requires zero underflow cycles and no background slot in both eyes, at least 99.9% of pixels within 1 LSB, and in each eye a pose-to-pixel time of at most 5,000 cycles, at POSE_WINDOW 400 and a lead of 4,500 cycles. The last complete run, at revision f0a9c34 with POSE_WINDOW 500 and a setup that wrote the right eye's transforms 804 cycles after the left eye's, gave 5 underflow cycles and 463 background slots in the right eye between rows 800 and 1,120, with every one of the 7,372,332 produced pixels within 1 LSB. The run at revision ab4245f, where both eyes are written together, had passed row 1,760 of 1,920 with no underflow cycle in either eye after about 108 minutes on a loaded machine, and its verdict is not yet known. The full-width tests of the next item point to the left eye as the one at risk.
    * - The left eye keeps less than 400 cycles of margin at full width (``top_full_width`` and ``top_full_width_row928``, known failures)
      - Each eye must end the first row pair of every slice at least 400 cycles before the slot of its first row's last pixel. The setup now writes both eyes' entries of a layer together, so the left eye's transforms are written 1,042 cycles after the boundary and the right eye's at 1,045. The read master's eye priority of section 13 of the specification then serves the right eye first for 6,144 cycles, because its transforms were written last, and the left eye has priority for 3 cycles only. On rows 576 to 703 the left eye's lanes wait 1,102 to 1,521 cycles for the address channel against 409 to 620 for the right eye, and its latency FIFO is full for 587 to 1,056 cycles against 273 to 356. The design follows the specification here, so the rule of section 13 must change before the left eye can keep its margin. The smallest margins over each test's four slices, at revision ab4245f, are given in the following table.
 
