@@ -190,13 +190,13 @@ The routed units are listed in the following table, each measured by ``make pnr-
 Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Revision
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 ``slv_frame_ctrl``   4,281    0       643         343            66            791            19            11ef6f2
-``slv_regs``         58,737   0       9,158       4,629          74            4,790          22            841c1eb
+``slv_regs``         56,635   0       8,828       4,659          70            4,806          21            7af8548
 ``slv_cfg_cdc``      79,507   0       11,379      900            55            1,412          19            841c1eb
 ``slv_grid_fetch``   116,213  0       17,155      739            67            1,264          20            147ab0e
 ``slv_texel_fetch``  217,458  70      50,881      648            30            1,246          19            41829e6
 ``slv_axi_read``     2,638    0       351         510            71            827            22            e35d05c
 ``slv_stream_out``   8,992    45      13,917      265            68            788            20            841c1eb
-``slv_setup``        26,507   12      6,389       528            55            1,426          14            e35d05c
+``slv_setup``        25,134   12      6,281       322            64            1,339          10            7af8548
 ``slv_raygen``       32,049   0       4,641       334            59            945            18            e0d4984
 ``slv_lane``         205,253  0       30,183      184            52            965            15            41829e6
 ``slv_filter``       32,428   0       4,321       237            64            1,292          19            41829e6
