@@ -25,8 +25,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0, 15, 30 and 45 degrees, with slow memory and read backpressure, give 99 underflow cycles and 87,208 background slots (48,510 left, 38,698 right) against a target of 0, and keep 43,765 of the frame's 131,072 pixels. The scene reads 18.46 bytes per slot with 128 reads outstanding, at 78.6% bus occupancy over the frame and 90.3% over rows 0 to 31. The layers rolled 30 and 45 degrees exceed the reuse limit of a 64-line slice (section 12.2 of the specification), so their lines are read 3 to 4 times, and the lines that the queued pixels pin fill the slice, so misses wait on memory latency. The texel fetch then delivers a row pair of 512 pixels in well over the 697 cycles of its display. Read once, the scene's texels alone would take two thirds of the bus. The engine skips the row pairs that would end late and keeps the others, every kept pixel within 1 LSB. As a known failure the test is stopped after 30 s in ``make test``, so its figures come from ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``.
    * - The overload test does not check the skip rule (``top_recovery_overload``)
      - The stall tests check the bound of section 14 of the specification on the flight measured before a stall, and that once a row without a background slot has ended only row pairs whose first slot has passed are skipped. Under overload each eye falls behind and recovers many times in a frame, and the stream shows neither when a row pair was judged nor whether the eye was behind then, so the overload test checks only that whole row pairs follow each late one. In ``make test-top_recovery_stall_data`` both eyes are in time again from row 128 or earlier (3,513 slots filled left, 3,033 right), against row 140 for a ray generator that skips only the row pairs whose first slot has passed.
-   * - The full-size frame is not yet measured to its end on the current design (``make test-top_full_frame``, a known failure)
-     - The test requires zero underflow cycles and no background slot in both eyes, at least 99.9% of pixels within 1 LSB, and in each eye a pose-to-pixel time of at most 5,000 cycles, at POSE_WINDOW 400 and a lead of 4,500 cycles. The last complete run, at revision f0a9c34 with POSE_WINDOW 500 and a setup that wrote the right eye's transforms 804 cycles after the left eye's, gave 5 underflow cycles and 463 background slots in the right eye between rows 800 and 1,120, with every one of the 7,372,332 produced pixels within 1 LSB. The run at revision ab4245f, where both eyes are written together, had passed row 1,760 of 1,920 with no underflow cycle in either eye after about 108 minutes on a loaded machine, and its verdict is not yet known. The full-width tests of the next item point to the left eye as the one at risk.
    * - The left eye keeps less than 400 cycles of margin at full width (``top_full_width`` and ``top_full_width_row928``, known failures)
      - Each eye must end the first row pair of every slice at least 400 cycles before the slot of its first row's last pixel. The setup now writes both eyes' entries of a layer together, so the left eye's transforms are written 1,042 cycles after the boundary and the right eye's at 1,045. The read master's eye priority of section 13 of the specification then serves the right eye first for 6,144 cycles, because its transforms were written last, and the left eye has priority for 3 cycles only. On rows 576 to 703 the left eye's lanes wait 1,102 to 1,521 cycles for the address channel against 409 to 620 for the right eye, and its latency FIFO is full for 587 to 1,056 cycles against 273 to 356. The design follows the specification here, so the rule of section 13 must change before the left eye can keep its margin. The smallest margins over each test's four slices, at revision ab4245f, are given in the following table.
 
