@@ -1214,7 +1214,7 @@ module tb_binner #(
   // later.
   task automatic queued_scene(int unsigned frame, output int unsigned gap);
     int unsigned setup_cycles;
-    if (!$value$plusargs("setup_cycles=%d", setup_cycles)) setup_cycles = 1675;
+    if (!$value$plusargs("setup_cycles=%d", setup_cycles)) setup_cycles = 1045;
     if (frame == 0) begin
       width  = 1920;
       height = 128;
