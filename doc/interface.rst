@@ -663,7 +663,7 @@ At this density a 64-line slice therefore holds a layer rolled by up to about 16
 
 Every read is one 128-byte line, an INCR burst of four 32-byte beats: ARLEN 3, ARSIZE 5, ARBURST 1, ARLOCK 0, ARCACHE 0b0011, ARPROT 0, ARQOS 0, and ARADDR 128-byte aligned, so a burst never crosses 4 KB. Beat b carries bytes 32 b to 32 b + 31 of the line.
 
-The ID names the requester: lanes 0 to 3 of the left eye use IDs 0 to 3, lanes of the right eye use IDs 4 to 7, and the grid fetch uses ID 8. Reads of one ID must return in order, and reads of different IDs may return in any order with their beats interleaved. At most 128 reads are outstanding. Requesters are served round robin, except that for 6,144 cycles after an eye's transforms are written (section 8.4), or until the other eye's transforms are written if that comes first, a waiting lane of that eye is served before any lane of the other eye. The grid fetch stays in the round robin.
+The ID names the requester: lanes 0 to 3 of the left eye use IDs 0 to 3, lanes of the right eye use IDs 4 to 7, and the grid fetch uses ID 8. Reads of one ID must return in order, and reads of different IDs may return in any order with their beats interleaved. At most 128 reads are outstanding. Requesters, the grid fetch among them, are served round robin.
 
 ``axi_rready`` is registered. It rises at the first clock edge after ``rst_n`` is released and then stays high. A read whose response is SLVERR or DECERR on any beat completes with all texels of its line zero, counts once in AXI_ERRORS and raises AXI_ERROR. Such a line is never hit again, so a later sample of it reads memory again. A zero texel is transparent black, which an opaque layer shows as black. An R beat whose ID has no read outstanding is discarded and counted in PROTOCOL_ERRORS.
 

@@ -10,9 +10,6 @@ module slv_axi_read
     input logic clk,
     input logic rst_n,
 
-    // Transforms of an eye written, which starts that eye's priority
-    input logic [EYES-1:0] setup_axi_eye_ready,
-
     // Requesters: left lanes at 0, right lanes at LANE_LIMIT, grid at GRID_REQUESTER
     input  logic           [REQUESTERS-1:0] unit_axi_req_valid,
     output logic           [REQUESTERS-1:0] axi_unit_req_ready,
@@ -78,48 +75,7 @@ module slv_axi_read
   logic                     ar_accept;
   logic                     read_done;
 
-  // ---------------------------------------------------------------------------
-  // Eye priority
-  // ---------------------------------------------------------------------------
-  // For PRIORITY_CYCLES after an eye's transforms are written, that eye's
-  // lanes go ahead of the other eye's whenever they ask. The eye written last
-  // has the least time left before its first slot, and the first row pair of
-  // a slice misses on most lines. The window covers that row pair at full
-  // width (up to 4,800 cycles) with margin, and the other eye is held back
-  // only while the favoured eye asks.
-  localparam int unsigned PRIORITY_CYCLES = 6144;
-  localparam int unsigned PRIORITY_W = $clog2(PRIORITY_CYCLES + 1);
-  localparam logic [REQUESTERS-1:0] LEFT_LANES = REQUESTERS'((1 << LANE_LIMIT) - 1);
-  localparam logic [REQUESTERS-1:0] RIGHT_LANES = LEFT_LANES << LANE_LIMIT;
-
-  logic [PRIORITY_W-1:0] priority_count_q;
-  logic                  priority_eye_q;
-  logic [REQUESTERS-1:0] unit_request;
-  logic [REQUESTERS-1:0] eye_hold;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      priority_count_q <= '0;
-      priority_eye_q   <= 1'b0;
-    end else if (setup_axi_eye_ready != '0) begin
-      priority_count_q <= PRIORITY_W'(PRIORITY_CYCLES);
-      priority_eye_q   <= setup_axi_eye_ready[1];
-    end else if (priority_count_q != '0) begin
-      priority_count_q <= priority_count_q - PRIORITY_W'(1);
-    end
-  end
-
-  assign unit_request = unit_axi_req_valid & USED;
-
-  always_comb begin
-    eye_hold = '0;
-    if (priority_count_q != '0) begin
-      if (priority_eye_q && ((unit_request & RIGHT_LANES) != '0)) eye_hold = LEFT_LANES;
-      if (!priority_eye_q && ((unit_request & LEFT_LANES) != '0)) eye_hold = RIGHT_LANES;
-    end
-  end
-
-  assign arb_request = unit_request & ~eye_hold;
+  assign arb_request = unit_axi_req_valid & USED;
   assign ar_room     = (!arvalid_q || axi_arready) && (outstanding_q < OUTSTANDING_W'(READ_LIMIT));
   assign ar_load     = ar_room && (arb_request != '0);
   assign ar_accept   = arvalid_q && axi_arready;

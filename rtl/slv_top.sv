@@ -393,7 +393,6 @@ module slv_top
   ) u_axi_read (
       .clk                (clk),
       .rst_n              (rst_n),
-      .setup_axi_eye_ready(setup_eye_ready),
       .unit_axi_req_valid (unit_axi_req_valid),
       .axi_unit_req_ready (axi_unit_req_ready),
       .unit_axi_req       (unit_axi_req),

@@ -26,26 +26,8 @@ module slv_axi_read_check
     input logic                     beat_accept,
     input logic                     beat_stray,
     input logic                     axi_event_error,
-    input logic                     axi_event_protocol,
-    input logic                     priority_active,
-    input logic                     priority_eye_q
+    input logic                     axi_event_protocol
 );
-
-  // Eye priority: no lane of the other eye is taken while a favoured lane asks
-  localparam logic [REQUESTERS-1:0] LEFT_LANES = REQUESTERS'((1 << LANE_LIMIT) - 1);
-  localparam logic [REQUESTERS-1:0] RIGHT_LANES = LEFT_LANES << LANE_LIMIT;
-
-  logic [REQUESTERS-1:0] favoured_lanes;
-  logic [REQUESTERS-1:0] other_lanes;
-
-  assign favoured_lanes = priority_eye_q ? RIGHT_LANES : LEFT_LANES;
-  assign other_lanes    = priority_eye_q ? LEFT_LANES : RIGHT_LANES;
-
-  a_eye_priority :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (priority_active && ((unit_axi_req_valid & favoured_lanes) != '0)) |->
-      ((axi_unit_req_ready & other_lanes) == '0))
-  else $error("%m: other eye's lane taken while the favoured eye asks");
 
   // Address channel
   a_ar_held :
@@ -128,7 +110,5 @@ bind slv_axi_read slv_axi_read_check #(
     .beat_accept        (beat_accept),
     .beat_stray         (beat_stray),
     .axi_event_error    (axi_event_error),
-    .axi_event_protocol (axi_event_protocol),
-    .priority_active    (priority_count_q != '0),
-    .priority_eye_q     (priority_eye_q)
+    .axi_event_protocol (axi_event_protocol)
 );

@@ -51,14 +51,12 @@ module tb_axi_read
   logic                            axi_rready;
   logic                            axi_event_error;
   logic                            axi_event_protocol;
-  logic           [      EYES-1:0] setup_axi_eye_ready = '0;
 
   slv_axi_read #(
       .LANES_PER_EYE(LANES_PER_EYE)
   ) u_axi_read (
       .clk                (clk),
       .rst_n              (rst_n),
-      .setup_axi_eye_ready(setup_axi_eye_ready),
       .unit_axi_req_valid (unit_axi_req_valid),
       .axi_unit_req_ready (axi_unit_req_ready),
       .unit_axi_req       (unit_axi_req),
@@ -400,47 +398,6 @@ module tb_axi_read
         errors++;
         break;
       end
-    end
-
-    // Eye priority: for 6,144 cycles after an eye's ready pulse, no lane of
-    // the other eye is taken while a lane of the favoured eye asks
-    for (int eye = 0; eye < EYES; eye++) begin
-      longint pulse;
-      int favoured;
-      int other;
-      int other_early;
-      for (int unit = 0; unit < REQUESTERS; unit++) grants[unit] = 0;
-      @(negedge clk);
-      setup_axi_eye_ready[eye] = 1'b1;
-      pulse = cycle;
-      @(negedge clk);
-      setup_axi_eye_ready = '0;
-      queue_reads(50);
-      favoured = 0;
-      other = 0;
-      other_early = 0;
-      while (pending() != 0 || axi_rvalid) begin
-        @(posedge clk);
-        for (int unit = 0; unit < 2 * LANE_LIMIT; unit++) begin
-          if (requester_used(unit) && unit_axi_req_valid[unit] && axi_unit_req_ready[unit]) begin
-            if (unit / LANE_LIMIT == eye) favoured++;
-            else other++;
-            if (unit / LANE_LIMIT != eye && cycle - pulse > 2 && cycle - pulse < 6144 &&
-                (unit_axi_req_valid[eye*LANE_LIMIT+:LANE_LIMIT] & {LANE_LIMIT{1'b1}}) != '0) begin
-              other_early++;
-            end
-          end
-        end
-      end
-      repeat (10) @(posedge clk);
-      $display(
-          "eye %0d priority: %0d grants to it, %0d to the other eye, %0d of them while it asked",
-          eye, favoured, other, other_early);
-      if (other_early != 0 || favoured == 0 || other == 0) begin
-        $error("eye %0d priority not kept or the other eye starved", eye);
-        errors++;
-      end
-      repeat (6200) @(posedge clk);
     end
 
     // Error responses and stray beats
