@@ -99,7 +99,7 @@ The design point is a 2,000 x 1,950 total display at a 351 MHz pixel clock again
    * - Head start of the first row pair
      - 1,515 cycles
 
-The pose-to-pixel budget at MAX_LAYERS 16 is 1,045 cycles of setup as measured (``make test-setup_layers16``), 200 to the first cell list, 700 of pipeline including one cold miss, and the 1,515-cycle head start. The lead must therefore be at least 3,459 cycles (section 8.4 of the specification), and a lead of 4,500 cycles with a pose window of up to 498 cycles keeps the figure within 5,000 cycles, because a window that begins in the line before its boundary can last one cycle longer than POSE_WINDOW and the lead can exceed its nominal value by one cycle (section 8.3 of the specification). The head start holds for a row pair produced at one pixel per clock. At full width the first row pair of a slice misses on most lines and takes up to 4,794 cycles (``make test-top_full_width``), and the read master serves the lanes of the eye written last first for 6,144 cycles after its transforms are written (section 7). Both eyes' transforms are written within three cycles of each other, so neither eye has more lead than the other. The full-width figures were measured while the right eye's transforms were written about 800 cycles after the left eye's.
+The pose-to-pixel budget at MAX_LAYERS 16 is 1,045 cycles of setup as measured (``make test-setup_layers16``), 200 to the first cell list, 700 of pipeline including one cold miss, and the 1,515-cycle head start. The lead must therefore be at least 3,459 cycles (section 8.4 of the specification), and a lead of 4,500 cycles with a pose window of up to 498 cycles keeps the figure within 5,000 cycles, because a window that begins in the line before its boundary can last one cycle longer than POSE_WINDOW and the lead can exceed its nominal value by one cycle (section 8.3 of the specification). The head start holds for a row pair produced at one pixel per clock. At full width the first row pair of a slice misses on most lines and takes up to 4,993 cycles (``make test-top_full_width``). Both eyes' transforms are written within three cycles of each other, so neither eye has more lead than the other.
 
 Frame control keeps one frame state, which records whether the frame of the last slice 0 boundary is produced, skipped or not produced, and whether a take has armed the frame after it. Slice 0's pose window opens only while a frame is armed and the windows of later slices only while the frame is produced, so a stopped or skipped frame takes no pose and counts no late pose. The skip of a frame armed by an immediate take is decided at slice 0's boundary, after that slice's window has opened, and a pose handed over in that window is then discarded.
 
@@ -203,7 +203,7 @@ The fill and release protocol and the tag pipeline are model-checked (``make mod
 
 The caches are invalidated at each take point once the previous frame's samples and fills have drained, so an image rewritten in memory between frames is read again.
 
-The lanes' fills and the grid fetch share one AXI4 read master and are served round robin. For 6,144 cycles after an eye's transforms are written, a waiting lane of that eye goes ahead of every lane of the other eye, while the grid fetch keeps its turn. The right eye is written about 800 cycles after the left, and the first row pair of a slice misses on most lines at full width, so without this the right eye's first row ends after its slots. The window covers that row pair with margin, and the other eye is held back only while the favoured eye asks.
+The lanes' fills and the grid fetch share one AXI4 read master and are served round robin. Both eyes' transforms are written together, so the eyes start each slice's first row pair at the same time and share the bus and the read limit evenly.
 
 8. Level Selection
 ==================

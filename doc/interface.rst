@@ -507,7 +507,7 @@ The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start 
 
 With this lead, a pose window of up to 1,540 cycles keeps the handshake-to-pixel time of section 8.3 within 5,000 cycles (1,541 cycles where the window begins in its boundary's own line).
 
-The head start assumes that the first row pair is produced at one pixel per clock. Where the row pair misses the texel caches on most of its lines, it is produced more slowly and needs a longer head start. In ``make test-top_full_width`` (1,920 pixels wide, a wall and a translucent panel) without the read master's eye priority of section 12, the first row pair took 4,343 to 4,794 cycles from its first pixel, and the first pixel came 303 to 571 cycles after the first cell list. With it, the eye written last ends its first row pair in time at a lead of 4,500 cycles.
+The head start assumes that the first row pair is produced at one pixel per clock. Where the row pair misses the texel caches on most of its lines, it is produced more slowly and needs a longer head start. In the full-width tests (1,920 pixels wide, a wall and a translucent panel, ``make test-top_full_width``, ``make test-top_full_width_row800`` and ``make test-top_full_width_row928``) the first row pair took 4,219 to 4,993 cycles from its first pixel, and the first pixel came 304 to 634 cycles after the first cell list. Both eyes then end their first row pairs in time at a lead of 4,500 cycles.
 
 9. Geometry
 ===========

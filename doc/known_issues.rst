@@ -21,8 +21,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0 to 45 degrees, with slow memory and read backpressure, give 99 underflow cycles and 87,208 background slots against a target of 0, at 18.46 bytes per slot and 78.6% bus occupancy. Layers rolled 30 and 45 degrees exceed the reuse limit of a 64-line slice (section 12.2 of the specification), so their lines are read 3 to 4 times, and the bus cannot carry the scene. The engine skips the row pairs that would end late and every kept pixel is within 1 LSB, so the user sees background bands on such a scene. ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900`` gives the figures, because a known failure is stopped after 30 s in ``make test``.
    * - The overload test does not check the skip rule (``top_recovery_overload``)
      - Under overload each eye falls behind and recovers many times in a frame, and the stream shows neither when a row pair was judged nor whether the eye was behind then. The overload test therefore checks only that whole row pairs follow each late one, while the stall tests check the skip rule of section 14 of the specification (``make test-top_recovery_stall_data``).
-   * - The left eye keeps less than 400 cycles of margin at full width (``top_full_width`` and ``top_full_width_row928``, known failures)
-     - Each eye must end the first row pair of every slice at least 400 cycles before the slot of its first row's last pixel. The setup now writes both eyes' entries of a layer together, so the left eye's transforms are written 1,042 cycles after the boundary and the right eye's at 1,045. The read master's eye priority of section 13 of the specification then serves the right eye first for 6,144 cycles, because its transforms were written last, and the left eye has priority for 3 cycles only. On rows 576 to 703 the left eye's lanes wait 1,102 to 1,521 cycles for the address channel against 409 to 620 for the right eye, and its latency FIFO is full for 587 to 1,056 cycles against 273 to 356. The design follows the specification here, so the rule of section 13 must change before the left eye can keep its margin. The smallest margins over each test's four slices, at revision ab4245f, are given in the following table.
+   * - The first row pair of a full-width slice ends less than 400 cycles before its slots (``top_full_width_margin`` and ``top_full_width_row928``, known failures)
+     - Each eye should end the first row pair of every slice at least 400 cycles before the slot of its first row's last pixel, so that slower memory than the test's still leaves the full-size frame without underflow. Both eyes' transforms are now written 1,042 and 1,045 cycles after the boundary, and the read master serves the lanes of both eyes round robin. Both eyes then miss on most lines of the slice's first row pair at once, the read master stays at its 128 outstanding reads for much of that row pair, and the smallest margins are those of the following table, at revision 64dffaf. No slot was late and every pixel was within 1 LSB of the model. The user sees no fault at the tested latency of 100 to 425 cycles, but the margin for slower memory is below its target.
 
        .. list-table::
           :header-rows: 1
@@ -32,19 +32,19 @@ Every failing test, missed target, open check and missing feature is listed in t
             - Right eye
             - Make target
           * - 576 to 703
-            - 95 (missed)
-            - 793
-            - ``make test-top_full_width KNOWN_TIMEOUT=1800``
+            - 342 (missed)
+            - 359 (missed)
+            - ``make test-top_full_width_margin KNOWN_TIMEOUT=1800``
           * - 800 to 927
-            - 405
-            - 703
+            - 543
+            - 462
             - ``make test-top_full_width_row800``
           * - 928 to 1,055
-            - 141 (missed)
-            - 708
+            - 264 (missed)
+            - 371 (missed)
             - ``make test-top_full_width_row928``
 
-       No test underflowed, and every pixel of the three runs was within 1 LSB of the model. The pose-to-pixel time of the three runs, at POSE_WINDOW 400, was 4,657 to 4,888 cycles. As known failures, ``top_full_width`` is stopped after 30 s in ``make test``, so its figures come from ``make test-top_full_width KNOWN_TIMEOUT=1800``.
+       The read master's earlier rule, which served the eye whose transforms were written last first for 6,144 cycles, gave 95, 405 and 141 cycles in the left eye and 703 to 793 in the right eye on the same rows, so it was taken out. ``top_full_width`` runs the same scene with ``+margin_unchecked`` in ``make test``, and reports the margins without holding them to the target.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
      - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because a top-level build under coverage takes about 7 minutes of processor time. ``make coverage-full`` runs the whole suite and has not been run. The figures of the CI set are given in ``doc/test_plan.rst``.
    * - One mutant is waived (``make mutants``)

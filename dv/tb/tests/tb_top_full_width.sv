@@ -285,7 +285,9 @@ module tb_top_full_width #(
           "FIGURE %s eye: first row pairs end at least %0d cycles before their first rows' last slots (slice %0d, rows %0d to %0d), target %0d",
           e == 0 ? "left" : "right", smallest, slice, FIRST_ROW + 32 * slice,
           FIRST_ROW + 32 * slice + 31, MARGIN_TARGET);
-      if (smallest < MARGIN_TARGET)
+      // +margin_unchecked reports the margins without holding them to the
+      // target, which top_full_width_margin checks on the same scene
+      if (smallest < MARGIN_TARGET && !$test$plusargs("margin_unchecked"))
         sb.error($sformatf(
                  "%s eye: first row pair of slice %0d ends %0d cycles before its first row's last slot, target %0d",
                  e == 0 ? "left" : "right",
