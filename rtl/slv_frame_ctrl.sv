@@ -429,13 +429,16 @@ module slv_frame_ctrl
   // Engine state
   // ---------------------------------------------------------------------------
   // Fate of the frame whose slice 0 boundary has passed, and whether a take is
-  // armed for the frame after it
+  // armed for the frame after it. An immediate take leaves the next frame
+  // taken until its slice 0 window begins, which arms or declines it.
   typedef enum logic [2:0] {
     FRAME_STOPPED        = 3'd0,
     FRAME_SKIPPED        = 3'd1,
     FRAME_ARMED          = 3'd2,
     FRAME_PRODUCED       = 3'd3,
-    FRAME_PRODUCED_ARMED = 3'd4
+    FRAME_PRODUCED_ARMED = 3'd4,
+    FRAME_TAKEN          = 3'd5,
+    FRAME_DECLINED       = 3'd6
   } frame_state_e;
 
   frame_state_e            frame_state_q;
@@ -449,9 +452,16 @@ module slv_frame_ctrl
   logic                    producing_q;
   logic                    setup_busy_q;
   logic                    take_line_seen_q;
+  logic                    first_window_seen_q;
   logic                    parity_q;
   logic         [EYES-1:0] eye_done_q;
   logic                    stopped;
+  logic                    frame_taken;
+  logic                    frame_declined;
+  logic                    first_window_begins;
+  logic                    first_window_begun;
+  logic                    first_boundary_now;
+  logic                    frame_decide;
   logic                    immediate_take;
   logic                    take_point;
   logic                    frame_start;
@@ -466,6 +476,8 @@ module slv_frame_ctrl
       (frame_state_q == FRAME_PRODUCED_ARMED);
   assign frame_armed = (frame_state_q == FRAME_ARMED) || (frame_state_q == FRAME_PRODUCED_ARMED);
   assign stopped = (frame_state_q == FRAME_STOPPED);
+  assign frame_taken = (frame_state_q == FRAME_TAKEN);
+  assign frame_declined = (frame_state_q == FRAME_DECLINED);
 
   assign immediate_take = stopped && enable_q && immediate_allowed_q && (take_state_q == TAKE_IDLE);
   assign take_point     = disp_line_start && (disp_line_index == cdc_frame_global.height) &&
@@ -474,10 +486,27 @@ module slv_frame_ctrl
   assign take_discarded = (take_state_q == TAKE_REQUEST) && cdc_frame_take_done && !cdc_frame_take_valid;
   assign frame_start = (take_state_q == TAKE_START) && !setup_busy_q;
 
-  // Slice 0's boundary decides the fate of the frame that follows
+  // Slice 0's boundary produces an armed frame and skips a declined one
   assign boundary_first = boundary_q && (boundary_slice_index_q == '0);
-  assign boundary_produce = boundary_first && frame_armed && (work_done_q || !armed_immediate_q);
-  assign boundary_skip = boundary_first && frame_armed && !work_done_q && armed_immediate_q;
+  assign boundary_produce = boundary_first && frame_armed;
+  assign boundary_skip = boundary_first && frame_declined;
+
+  // The first cycle of slice 0's window decides an immediately taken frame, or
+  // the boundary itself where no window begins before it
+  assign first_window_begins = window_begins && (window_begins_slice == '0);
+  assign first_boundary_now = boundary_now && (boundary_now_slice == '0);
+  assign frame_decide = first_window_begins || first_boundary_now;
+  assign first_window_begun = first_window_seen_q || frame_decide;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_window_seen_q <= 1'b0;
+    end else if (first_boundary_now) begin
+      first_window_seen_q <= 1'b0;
+    end else if (first_window_begins) begin
+      first_window_seen_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -500,13 +529,28 @@ module slv_frame_ctrl
   end
 
   // A take arms the next frame, and slice 0's boundary produces or skips it.
-  // A skipped frame takes again at its own take point.
+  // An immediate take that comes after slice 0's window has begun declines that
+  // frame. A skipped frame takes again at its own take point.
   always_comb begin
     frame_state_next = frame_state_q;
     unique case (frame_state_q)
       FRAME_STOPPED: begin
         if (immediate_take) begin
-          frame_state_next = FRAME_ARMED;
+          frame_state_next = first_window_begun ? FRAME_DECLINED : FRAME_TAKEN;
+        end
+      end
+      FRAME_TAKEN: begin
+        if (take_discarded) begin
+          frame_state_next = FRAME_STOPPED;
+        end else if (frame_decide) begin
+          frame_state_next = work_done_q ? FRAME_ARMED : FRAME_DECLINED;
+        end
+      end
+      FRAME_DECLINED: begin
+        if (boundary_skip) begin
+          frame_state_next = FRAME_SKIPPED;
+        end else if (take_discarded) begin
+          frame_state_next = FRAME_STOPPED;
         end
       end
       FRAME_SKIPPED: begin
@@ -526,8 +570,6 @@ module slv_frame_ctrl
       FRAME_ARMED, FRAME_PRODUCED_ARMED: begin
         if (boundary_produce) begin
           frame_state_next = FRAME_PRODUCED;
-        end else if (boundary_skip) begin
-          frame_state_next = FRAME_SKIPPED;
         end else if (take_discarded) begin
           frame_state_next = engine_running ? FRAME_PRODUCED : FRAME_STOPPED;
         end
@@ -565,7 +607,12 @@ module slv_frame_ctrl
       work_done_q  <= 1'b0;
     end else begin
       unique case (take_state_q)
+        // An immediately taken frame is decided from work_done_q, which must
+        // not hold the previous take's result in the cycle after the take
         TAKE_IDLE: begin
+          if (immediate_take) begin
+            work_done_q <= 1'b0;
+          end
           if (take_wanted_q && !producing_q) begin
             take_state_q <= TAKE_REQUEST;
             work_done_q  <= 1'b0;
@@ -629,7 +676,7 @@ module slv_frame_ctrl
       producing_q <= 1'b0;
       eye_done_q  <= '0;
     end else if (frame_start) begin
-      producing_q <= 1'b1;
+      producing_q <= !(frame_declined || (frame_state_q == FRAME_SKIPPED));
       eye_done_q  <= '0;
     end else if (boundary_skip) begin
       producing_q <= 1'b0;
@@ -769,9 +816,11 @@ module slv_frame_ctrl
   // ---------------------------------------------------------------------------
   // A window belongs to the frame of its boundary. Slice 0's window is that of
   // the armed frame and later windows are those of the produced frame, so a
-  // stopped or skipped frame opens none. A window whose take is discarded
-  // closes at once, because its frame will not be produced.
-  assign window_engaged = (window_begins_slice == '0) ? frame_armed : engine_running;
+  // stopped or skipped frame opens none. A taken frame is armed in the window's
+  // first cycle if its work is done. A window whose take is discarded closes at
+  // once, because its frame will not be produced.
+  assign window_engaged = (window_begins_slice == '0) ?
+      (frame_armed || (frame_taken && work_done_q)) : engine_running;
   assign window_live = window_first_q ? frame_armed : engine_running;
 
   logic late_slice;

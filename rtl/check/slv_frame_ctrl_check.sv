@@ -14,7 +14,6 @@ module slv_frame_ctrl_check
     input logic               boundary_now,
     input logic               boundary_q,
     input logic [SLICE_W-1:0] boundary_slice_index_q,
-    input logic               setup_frame_frame_done,
     input logic               setup_busy_q,
     input logic               frame_setup_frame_start,
     input logic               frame_setup_slice_start,
@@ -28,6 +27,7 @@ module slv_frame_ctrl_check
     input logic               frame_eye_abandon,
     input logic               frame_eye_running,
     input logic               boundary_first,
+    input logic               frame_taken,
     input logic               frame_event_late_slice,
     input logic               frame_event_timing_error
 );
@@ -43,11 +43,9 @@ module slv_frame_ctrl_check
     end
   end
 
-  // Windows that ran to their boundary, and take work not yet finished or
-  // discarded
+  // Windows that ran to their boundary
   logic ready_q;
   logic window_ended_q;
-  logic take_working_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,16 +54,6 @@ module slv_frame_ctrl_check
     end else begin
       ready_q        <= pose_ready;
       window_ended_q <= boundary_now && ready_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      take_working_q <= 1'b0;
-    end else if (frame_cdc_take_req) begin
-      take_working_q <= 1'b1;
-    end else if (setup_frame_frame_done || (cdc_frame_take_done && !cdc_frame_take_valid)) begin
-      take_working_q <= 1'b0;
     end
   end
 
@@ -97,15 +85,17 @@ module slv_frame_ctrl_check
       (boundary_q && window_ended_q && (boundary_slice_index_q != '0)) |-> frame_eye_running)
   else $error("%m: pose window of slice %0d open in a frame not produced", boundary_slice_index_q);
 
-  // Slice 0's window is that of a taken frame. The boundary starts its
-  // production, or skips it while the take's work is still running.
+  // Slice 0's window opens only for a frame decided as produced, so its
+  // boundary always starts production
   a_ready_for_taken_frame :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       boundary_q && window_ended_q && (boundary_slice_index_q == '0)
-  ) |-> frame_eye_running || $past(
-      take_working_q
-  ))
-  else $error("%m: pose window of slice 0 open for a frame neither produced nor taken");
+  ) |-> frame_eye_running)
+  else $error("%m: pose window of slice 0 open for a frame not produced");
+
+  a_frame_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_first |-> !frame_taken)
+  else $error("%m: immediately taken frame undecided at slice 0's boundary");
 
   a_setup_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -174,7 +164,6 @@ bind slv_frame_ctrl slv_frame_ctrl_check u_frame_ctrl_check (
     .boundary_now            (boundary_now),
     .boundary_q              (boundary_q),
     .boundary_slice_index_q  (boundary_slice_index_q),
-    .setup_frame_frame_done  (setup_frame_frame_done),
     .setup_busy_q            (setup_busy_q),
     .frame_setup_frame_start (frame_setup_frame_start),
     .frame_setup_slice_start (frame_setup_slice_start),
@@ -188,6 +177,7 @@ bind slv_frame_ctrl slv_frame_ctrl_check u_frame_ctrl_check (
     .frame_eye_abandon       (frame_eye_abandon),
     .frame_eye_running       (frame_eye_running),
     .boundary_first          (boundary_first),
+    .frame_taken             (frame_taken),
     .frame_event_late_slice  (frame_event_late_slice),
     .frame_event_timing_error(frame_event_timing_error)
 );
