@@ -1011,6 +1011,126 @@ module tb_frame_ctrl;
     $display("tb_frame_ctrl: no window in a frame not produced, poses taken from the next");
   endtask
 
+  // Immediate take with the engine stopped, ENABLE raised a number of cycles
+  // before slice 0's boundary. The frame that begins at the next line 0 is
+  // produced if the take's work is done before the first cycle of its slice 0
+  // window, and otherwise the frame after it. Lines of exactly 100 cycles put
+  // that window at the boundary minus POSE_WINDOW.
+  localparam int unsigned TAKE_WINDOW = 150;
+
+  task automatic immediate_take_case(string name, int unsigned enable_lead,
+                                     int unsigned take_length, int unsigned setup_length,
+                                     bit expect_produced);
+    int unsigned boundary;
+    int unsigned window_first;
+    int unsigned enable_cycle;
+    int unsigned late;
+    int unsigned errors_before;
+    int unsigned starts;
+    int unsigned ready;
+    int unsigned first;
+    int unsigned take_boundary;
+    int unsigned work_cycle;
+    bit          produced;
+    scenario             = name;
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, TAKE_WINDOW);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+
+    // Stop after this frame, then stay stopped for a whole frame
+    enable = 1'b0;
+    wait_line(0);
+    wait_line(0);
+    if (eye_running) fail("engine not stopped");
+    take_cycles        = take_length;
+    setup_frame_cycles = setup_length;
+    pose_stream        = 1'b1;
+    wait_line(200);
+    @(negedge clk);
+    boundary      = line_start_cycle[200] + (300 - 2 - 200) * line_length + active.lead_cycles;
+    window_first  = boundary - TAKE_WINDOW;
+    late          = late_pose_count;
+    errors_before = timing_error_count;
+    starts        = start_cycle.size();
+    while (cycle + enable_lead < boundary) @(negedge clk);
+    enable_cycle = cycle;
+    enable       = 1'b1;
+
+    // Expected fate from the work as the setup model finished it
+    ready        = 0;
+    while (cycle < boundary + START_DELAY + 1) begin
+      @(negedge clk);
+      if (pose_ready) ready++;
+    end
+    take_boundary = boundary;
+    work_cycle    = work_done_cycle;
+    produced      = (work_cycle > enable_cycle) && (work_cycle + 1 < window_first);
+    if (produced != expect_produced)
+      fail($sformatf(
+           "take from %0d done at %0d against the window at %0d, not the case intended",
+           enable_cycle,
+           work_cycle,
+           window_first
+           ));
+
+    if (produced) begin
+      if (ready != TAKE_WINDOW)
+        fail($sformatf("window open for %0d cycles, expected %0d", ready, TAKE_WINDOW));
+      if (window_rise != window_first)
+        fail($sformatf("window opened at %0d, expected %0d", window_rise, window_first));
+      if (window_fall != boundary)
+        fail($sformatf("window closed at %0d, boundary %0d", window_fall, boundary));
+      if (start_cycle.size() != starts + 1) fail("slice 0 not set up at its boundary");
+      if (!eye_running) fail("frame after the take not produced");
+      first = starts;
+    end else begin
+      if (ready != 0)
+        fail($sformatf("pose port ready for %0d cycles before a skipped frame", ready));
+      if (start_cycle.size() != starts) fail("slice set up in a skipped frame");
+      if (eye_running) fail("running in a skipped frame");
+
+      // The frame after it is produced at the next boundary
+      boundary = boundary + 300 * line_length;
+      wait_slice(0, 100000);
+      first = start_cycle.size() - 1;
+    end
+    if ((start_index[first] != 0) || (start_boundary[first] != boundary))
+      fail($sformatf(
+           "slice %0d set up for boundary %0d, expected slice 0 at %0d",
+           start_index[first],
+           start_boundary[first],
+           boundary
+           ));
+    if (start_pose[first] !== make_pose(boundary - 1))
+      fail($sformatf("slice 0 did not take the pose of cycle %0d", boundary - 1));
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    if (late_pose_count != late) fail("late pose counted");
+    if (timing_error_count != errors_before) fail("timing error after an immediate take");
+    pose_stream        = 1'b0;
+    pose_valid         = 1'b0;
+    take_cycles        = TAKE_CYCLES;
+    setup_frame_cycles = 800;
+    $display("tb_frame_ctrl: take %0d and work done %0d cycles before slice 0's boundary, %s",
+             take_boundary - enable_cycle, int'(take_boundary) - int'(work_cycle) - 1,
+             produced ? "frame produced with its window" : "frame skipped with no window");
+  endtask
+
+  // Work done before the window, inside it, and a take after it has begun
+  task automatic scenario_immediate_take();
+    immediate_take_case("take_before_window", 1200, TAKE_CYCLES, 800, 1'b1);
+    immediate_take_case("take_work_in_window", 900, TAKE_CYCLES, 800, 1'b0);
+    immediate_take_case("take_in_window", 100, 4, 20, 1'b0);
+  endtask
+
   // A discarded take starts no frame, and the engine waits for ENABLE to fall
   task automatic scenario_discard();
     int unsigned starts;
@@ -1304,6 +1424,7 @@ module tb_frame_ctrl;
     scenario_reset_mid_frame();
     scenario_enable_skip();
     scenario_stopped_windows();
+    scenario_immediate_take();
     scenario_discard();
     scenario_discard_window();
     scenario_default_timing();
