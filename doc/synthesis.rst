@@ -189,7 +189,7 @@ The routed units are listed in the following table, each measured by ``make pnr-
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Revision
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
-``slv_frame_ctrl``   4,281    0       643         343            66            791            19            11ef6f2
+``slv_frame_ctrl``   4,334    0       646         281            66            774            19            a00ef7e
 ``slv_regs``         58,737   0       9,158       4,629          74            4,790          22            841c1eb
 ``slv_cfg_cdc``      79,507   0       11,379      900            55            1,412          19            841c1eb
 ``slv_grid_fetch``   116,213  0       17,155      739            67            1,264          20            147ab0e
