@@ -101,7 +101,7 @@ The design point is a 2,000 x 1,950 total display at a 351 MHz pixel clock again
 
 The pose-to-pixel budget at MAX_LAYERS 16 is 1,675 cycles of setup as measured (``make test-setup_layers16``), 200 to the first cell list, 700 of pipeline including one cold miss, and the 1,515-cycle head start. The lead must therefore be at least 4,089 cycles (section 8.4 of the specification), and a lead of 4,500 cycles with a pose window of up to 498 cycles keeps the figure within 5,000 cycles, because a window that begins in the line before its boundary can last one cycle longer than POSE_WINDOW and the lead can exceed its nominal value by one cycle (section 8.3 of the specification). The head start holds for a row pair produced at one pixel per clock. At full width the first row pair of a slice misses on most lines and takes up to 4,794 cycles (``make test-top_full_width``), and the eye written last keeps its slots only because the read master serves its lanes first for 6,144 cycles after its transforms are written (section 7). The eye written first has about 800 cycles more lead and gives up bus share in that window.
 
-Frame control keeps one frame state, which records whether the frame of the last slice 0 boundary is produced, skipped or not produced, and whether a take has armed the frame after it. Slice 0's pose window opens only while a frame is armed and the windows of later slices only while the frame is produced, so a stopped or skipped frame takes no pose and counts no late pose. The skip of a frame armed by an immediate take is decided at slice 0's boundary, after that slice's window has opened, and a pose handed over in that window is then discarded.
+Frame control keeps one frame state, which records whether the frame of the last slice 0 boundary is produced, skipped or not produced, and whether a take has armed the frame after it. Slice 0's pose window opens only while a frame is armed and the windows of later slices only while the frame is produced, so a stopped or skipped frame takes no pose and counts no late pose. After an immediate take the next frame is held as taken until the first cycle of its slice 0 window, or its slice 0 boundary where POSE_WINDOW is 0. It is armed there if the take's work is done and declined otherwise, and a take that comes after the window has begun declines it at once. The window therefore opens only for a frame that is produced, and a declined frame is skipped at its boundary.
 
 4. Slice Setup
 ==============

@@ -2,7 +2,7 @@
 
 Silvester-LCE is a dual-eye VR layer compositor in SystemVerilog. It intersects up to 16 quad and cylinder layers per eye along lens-distorted view rays, picks a mip level per 2 x 2 pixel quad, filters bilinearly and blends the layers back to front in linear light into two AXI4-Stream outputs of up to 1920 x 1920 pixels. A new head pose is taken for every slice of 32 rows, a fixed time before the slice is scanned out. The target clock is 425 MHz in ASAP7.
 
-Version 1.0 (git tag v1.0), with the fixes made since. Every unit is built and runs at the top level, each unit is routed and proved equal to its RTL, and the gate-level runs pass on the netlist of the release's RTL. Since the release, faults at frame start and after a core reset were fixed in the stream output, frame control and configuration crossing (the first frame after ENABLE was placed in the wrong slots when the display had passed line H before it, a core reset released with a line strobe left a frame without TLAST or a line unserved, and the frame after a skipped one underflowed after a late immediate take), and the pose window is placed by the rule of section 8.3 of the specification. The gate-level runs were not repeated on that RTL. Frame control keeps the pose windows of a stopped or skipped frame closed, so the poses of the random control sequence `top_ctl_random_s2` are no longer lost, but for slice 0 of a frame armed by an immediate take close to its boundary (`doc/known_issues.rst`). Missed targets and failing tests are listed in `doc/known_issues.rst`.
+Version 1.0 (git tag v1.0), with the fixes made since. Every unit is built and runs at the top level, each unit is routed and proved equal to its RTL, and the gate-level runs pass on the netlist of the release's RTL. Since the release, faults at frame start and after a core reset were fixed in the stream output, frame control and configuration crossing (the first frame after ENABLE was placed in the wrong slots when the display had passed line H before it, a core reset released with a line strobe left a frame without TLAST or a line unserved, and the frame after a skipped one underflowed after a late immediate take), and the pose window is placed by the rule of section 8.3 of the specification. The gate-level runs were not repeated on that RTL. Frame control keeps the pose windows of a stopped or skipped frame closed, so the poses of the random control sequence `top_ctl_random_s2` are no longer lost, and the production of a frame after an immediate take is decided before its slice 0 window opens. Missed targets and failing tests are listed in `doc/known_issues.rst`.
 
 ## Block Diagram
 
