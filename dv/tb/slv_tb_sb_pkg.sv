@@ -14,8 +14,13 @@ package slv_tb_sb_pkg;
   typedef enum int {
     MODE_IDLE     = 0,
     MODE_PRODUCED = 1,
-    MODE_IGNORE   = 2
+    MODE_IGNORE   = 2,
+    MODE_EITHER   = 3
   } tb_frame_mode_e;
+
+  // ENABLE reaches the core through a synchronizer after the APB write, so
+  // the take starts up to this many core cycles after the scoreboard sees it
+  localparam int TAKE_CROSSING = 16;
 
   class slv_tb_scoreboard;
 
@@ -52,6 +57,11 @@ package slv_tb_sb_pkg;
     int                    boundary_frame;
     int                    boundary_slice;
     longint                take_cycle;
+
+    // A frame whose production after an immediate take is left to its slice 0
+    // window, and the slice pose held before that window
+    int                    settled_frame;
+    tb_pose_t              held_before_window;
 
     // The active copy changes when an immediate take completes, some hundred
     // cycles after ENABLE, so the old background stays valid for a line
@@ -251,6 +261,7 @@ package slv_tb_sb_pkg;
       handshake_count = 0;
       handshake_first = -1;
       take_cycle = -1;
+      settled_frame = -1;
       expect_frames = 0;
       expect_late_poses = 0;
       idle_boundaries = 0;
@@ -276,11 +287,40 @@ package slv_tb_sb_pkg;
       enable = value;
     endfunction
 
-    // Immediate take, at ENABLE or at the end of a core reset
+    // Slack of a window's first cycle, which is placed from measured line
+    // lengths when it begins before its boundary's own line start
+    function int window_slack(input slv_tb_cfg cfg, input int line_length);
+      if (cfg.lead_cycles >= cfg.pose_window) return 0;
+      if (line_length <= 0) return 2;
+      return 1 + (cfg.pose_window - cfg.lead_cycles + line_length - 1) / line_length;
+    endfunction
+
+    // First cycle of slice 0's window of the next frame, or its boundary at
+    // POSE_WINDOW 0, as seen from the last line start. The spread covers a
+    // cycle per line of N_S or N_S + 1 and the window's own placement slack.
+    // It returns 0 once the display has passed the boundary's line.
+    function bit window_opening(input slv_tb_cfg cfg, output longint opening, output int spread);
+      int lines_left;
+      lines_left = (cfg.v_total - cfg.lead_lines) - display_line;
+      opening = -1;
+      spread = 0;
+      if (line_cycles <= 0 || lines_left < 0) return 0;
+      opening = last_line_start + longint'(lines_left) * line_cycles + cfg.lead_cycles
+          - cfg.pose_window;
+      spread = lines_left + window_slack(cfg, line_cycles) + 1;
+      return 1;
+    endfunction
+
+    // Immediate take, at ENABLE or at the end of a core reset. The next frame
+    // is produced if the take's work ends before its slice 0 window opens.
+    // The work ends after the take and at most TAKE_CROSSING + T_TAKE cycles
+    // later, so between these bounds the window itself shows the outcome.
     function void take_now();
       slv_tb_cfg cfg;
-      int        lines_left;
+      longint    opening;
       longint    distance;
+      int        spread;
+      bit        ahead;
       cfg = new();
       cfg.decode(committed, max_layers);
       old_background = timing.background;
@@ -289,13 +329,18 @@ package slv_tb_sb_pkg;
       running = 1;
       expect_frames++;
       take_cycle = cycle;
-      lines_left = (cfg.v_total - cfg.lead_lines) - display_line;
-      distance   = longint'(lines_left) * line_cycles + cfg.lead_cycles;
-      if (lines_left > 0 && distance > T_TAKE + 600) begin
+      ahead = window_opening(cfg, opening, spread);
+      distance = opening - cycle;
+      if (line_cycles <= 0) begin
+        frame_mode[display_frame+1] = MODE_IGNORE;
+        frame_cfg[display_frame+2]  = cfg;
+        frame_mode[display_frame+2] = MODE_PRODUCED;
+      end else if (ahead && distance > T_TAKE + TAKE_CROSSING + spread) begin
         frame_cfg[display_frame+1]  = cfg;
         frame_mode[display_frame+1] = MODE_PRODUCED;
-      end else if (lines_left > 0 && distance > 200) begin
-        frame_mode[display_frame+1] = MODE_IGNORE;
+      end else if (ahead && distance + spread > 0) begin
+        frame_cfg[display_frame+1]  = cfg;
+        frame_mode[display_frame+1] = MODE_EITHER;
         frame_cfg[display_frame+2]  = cfg;
         frame_mode[display_frame+2] = MODE_PRODUCED;
       end else begin
@@ -303,6 +348,47 @@ package slv_tb_sb_pkg;
         frame_cfg[display_frame+2]  = cfg;
         frame_mode[display_frame+2] = MODE_PRODUCED;
       end
+    endfunction
+
+    // At slice 0's boundary of a frame left to its window. An open window
+    // means the frame is produced, and the next one starts from its own take
+    // point. No window means it is skipped.
+    function void settle_take(input bit opened);
+      int frame;
+      frame = boundary_frame;
+      if (opened) begin
+        frame_mode[frame] = MODE_PRODUCED;
+        frame_mode.delete(frame + 1);
+        frame_cfg.delete(frame + 1);
+        settled_frame = frame;
+        held_before_window = latched;
+        mark("take near the window, frame produced");
+      end else begin
+        frame_mode[frame] = MODE_IDLE;
+        frame_cfg.delete(frame);
+        mark("take near the window, frame skipped");
+      end
+    endfunction
+
+    // A later slice of that frame must open its window too. Where it does not,
+    // the frame is not produced, so the pose handed over in slice 0's window
+    // is dropped and its pixels are no longer predicted.
+    function void confirm_take();
+      if (settled_frame != boundary_frame) begin
+        if (boundary_slice == 0) settled_frame = -1;
+        return;
+      end
+      if (boundary_slice == 0) return;
+      settled_frame = -1;
+      if (ready_count > 0) return;
+      error($sformatf(
+            "frame %0d opened slice 0's window after a take near it, but no window before slice %0d's boundary %0d, so it is not produced",
+            boundary_frame,
+            boundary_slice,
+            cycle
+            ), "window of a frame not produced after a take");
+      latched = held_before_window;
+      frame_mode[boundary_frame] = MODE_IGNORE;
     endfunction
 
     function void core_reset(input bit asserted);
@@ -416,6 +502,8 @@ package slv_tb_sb_pkg;
       bit     skipped;
       key = longint'(boundary_frame) * 64 + boundary_slice;
       window = timing.pose_window;
+      if (mode_of(boundary_frame) == MODE_EITHER) settle_take(ready_count > 0);
+      else confirm_take();
       checked = (mode_of(boundary_frame) == MODE_PRODUCED);
       skipped = (mode_of(boundary_frame) == MODE_IDLE);
       // A window that opens before its line start is placed from the
@@ -423,8 +511,7 @@ package slv_tb_sb_pkg;
       // vary by a cycle. Its first cycle may come a cycle earlier for each
       // line start inside it, and later until the shorter length has been
       // measured, so either way by up to one cycle more than that count.
-      slack = (timing.lead_cycles >= window) ? 0 : (line_cycles <= 0) ? 2 :
-          1 + (window - timing.lead_cycles + line_cycles - 1) / line_cycles;
+      slack   = window_slack(timing, line_cycles);
       if (checked && running) begin
         if (ready_last != cycle - 1 || ready_first < cycle - window - slack
             || ready_first > cycle - window + slack || ready_count != cycle - ready_first)
