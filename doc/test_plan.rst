@@ -333,6 +333,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, a 128 x 128 display with 160 slots per line, V_TOTAL 156 and LEAD_LINES 13, a wall over the whole view and a translucent panel. From reset the engine is stopped, the display size, grids and layers are committed, and ENABLE rises at line 148, after slice 0's boundary, which comes LEAD_CYCLES after the start of line 143, so the next frame is skipped. The pose source offers a new pose in every cycle, so a handshake follows in every cycle of an open window. One frame is produced, then the engine stops. top_ctl_skip_pose_window_early sets LEAD_CYCLES 100 and POSE_WINDOW 800, so that every window begins four line starts before its boundary
      - No handshake in the skipped frame or while the engine is stopped, every handshake inside a window of the produced frame, each slice's pose handed over in the last cycle of its own window, LATE_POSES zero, every pixel against the model
      - Pose window of a skipped frame, immediate take
+   * - top_ctl_take_in_window
+     - As top_ctl_skip_pose_window, with LEAD_CYCLES 700 and POSE_WINDOW 3,100, a window longer than the take's work. ENABLE is written once slice 0's window must have begun, about 13 lines before its boundary, so the take's work ends inside that window and the frame is skipped. Handshake to first pixel stays within 5,000 cycles
+     - As top_ctl_skip_pose_window, and the take's work bound (T_TAKE after the take) before slice 0's boundary
+     - Immediate take inside slice 0's window
 
 The stream output's unit testbench has a restart mode, selected by the plusarg ``+restart=N``. Slots passed over by the display leave the stream behind, so the next line 0 restarts it, and the next frame's first N rows are produced too late for their slots. The testbench records when each pixel reaches the stream. A slot reached inside a run must carry its pixel if the pixel was there four cycles before the slot was reached, and the background if it came four cycles after or later. The restart tests are listed in the following table.
 
@@ -526,7 +530,7 @@ The specification leaves the following points open, and the testbench takes the 
 - Boundaries that pass while no frame is produced may or may not count as late poses, so LATE_POSES is checked as a range.
 - The lane sample's line address identifies its layer through the texture address ranges.
 - A core reset leaves the stream's position unknown until the next line 0, and no slot is checked before it.
-- The first frame after an immediate take is produced when its slice 0 boundary comes at least 3,600 cycles after the take, and tests enable the engine early enough for that.
+- The take's work after an immediate take ends after the APB write of ENABLE and at most T_TAKE plus 16 cycles later, the 16 cycles allowing for the crossing of ENABLE. Slice 0's window is expected to open within one cycle per line between the take and the boundary's line, plus the placement slack of the pose window check. The next frame is taken as produced when the window opens after that bound, and as skipped when it opens before the APB write. Between the two, the window decides. A window that opens must then be placed as in every produced frame, the frame is checked as produced, and the window of its slice 1 must open too. Where that window stays closed, an error is reported, the pose handed over in slice 0's window is not latched and the frame's pixels are not checked. No window means a skipped frame, checked as such.
 - No pose is taken in the first cycle after a core reset, because no window can be open before the core has seen a line start.
 - A take is in its handshake while STATUS reads see TAKE_BUSY. A test places a COMMIT in the middle of the span that such reads saw at the previous take point. APB resets start six cycles after the first read that saw it and come two cycles earlier at each further take, until one is discarded.
 - The transform bank of slice k - 2 is taken as free when the last lane sample of that slice has left both eyes, give or take 400 cycles, so LATE_SLICES is checked as a range around that prediction.

@@ -116,6 +116,22 @@ module tb_top_ctl_skip_pose_window #(
     end
   endtask
 
+  // Past the latest first cycle of slice 0's window that the scoreboard
+  // allows for, so that a take there must skip the next frame
+  task automatic wait_past_opening();
+    slv_tb_cfg cfg;
+    longint    opening;
+    int        spread;
+    cfg = new();
+    cfg.decode(sb.committed, MAX_LAYERS);
+    forever begin
+      @(negedge u_env.clk);
+      if (sb.window_opening(cfg, opening, spread) && sb.cycle >= opening + spread + 4) break;
+    end
+    $display("FIGURE slice 0's window expected to open at %0d within %0d cycles, ENABLE from %0d",
+             opening, spread, sb.cycle);
+  endtask
+
   initial begin
     tb_layer_t wall;
     tb_layer_t panel;
@@ -124,10 +140,13 @@ module tb_top_ctl_skip_pose_window #(
     int        enable_line;
     int        skipped;
     int        produced;
+    bit        take_in_window;
+    longint    boundary;
 
     if (!$value$plusargs("lead_cycles=%d", lead_cycles)) lead_cycles = 600;
     if (!$value$plusargs("pose_window=%d", pose_window)) pose_window = 500;
     if (!$value$plusargs("enable_line=%d", enable_line)) enable_line = V_TOTAL - 8;
+    take_in_window = $test$plusargs("take_in_window");
 
     // Engine stopped, new size, grids and layers committed
     u_env.reset_all();
@@ -158,15 +177,19 @@ module tb_top_ctl_skip_pose_window #(
     u_env.u_pose.max_angle   = 4.0;
     u_env.u_pose.max_shift   = 0.03;
     u_env.u_pose.every_cycle = 1'b1;
-    u_env.u_display.start(V_TOTAL - 16);
+    // The display starts in blanking, because the stream frames it at the
+    // reset size until the first take
+    u_env.u_display.start(take_in_window ? HEIGHT : V_TOTAL - 16);
 
-    // ENABLE after slice 0's boundary, so the next frame is skipped
-    u_env.wait_line(enable_line);
+    // ENABLE after slice 0's boundary, or inside a window longer than the
+    // take's work, so the next frame is skipped
+    if (take_in_window) wait_past_opening();
+    else u_env.wait_line(enable_line);
     u_env.enable(1'b1);
     skipped  = sb.display_frame + 1;
     produced = sb.display_frame + 2;
     $display("FIGURE ENABLE raised at line %0d of frame %0d, slice 0's boundary at line %0d",
-             enable_line, sb.display_frame, V_TOTAL - LEAD_LINES);
+             sb.display_line, sb.display_frame, V_TOTAL - LEAD_LINES);
     if (sb.mode_of(skipped) != MODE_IDLE || sb.mode_of(produced) != MODE_PRODUCED)
       sb.error(
           $sformatf(
@@ -177,6 +200,20 @@ module tb_top_ctl_skip_pose_window #(
     u_env.wait_frames(2);
     u_env.stop();
     u_env.u_pose.every_cycle = 1'b0;
+
+    // The take's work must end inside the skipped frame's slice 0 window
+    if (take_in_window) begin
+      boundary = sb.slice_boundary.exists(longint'(skipped) * 64) ?
+          sb.slice_boundary[longint'(skipped)*64] : -1;
+      $display("FIGURE take at %0d, work done by %0d, slice 0's boundary at %0d", sb.take_cycle,
+               sb.take_cycle + TAKE_CROSSING + T_TAKE, boundary);
+      if (boundary < sb.take_cycle + TAKE_CROSSING + T_TAKE)
+        sb.error($sformatf(
+                 "the take at %0d may end its work after slice 0's boundary at %0d, so the test cannot run",
+                 sb.take_cycle,
+                 boundary
+                 ));
+    end
 
     check_handshakes(produced, skipped, pose_window, lead_cycles);
     $display("FIGURE poses handed over in frames not produced %0d", sb.stray_handshakes);
