@@ -117,8 +117,9 @@ module tb_top_ctl_skip_pose_window #(
   endtask
 
   // Past the latest first cycle of slice 0's window that the scoreboard
-  // allows for, so that a take there must skip the next frame
-  task automatic wait_past_opening();
+  // allows for, so that a take there must skip the next frame, or the given
+  // number of cycles earlier
+  task automatic wait_past_opening(input int early_cycles);
     slv_tb_cfg cfg;
     longint    opening;
     int        spread;
@@ -126,7 +127,10 @@ module tb_top_ctl_skip_pose_window #(
     cfg.decode(sb.committed, MAX_LAYERS);
     forever begin
       @(negedge u_env.clk);
-      if (sb.window_opening(cfg, opening, spread) && sb.cycle >= opening + spread + 4) break;
+      if (sb.window_opening(
+              cfg, opening, spread
+          ) && sb.cycle >= opening + spread + 4 - early_cycles)
+        break;
     end
     $display("FIGURE slice 0's window expected to open at %0d within %0d cycles, ENABLE from %0d",
              opening, spread, sb.cycle);
@@ -141,12 +145,14 @@ module tb_top_ctl_skip_pose_window #(
     int        skipped;
     int        produced;
     bit        take_in_window;
+    int        early_cycles;
     longint    boundary;
 
     if (!$value$plusargs("lead_cycles=%d", lead_cycles)) lead_cycles = 600;
     if (!$value$plusargs("pose_window=%d", pose_window)) pose_window = 500;
     if (!$value$plusargs("enable_line=%d", enable_line)) enable_line = V_TOTAL - 8;
     take_in_window = $test$plusargs("take_in_window");
+    if (!$value$plusargs("take_before_window=%d", early_cycles)) early_cycles = 0;
 
     // Engine stopped, new size, grids and layers committed
     u_env.reset_all();
@@ -183,26 +189,46 @@ module tb_top_ctl_skip_pose_window #(
 
     // ENABLE after slice 0's boundary, or inside a window longer than the
     // take's work, so the next frame is skipped
-    if (take_in_window) wait_past_opening();
+    if (take_in_window) wait_past_opening(early_cycles);
     else u_env.wait_line(enable_line);
     u_env.enable(1'b1);
     skipped  = sb.display_frame + 1;
     produced = sb.display_frame + 2;
     $display("FIGURE ENABLE raised at line %0d of frame %0d, slice 0's boundary at line %0d",
              sb.display_line, sb.display_frame, V_TOTAL - LEAD_LINES);
-    if (sb.mode_of(skipped) != MODE_IDLE || sb.mode_of(produced) != MODE_PRODUCED)
-      sb.error(
-          $sformatf(
-          "ENABLE at line %0d does not skip frame %0d, so the test cannot run", enable_line, skipped
-          ));
+    // A take within the take's work time before the window leaves the frame
+    // to the window, and the frame is then either produced or skipped
+    if (early_cycles > 0) begin
+      if (sb.mode_of(skipped) != MODE_EITHER)
+        sb.error($sformatf(
+                 "ENABLE %0d cycles before the window leaves frame %0d no choice, so the test cannot run",
+                 early_cycles,
+                 skipped
+                 ));
+      u_env.wait_line(0);
+      if (sb.mode_of(skipped) == MODE_PRODUCED) begin
+        produced = skipped;
+        skipped  = -1;
+      end else begin
+        u_env.wait_frames(1);
+      end
+      $display("FIGURE frame %0d produced, frame %0d skipped", produced, skipped);
+    end else begin
+      if (sb.mode_of(skipped) != MODE_IDLE || sb.mode_of(produced) != MODE_PRODUCED)
+        sb.error($sformatf(
+                 "ENABLE at line %0d does not skip frame %0d, so the test cannot run",
+                 sb.display_line,
+                 skipped
+                 ));
+      u_env.wait_frames(2);
+    end
 
     // One produced frame, then stopped
-    u_env.wait_frames(2);
     u_env.stop();
     u_env.u_pose.every_cycle = 1'b0;
 
     // The take's work must end inside the skipped frame's slice 0 window
-    if (take_in_window) begin
+    if (take_in_window && early_cycles == 0) begin
       boundary = sb.slice_boundary.exists(longint'(skipped) * 64) ?
           sb.slice_boundary[longint'(skipped)*64] : -1;
       $display("FIGURE take at %0d, work done by %0d, slice 0's boundary at %0d", sb.take_cycle,
