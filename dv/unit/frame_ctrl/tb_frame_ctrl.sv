@@ -1014,11 +1014,10 @@ module tb_frame_ctrl;
   // Immediate take with the engine stopped, ENABLE raised a number of cycles
   // before slice 0's boundary. The frame that begins at the next line 0 is
   // produced if the take's work is done before the first cycle of its slice 0
-  // window, and otherwise the frame after it. Lines of exactly 100 cycles put
-  // that window at the boundary minus POSE_WINDOW.
-  localparam int unsigned TAKE_WINDOW = 150;
-
-  task automatic immediate_take_case(string name, int unsigned enable_lead,
+  // window, or before the boundary where POSE_WINDOW is 0, and otherwise the
+  // frame after it. Lines of exactly 100 cycles put that window at the boundary
+  // minus POSE_WINDOW.
+  task automatic immediate_take_case(string name, int unsigned window, int unsigned enable_lead,
                                      int unsigned take_length, int unsigned setup_length,
                                      bit expect_produced);
     int unsigned boundary;
@@ -1038,7 +1037,7 @@ module tb_frame_ctrl;
     setup_frame_cycles   = 800;
     take_cycles          = TAKE_CYCLES;
     display_next_v_total = 300;
-    committed            = timing(256, 300, 2, 10, TAKE_WINDOW);
+    committed            = timing(256, 300, 2, 10, window);
     enable               = 1'b1;
     wait_line(0);
     core_reset();
@@ -1055,7 +1054,7 @@ module tb_frame_ctrl;
     wait_line(200);
     @(negedge clk);
     boundary      = line_start_cycle[200] + (300 - 2 - 200) * line_length + active.lead_cycles;
-    window_first  = boundary - TAKE_WINDOW;
+    window_first  = boundary - window;
     late          = late_pose_count;
     errors_before = timing_error_count;
     starts        = start_cycle.size();
@@ -1081,11 +1080,11 @@ module tb_frame_ctrl;
            ));
 
     if (produced) begin
-      if (ready != TAKE_WINDOW)
-        fail($sformatf("window open for %0d cycles, expected %0d", ready, TAKE_WINDOW));
-      if (window_rise != window_first)
+      if (ready != window)
+        fail($sformatf("window open for %0d cycles, expected %0d", ready, window));
+      if ((window != 0) && (window_rise != window_first))
         fail($sformatf("window opened at %0d, expected %0d", window_rise, window_first));
-      if (window_fall != boundary)
+      if ((window != 0) && (window_fall != boundary))
         fail($sformatf("window closed at %0d, boundary %0d", window_fall, boundary));
       if (start_cycle.size() != starts + 1) fail("slice 0 not set up at its boundary");
       if (!eye_running) fail("frame after the take not produced");
@@ -1108,27 +1107,36 @@ module tb_frame_ctrl;
            start_boundary[first],
            boundary
            ));
-    if (start_pose[first] !== make_pose(boundary - 1))
+    if ((window != 0) && (start_pose[first] !== make_pose(boundary - 1)))
       fail($sformatf("slice 0 did not take the pose of cycle %0d", boundary - 1));
     wait_slice(7, 100000);
     check_order(first, 8);
     check_starts(first, 300, 1'b0);
-    if (late_pose_count != late) fail("late pose counted");
+
+    // With no window every boundary of the produced frame is late
+    if (late_pose_count != late + ((window == 0) ? 8 : 0))
+      fail($sformatf("%0d late poses, expected %0d", late_pose_count - late, (window == 0) ? 8 : 0
+           ));
     if (timing_error_count != errors_before) fail("timing error after an immediate take");
     pose_stream        = 1'b0;
     pose_valid         = 1'b0;
     take_cycles        = TAKE_CYCLES;
     setup_frame_cycles = 800;
-    $display("tb_frame_ctrl: take %0d and work done %0d cycles before slice 0's boundary, %s",
-             take_boundary - enable_cycle, int'(take_boundary) - int'(work_cycle) - 1,
-             produced ? "frame produced with its window" : "frame skipped with no window");
+    $display("tb_frame_ctrl: window %0d, take %0d cycles before slice 0's boundary, %s, %s",
+             window, take_boundary - enable_cycle, (work_cycle > enable_cycle) ? $sformatf
+             ("work done %0d cycles before it", int'(take_boundary) - int'(work_cycle) - 1)
+             : "work still running then",
+             produced ? "frame produced" : "frame skipped with no window");
   endtask
 
-  // Work done before the window, inside it, and a take after it has begun
+  // Work done before the window, inside it, and a take after it has begun,
+  // then work done before and after the boundary with no window
   task automatic scenario_immediate_take();
-    immediate_take_case("take_before_window", 1200, TAKE_CYCLES, 800, 1'b1);
-    immediate_take_case("take_work_in_window", 900, TAKE_CYCLES, 800, 1'b0);
-    immediate_take_case("take_in_window", 100, 4, 20, 1'b0);
+    immediate_take_case("take_before_window", 150, 1200, TAKE_CYCLES, 800, 1'b1);
+    immediate_take_case("take_work_in_window", 150, 900, TAKE_CYCLES, 800, 1'b0);
+    immediate_take_case("take_in_window", 150, 100, 4, 20, 1'b0);
+    immediate_take_case("take_no_window", 0, 900, TAKE_CYCLES, 800, 1'b1);
+    immediate_take_case("take_late_no_window", 0, 50, TAKE_CYCLES, 800, 1'b0);
   endtask
 
   // A discarded take starts no frame, and the engine waits for ENABLE to fall
