@@ -183,15 +183,26 @@ module tb_top_ctl_skip_pose_window #(
     u_env.u_pose.max_angle   = 4.0;
     u_env.u_pose.max_shift   = 0.03;
     u_env.u_pose.every_cycle = 1'b1;
-    // The display starts in blanking, because the stream frames it at the
-    // reset size until the first take
-    u_env.u_display.start(take_in_window ? HEIGHT : V_TOTAL - 16);
+    u_env.u_display.start(V_TOTAL - 16);
 
-    // ENABLE after slice 0's boundary, or inside a window longer than the
-    // take's work, so the next frame is skipped
-    if (take_in_window) wait_past_opening(early_cycles);
-    else u_env.wait_line(enable_line);
+    // ENABLE after slice 0's boundary, so the next frame is skipped
+    u_env.wait_line(enable_line);
     u_env.enable(1'b1);
+
+    // Or one frame produced from that take, the engine stopped at the next
+    // take point, and ENABLE again inside a window longer than the take's
+    // work. The first take gives the stream the display's size, and the core
+    // has measured its lines by then.
+    if (take_in_window) begin
+      u_env.wait_line(0);
+      u_env.enable(1'b0);
+      u_env.wait_line(0);
+      wait_past_opening(early_cycles);
+      handshake_cycle.delete();
+      handshake_frame.delete();
+      handshake_line.delete();
+      u_env.enable(1'b1);
+    end
     skipped  = sb.display_frame + 1;
     produced = sb.display_frame + 2;
     $display("FIGURE ENABLE raised at line %0d of frame %0d, slice 0's boundary at line %0d",
