@@ -13,8 +13,6 @@ Every failing test, missed target, open check and missing feature is listed in t
 
    * - Item
      - Reason
-   * - A take whose work ends inside slice 0's window produces the frame (``top_ctl_take_in_window``, a known failure)
-     - Frame control still decides at slice 0's boundary, where section 8.2 of the specification decides when slice 0's window begins. ENABLE written 40 cycles after the window should have begun gives a window from 613 cycles after the take to the boundary, poses handed over in it, the frame produced and FRAMES 2 where 1 is expected.
    * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. A build at 8 KiB with four lanes therefore underflows on ordinary scenes (last item). Full rate is measured at 32 and 64 KiB and with three lanes.
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)

@@ -334,7 +334,7 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - No handshake in the skipped frame or while the engine is stopped, every handshake inside a window of the produced frame, each slice's pose handed over in the last cycle of its own window, LATE_POSES zero, every pixel against the model
      - Pose window of a skipped frame, immediate take
    * - top_ctl_take_in_window, top_ctl_take_near_window
-     - As top_ctl_skip_pose_window, with the display started at line 128. top_ctl_take_in_window sets LEAD_CYCLES 700 and POSE_WINDOW 3,100, a window longer than the take's work, and writes ENABLE once slice 0's window must have begun, about 13 lines before its boundary, so the take's work ends inside that window and the frame is skipped. Handshake to first pixel stays within 5,000 cycles. top_ctl_take_near_window writes ENABLE 1,500 cycles earlier at the default window, so the window decides, and stops the engine in the first produced frame
+     - As top_ctl_skip_pose_window, but ENABLE is cleared in the skipped frame, so the engine stops at the take point of the produced frame, and is written again in that frame's blanking. top_ctl_take_in_window sets LEAD_CYCLES 700 and POSE_WINDOW 3,100, a window longer than the take's work, and writes ENABLE once slice 0's window must have begun, about 13 lines before its boundary, so the take's work ends inside that window and the next frame is skipped. Handshake to first pixel stays within 5,000 cycles. top_ctl_take_near_window writes ENABLE 1,500 cycles earlier at the default window, so the window decides, and stops the engine in the first frame produced after it
      - As top_ctl_skip_pose_window. In top_ctl_take_in_window the take's work bound (T_TAKE after the take) comes before slice 0's boundary. In top_ctl_take_near_window a window that opens is placed as in every produced frame and followed by production
      - Immediate take inside or near slice 0's window
 
