@@ -146,6 +146,8 @@ module tb_top_ctl_skip_pose_window #(
     int        produced;
     bit        take_in_window;
     int        early_cycles;
+    int        first_window;
+    bit        first_take;
     longint    boundary;
 
     if (!$value$plusargs("lead_cycles=%d", lead_cycles)) lead_cycles = 600;
@@ -153,10 +155,11 @@ module tb_top_ctl_skip_pose_window #(
     if (!$value$plusargs("enable_line=%d", enable_line)) enable_line = V_TOTAL - 8;
     take_in_window = $test$plusargs("take_in_window");
     if (!$value$plusargs("take_before_window=%d", early_cycles)) early_cycles = 0;
+    if (!$value$plusargs("first_pose_window=%d", first_window)) first_window = pose_window;
 
     // Engine stopped, new size, grids and layers committed
     u_env.reset_all();
-    u_env.set_display(WIDTH, HEIGHT, H_TOTAL, V_TOTAL, LEAD_LINES, lead_cycles, pose_window);
+    u_env.set_display(WIDTH, HEIGHT, H_TOTAL, V_TOTAL, LEAD_LINES, lead_cycles, first_window);
     u_env.set_grids(50.0, 0.15, 40'h4000);
     u_env.write_pose(REG_EYE_POSE_LEFT, pose_axis_angle(0.0, 1.0, 0.0, 0.01, -0.032, 0.0, 0.0));
     u_env.write_pose(REG_EYE_POSE_RIGHT, pose_axis_angle(0.0, 1.0, 0.0, -0.01, 0.032, 0.0, 0.0));
@@ -180,27 +183,43 @@ module tb_top_ctl_skip_pose_window #(
     u_env.commit();
 
     // A new pose on offer in every cycle from the display's start
-    u_env.u_pose.max_angle   = 4.0;
-    u_env.u_pose.max_shift   = 0.03;
+    u_env.u_pose.max_angle = 4.0;
+    u_env.u_pose.max_shift = 0.03;
     u_env.u_pose.every_cycle = 1'b1;
-    u_env.u_display.start(V_TOTAL - 16);
+    // The first take after reset may be the one inside the window. The
+    // display then starts in blanking, because the stream frames it at the
+    // reset size until that take.
+    first_take = take_in_window && $test$plusargs("first_take");
+    u_env.u_display.start(first_take ? HEIGHT : V_TOTAL - 16);
 
     // ENABLE after slice 0's boundary, so the next frame is skipped
-    u_env.wait_line(enable_line);
-    u_env.enable(1'b1);
+    if (!first_take) begin
+      u_env.wait_line(enable_line);
+      u_env.enable(1'b1);
+    end
 
     // Or one frame produced from that take, the engine stopped at the next
     // take point, and ENABLE again inside a window longer than the take's
     // work. The first take gives the stream the display's size, and the core
     // has measured its lines by then.
-    if (take_in_window) begin
+    if (take_in_window && !first_take) begin
       u_env.wait_line(0);
       u_env.enable(1'b0);
       u_env.wait_line(0);
+
+      // The next take may place the window elsewhere than the active copy
+      if (first_window != pose_window) begin
+        u_env.u_apb.write(REG_POSE_WINDOW, 32'(pose_window));
+        u_env.u_pose.window_cycles = pose_window;
+        u_env.commit();
+      end
       wait_past_opening(early_cycles);
       handshake_cycle.delete();
       handshake_frame.delete();
       handshake_line.delete();
+      u_env.enable(1'b1);
+    end else if (first_take) begin
+      wait_past_opening(early_cycles);
       u_env.enable(1'b1);
     end
     skipped  = sb.display_frame + 1;
