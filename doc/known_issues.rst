@@ -13,6 +13,8 @@ Every failing test, missed target, open check and missing feature is listed in t
 
    * - Item
      - Reason
+   * - The first take after reset, inside slice 0's window, produces the frame (``top_ctl_take_in_window_reset``, a known failure)
+     - At LEAD_CYCLES 900 and POSE_WINDOW 3,100 on the display of top_ctl_skip_pose_window started at line 128, ENABLE is written 49 cycles after the first cycle of frame 1's slice 0 window (cycle 1,127, boundary at 4,236). The window opens 610 cycles after the take, when the take's work is done, 2,450 poses are handed over in it, the frame is produced and FRAMES is 2 where 1 is expected. Section 8.2 of the specification requires the frame to be skipped with the window closed. The same take after a produced frame and a stop passes (``top_ctl_take_in_window``).
    * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. A build at 8 KiB with four lanes therefore underflows on ordinary scenes (last item). Full rate is measured at 32 and 64 KiB and with three lanes.
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)

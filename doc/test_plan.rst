@@ -333,8 +333,8 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, a 128 x 128 display with 160 slots per line, V_TOTAL 156 and LEAD_LINES 13, a wall over the whole view and a translucent panel. From reset the engine is stopped, the display size, grids and layers are committed, and ENABLE rises at line 148, after slice 0's boundary, which comes LEAD_CYCLES after the start of line 143, so the next frame is skipped. The pose source offers a new pose in every cycle, so a handshake follows in every cycle of an open window. One frame is produced, then the engine stops. top_ctl_skip_pose_window_early sets LEAD_CYCLES 100 and POSE_WINDOW 800, so that every window begins four line starts before its boundary
      - No handshake in the skipped frame or while the engine is stopped, every handshake inside a window of the produced frame, each slice's pose handed over in the last cycle of its own window, LATE_POSES zero, every pixel against the model
      - Pose window of a skipped frame, immediate take
-   * - top_ctl_take_in_window, top_ctl_take_near_window
-     - As top_ctl_skip_pose_window, but ENABLE is cleared in the skipped frame, so the engine stops at the take point of the produced frame, and is written again in that frame's blanking. top_ctl_take_in_window sets LEAD_CYCLES 700 and POSE_WINDOW 3,100, a window longer than the take's work, and writes ENABLE once slice 0's window must have begun, about 13 lines before its boundary, so the take's work ends inside that window and the next frame is skipped. Handshake to first pixel stays within 5,000 cycles. top_ctl_take_near_window writes ENABLE 1,500 cycles earlier at the default window, so the window decides, and stops the engine in the first frame produced after it
+   * - top_ctl_take_in_window, top_ctl_take_in_window_reset, top_ctl_take_near_window
+     - As top_ctl_skip_pose_window, but ENABLE is cleared in the skipped frame, so the engine stops at the take point of the produced frame, and is written again in that frame's blanking. top_ctl_take_in_window sets LEAD_CYCLES 700 and POSE_WINDOW 3,100, a window longer than the take's work, and writes ENABLE once slice 0's window must have begun, about 13 lines before its boundary, so the take's work ends inside that window and the next frame is skipped. It first runs with POSE_WINDOW 500 and widens the window in the commit before the second take. top_ctl_take_in_window_reset makes the first take after reset the one inside the window, at LEAD_CYCLES 900, with the display started at line 128 so that the window's line is placed from a measured line. Handshake to first pixel stays within 5,000 cycles. top_ctl_take_near_window writes ENABLE 1,500 cycles earlier at the default window, so the window decides, and stops the engine in the first frame produced after it
      - As top_ctl_skip_pose_window. In top_ctl_take_in_window the take's work bound (T_TAKE after the take) comes before slice 0's boundary. In top_ctl_take_near_window a window that opens is placed as in every produced frame and followed by production
      - Immediate take inside or near slice 0's window
 
