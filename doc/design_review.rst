@@ -5,7 +5,7 @@ Silvester-LCE Design Review
 1. Findings
 ===========
 
-The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, the protocol models added M1 to M3, the top-level geometry tests added V1, and the load tests added V2 to V4. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
+The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, the protocol models added M1 to M3, the top-level geometry tests added V1, the load tests added V2 to V4, and the tests written before release added V5 to V13. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -166,3 +166,48 @@ The plan was reviewed before design work by readers who had only the requirement
      - High
      - While the eye is behind, a row pair is skipped whole when the measured flight of the last sampled pair says that its top row would end late. The ray generator judges the pair when it reads the cell lists and again at its first cell, and never issues a cell whose slots have all passed (interface specification, section 14). The flight of a row pair issued in time and finished behind is not taken into use. The frame now keeps 43,765 pixels, against 910, at 78.6% bus occupancy, together with the victim choice of V2.
      - top_uc4_dense_load (pixels kept and background slots reported), top_lanes2_overload, top_underflow, slv_raygen_check (a_drop_not_begun, a_drop_whole_pair), slv_stream_flight_check (a_flight_kept_in_time), stream_out_* (two stalls, the second projected). With the flight of a row pair issued in time kept out once the eye is behind, the left eye is in time again from row 128 in ``make test-top_recovery_stall_data``, ``make test-top_recovery_end_before_pair`` and ``make test-top_recovery_end_after_pair``, against rows 172, 196 and 136 before, and fills 3,513, 1,221 and 1,245 slots against 11,193, 7,365 and 2,269. The right eye is unchanged in the first two (rows 126 and 124, 3,033 and 103 slots) and in time again from row 124 in the third. Under overload the same change keeps more pixels, for a reason not traced: ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900`` keeps 43,765 pixels at 18.46 bytes per slot and 78.6% bus occupancy, against 39,858 at 16.85 bytes and 71.7%.
+   * - V5
+     - Engine stopped, a new display size and grids committed, ENABLE rising after slice 0's boundary, so the next frame is skipped. Frame control opened the pose windows of slices 1 to 3 of the skipped frame, the poses handed over there were lost, and slices 0 and 1 of the produced frame held a pose of an earlier frame, which gave wrong pixels in rows 32 to 63 (``top_ctl_random_s2``).
+     - High
+     - Frame control keeps one frame state (stopped, skipped, taken, armed, declined, produced), and a window opens only for a frame that is armed or produced, so the rule of section 8.3 of the specification holds by construction.
+     - top_ctl_skip_pose_window (a pose on offer in every cycle), top_ctl_random_s2, top_ctl_display_size, frame_ctrl, the scoreboard's check of ``pose_ready`` outside produced windows, slv_frame_ctrl_check (a_ready_in_produced_frame)
+   * - V6
+     - An immediate take whose work ends inside slice 0's window. The window opened because the frame was armed, but the frame was skipped at the boundary, so the pose handed over was discarded. A take arriving after the window had begun left it closed, and a late pose was counted for a produced frame.
+     - Medium
+     - Production of an immediately taken frame is decided in the first cycle of its slice 0 window, or at the boundary where POSE_WINDOW is 0 (section 8.2 of the specification). The first take after a core reset is not yet decided this way (``doc/known_issues.rst``).
+     - top_ctl_take_in_window, top_ctl_take_near_window, frame_ctrl, slv_frame_ctrl_check (a_ready_for_taken_frame, a_frame_decided), top_ctl_take_in_window_reset (known failure)
+   * - V7
+     - The full-size frame. The setup wrote the left eye's transforms at 871 cycles and the right eye's at 1,675, so the right eye's first row pair of a slice competed with the left eye's for the bus with 800 cycles less lead and underflowed (5 cycles, 463 background slots).
+     - High
+     - Eye space takes the head's axes and the eye's orientation is carried by its grid, so each layer's rotation is formed once for both eyes and both eyes' entries of a layer are written together. Both eyes are written at 1,042 and 1,045 cycles.
+     - setup_layers16, setup_layers4, ``make test-top_full_frame`` (no underflow), top_full_width, top_full_width_row800, top_full_width_row928
+   * - V8
+     - With both eyes written together, the read master's rule that served the eye written last first for 6,144 cycles gave the right eye priority over the left by three cycles, and the left eye's first row pair ended only 95 cycles before its slots at full width.
+     - Medium
+     - The eye priority is taken out and every requester is served round robin. The smallest margin is 264 cycles against a target of 400 (``doc/known_issues.rst``).
+     - axi_read, top_full_width, top_full_width_margin and top_full_width_row928 (known failures on the margin)
+   * - V9
+     - A texture whose neighbouring texels differ by nearly the full range. A bilinear weight of 8 fraction bits is up to 1/256 off, which moves a 10-bit result by 4 LSB, against the 3 LSB bound on every pixel.
+     - Medium
+     - Texel positions and weights carry 10 fraction bits through the lane, the texel fetch and the filter (sections 9.5 and 11.2 of the specification).
+     - top_geo_texture_sharp, filter_formats, lane_geometry, fetch_default
+   * - V10
+     - A hit within 1/128 texel of a layer's edge with its LOD within 1/8 of a level boundary. The reference model kept one alternative per layer, so it judged a right pixel wrong by 80 LSB.
+     - Low
+     - The model keeps every accepted combination of edge and level per layer and blends each.
+     - model_alternatives, top_geo_texture_sharp
+   * - V11
+     - A quad 0.017 x 2^20 m seen from 11.6 m beside its edge, 70 m from its centre. The binner formed each edge plane as the cross product of the edge's two FP32 corners, which cancel on a long edge, and four cells that the quad covers were not listed.
+     - High
+     - Each edge plane is formed from the edge's midpoint and axis, and the near-plane crossing is taken from the midpoint along the axis.
+     - binner_limits (quads swept to the specified size at grazing, edge-on, near-plane and off-axis views), top_limits_wide, binner_limits_unbounded (known failure beyond the transform's accuracy)
+   * - V12
+     - The full-size frame at POSE_WINDOW 500 and a lead of 4,501 cycles. By the placement rule of section 8.3 of the specification the window can last 501 cycles, and the handshake-to-pixel time can reach 5,002 cycles.
+     - Low
+     - POSE_WINDOW resets to 400.
+     - ``make test-top_full_frame`` (pose to first pixel at most 4,900 cycles in each eye), top_regs (reset value)
+   * - V13
+     - Each arc pipeline of the binner's range test formed its own copy of a cylinder's eye terms, about 24,700 registers in the block, and the four corner converters were busy about 5% of the time.
+     - Low
+     - The eye terms are formed once for both arcs, and one converter per axis takes the upper and then the lower row of a grid point. Other pipelines were measured and not shared, because the first-cell time or the 64-cycle cell budget would break.
+     - binner_lanes4 (first cell and cell times), binner_busy (pipeline use), ``make synth-slv_binner``, ``make pnr-slv_binner``
