@@ -165,7 +165,7 @@ The plan was reviewed before design work by readers who had only the requirement
      - In the case of V2, after the first row pair fell behind, the rest of the frame showed the background (130,162 of 131,072 slots) while the texel fetch kept the bus 87% busy. The ray generator started every row pair whose first slot had not yet passed, but up to 256 pixels in the skid buffer and 512 in the latency FIFO lay ahead of it and drained at the fetch's rate. Each started pair arrived rows late and was fetched in full only to be discarded.
      - High
      - While the eye is behind, a row pair is skipped whole when the measured flight of the last sampled pair says that its top row would end late. The ray generator judges the pair when it reads the cell lists and again at its first cell, and never issues a cell whose slots have all passed (interface specification, section 14). The flight of a row pair issued in time and finished behind is not taken into use. The frame now keeps 43,765 pixels, against 910, at 78.6% bus occupancy, together with the victim choice of V2.
-     - top_uc4_dense_load (pixels kept and background slots reported), top_lanes2_overload, top_underflow, slv_raygen_check (a_drop_not_begun, a_drop_whole_pair), slv_stream_flight_check (a_flight_kept_in_time), stream_out_* (two stalls, the second projected). With the flight of a row pair issued in time kept out once the eye is behind, the left eye is in time again from row 128 in ``make test-top_recovery_stall_data``, ``make test-top_recovery_end_before_pair`` and ``make test-top_recovery_end_after_pair``, against rows 172, 196 and 136 before, and fills 3,513, 1,221 and 1,245 slots against 11,193, 7,365 and 2,269. The right eye is unchanged in the first two (rows 126 and 124, 3,033 and 103 slots) and in time again from row 124 in the third. Under overload the same change keeps more pixels, for a reason not traced: ``make test-top_uc4_dense_load KNOWN_TIMEOUT=900`` keeps 43,765 pixels at 18.46 bytes per slot and 78.6% bus occupancy, against 39,858 at 16.85 bytes and 71.7%.
+     - top_uc4_dense_load (pixels kept and background slots reported), top_lanes2_overload, top_underflow, slv_raygen_check (a_drop_not_begun, a_drop_whole_pair), slv_stream_flight_check (a_flight_kept_in_time), stream_out_* (two stalls, the second projected). With the flight of a row pair issued in time kept out once the eye is behind, both eyes are in time again from row 128 in ``make test-top_recovery_stall_data``, ``make test-top_recovery_end_before_pair`` and ``make test-top_recovery_end_after_pair``. Under overload the same change keeps more pixels, for a reason not traced (``make test-top_uc4_dense_load KNOWN_TIMEOUT=900``).
    * - V5
      - Engine stopped, a new display size and grids committed, ENABLE rising after slice 0's boundary, so the next frame is skipped. Frame control opened the pose windows of slices 1 to 3 of the skipped frame, the poses handed over there were lost, and slices 0 and 1 of the produced frame held a pose of an earlier frame, which gave wrong pixels in rows 32 to 63 (``top_ctl_random_s2``).
      - High

@@ -79,5 +79,5 @@ Every failing test, missed target, open check and missing feature is listed in t
      - They close the induction and compare the design with the harness's own shadow of every line and queue entry, which no checker keeps, so the simulator does not check them. The properties they support are asserted in ``slv_fetch_tag_check`` (``doc/formal.rst``, section 6).
    * - Three stream order properties are checked by testbench code, not by concurrent assertions
      - a_slot_user, a_slot_last and a_slot_pixel need the display's position and the pixel that each slot should carry, which only the top-level and stream output testbenches hold (``doc/formal.rst``, section 6).
-   * - Use case 1 underflows at CACHE_KIB 8 with four lanes (``top_geo_uc1_hits_cache8``, a known failure)
-     - Four random panels of use case 1 at seed 10 give 19 and 13 underflow cycles in the left and right eyes against a target of 0, at 4.6% bus occupancy, with every produced pixel within 1 LSB. The slots are lost in the texel fetch, whose 16-line slices at this build serialize misses on memory latency (the item on CACHE_KIB 8 above), so a build at 8 KiB and four lanes shows background slots on ordinary scenes. Three lanes at 8 KiB (21-line slices) show none in ``top_geo_texture_layers8`` and ``top_geo_binner_scene_layers4``.
+   * - Builds of 8 KiB underflow on ordinary scenes (``top_geo_uc1_hits_cache8`` and ``top_geo_texture_layers8``, known failures)
+     - Four random panels of use case 1 at seed 10, at four lanes, give 19 and 13 underflow cycles in the left and right eyes against a target of 0, at 4.6% bus occupancy. The texture scene of ``top_geo_texture_layers8`` at three lanes (21-line slices) gives 3 and 5 underflow cycles and 534 and 804 background slots, where it had none before this revision's changes (10-bit texel positions, eyes written together, the read master served round robin and grids with a canted eye), and the change that caused it was not traced. Every produced pixel is within 1 LSB. The slots are lost in the texel fetch, whose small slices serialize misses on memory latency (the item on CACHE_KIB 8 above), so a build at 8 KiB shows background slots on ordinary scenes.

@@ -194,8 +194,8 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_cfg_cdc``      79,507   0       11,379      900            55            1,412          19            841c1eb
 ``slv_grid_fetch``   116,213  0       17,155      739            67            1,264          20            147ab0e
 ``slv_texel_fetch``  217,458  70      50,881      648            30            1,246          19            41829e6
-``slv_axi_read``     2,638    0       351         510            71            827            22            e35d05c
-``slv_stream_out``   8,992    45      13,917      265            68            788            20            841c1eb
+``slv_axi_read``     2,548    0       339         664            73            902            24            b507b1b
+``slv_stream_out``   8,958    45      13,907      274            64            824            19            b507b1b
 ``slv_setup``        25,134   12      6,281       322            64            1,339          10            7af8548
 ``slv_raygen``       32,049   0       4,641       334            59            945            18            e0d4984
 ``slv_lane``         205,253  0       30,183      184            52            965            15            41829e6

@@ -378,7 +378,7 @@ A stall must fill slots in at least two row pairs (one for the short stalls), no
      - As above, with every read request held until accepted
      - R10
    * - top_recovery_end_before_pair, top_recovery_end_after_pair
-     - The same scene, R data withheld from line 118 until 4 cycles before, or 4 cycles after, the first slot of row 122, a stall of about four lines that makes the row pair then in production late
+     - The same scene, R data withheld from line 116 until 4 cycles before, or 4 cycles after, the first slot of row 122, a stall of about six lines that makes the row pairs then in production late in both eyes
      - As above with at least one row pair filled, and the slots of rows 122 and 123 that were filled
      - R10
    * - top_recovery_stall_frame_end
