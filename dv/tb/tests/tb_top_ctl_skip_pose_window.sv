@@ -161,8 +161,8 @@ module tb_top_ctl_skip_pose_window #(
     u_env.reset_all();
     u_env.set_display(WIDTH, HEIGHT, H_TOTAL, V_TOTAL, LEAD_LINES, lead_cycles, first_window);
     u_env.set_grids(50.0, 0.15, 40'h4000);
-    u_env.write_pose(REG_EYE_POSE_LEFT, pose_axis_angle(0.0, 1.0, 0.0, 0.01, -0.032, 0.0, 0.0));
-    u_env.write_pose(REG_EYE_POSE_RIGHT, pose_axis_angle(0.0, 1.0, 0.0, -0.01, 0.032, 0.0, 0.0));
+    u_env.write_position(REG_EYE_POSITION_LEFT, -0.032, 0.0, 0.0);
+    u_env.write_position(REG_EYE_POSITION_RIGHT, 0.032, 0.0, 0.0);
     u_env.set_background(30'h0206_1830);
     wall = u_env.quad(pose_facing(2.0, 0.0, 0.0, 0.0, 0.0, 0.0), 6.0, 6.0, 256, 256, 31);
     panel = u_env.quad(
