@@ -2,7 +2,7 @@
 
 Silvester-LCE is a dual-eye VR layer compositor in SystemVerilog. It intersects up to 16 quad and cylinder layers per eye along lens-distorted view rays, picks a mip level per 2 x 2 pixel quad, filters bilinearly and blends the layers back to front in linear light into two AXI4-Stream outputs of up to 1920 x 1920 pixels. A new head pose is taken for every slice of 32 rows, a fixed time before the slice is scanned out. The target clock is 425 MHz in ASAP7.
 
-Version 1.0 (git tag v1.0), with the fixes made since. Every unit is built and runs at the top level, each unit is routed and proved equal to its RTL, and the gate-level runs pass on the netlist of the release's RTL. Since the release, faults at frame start and after a core reset were fixed in the stream output, frame control and configuration crossing (the first frame after ENABLE was placed in the wrong slots when the display had passed line H before it, a core reset released with a line strobe left a frame without TLAST or a line unserved, and the frame after a skipped one underflowed after a late immediate take), and the pose window is placed by the rule of section 8.3 of the specification. The gate-level runs were not repeated on that RTL. Frame control keeps the pose windows of a stopped or skipped frame closed, so the poses of the random control sequence `top_ctl_random_s2` are no longer lost, and the production of a frame after an immediate take is decided before its slice 0 window opens. Missed targets and failing tests are listed in `doc/known_issues.rst`.
+Version 1.0 was made at revision 2e7bad7, which carries no tag in this repository. Main holds the fixes made since for the release. Faults at frame start and after a core reset were fixed in the stream output, frame control and configuration crossing. Frame control no longer opens pose windows in a frame that it skips, which gave wrong pixels in a random control sequence. The slice setup writes both eyes' transforms together, where it wrote the right eye's 800 cycles after the left eye's and the full-size frame underflowed, and the bilinear weights have 10 fraction bits instead of 8, which broke the 3 LSB bound on sharp textures. Each eye's orientation in the head is now carried by its distortion grid, and eye position registers replace the eye poses (`doc/interface.rst`, section 5.1). The full-size frame now runs without underflow, with every pixel within 1 LSB. This revision does not yet meet the release condition, because one test shows wrong pixels on a quad that passes across the eye (`top_geo_binner_scene`) and the cause is not traced. The gate-level runs, the whole-block synthesis and the layouts of several units predate these changes. Missed targets, failing tests and open checks are listed in `doc/known_issues.rst`.
 
 ## Block Diagram
 
@@ -65,12 +65,12 @@ The results in the following table were measured by the make target named in eac
 | Underflow cycles at full load (16 layers, 256 x 256, latency 100 to 425 cycles, read backpressure) | 0 | 0, at 3.32 bytes per pixel and 14.1% bus occupancy | `make test-top_uc4_full_load` |
 | Underflow cycles at the worst texel density (4 layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0 to 45 degrees, same memory) | 0 | 99 (missed), 43,765 of 131,072 pixels kept, at 18.46 bytes per slot, 78.6% bus occupancy, 128 reads outstanding | `make test-top_uc4_dense_load KNOWN_TIMEOUT=900` |
 | Full-size frame, 1920 x 1920 per eye on the 2,000 x 1,950 timing, a wall over both eyes and a translucent panel over half of each eye's width, latency 100 to 425 cycles, POSE_WINDOW 400 | at least 99.9% of pixels within 1 LSB, 0 underflow cycles, no background slot, pose to first pixel at most 5,000 cycles per eye | 100.0% of 7,372,800 pixels within 1 LSB, 0 underflow cycles and 0 background slots in both eyes, pose to first pixel at most 4,900 cycles in each eye, 10.60 bytes per pixel and 51.7% bus occupancy, at revision ab4245f, 5,082 s of processor time | `make test-top_full_frame` (outside `make test`) |
-| Full-width slices, the full-size frame's scene on rows 576 to 703, same lead, pose window and memory | 0 underflow cycles, each slice's first row pair ends at least 400 cycles before its first row's last slot in both eyes | 0 in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 95 cycles in the left eye (missed) and 793 in the right | `make test-top_full_width KNOWN_TIMEOUT=1800` |
-| Full-width slices on rows 800 to 927 and 928 to 1,055 | as on rows 576 to 703 | 0 underflow cycles in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 405 cycles left and 703 right on rows 800 to 927, 141 left (missed) and 708 right on rows 928 to 1,055 | `make test-top_full_width_row800`, `make test-top_full_width_row928` |
+| Full-width slices, the full-size frame's scene on rows 576 to 703, same lead, pose window and memory | 0 underflow cycles, each slice's first row pair ends at least 400 cycles before its first row's last slot in both eyes | 0 in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 342 cycles in the left eye and 359 in the right (both missed) | `make test-top_full_width`, `make test-top_full_width_margin KNOWN_TIMEOUT=1800` |
+| Full-width slices on rows 800 to 927 and 928 to 1,055 | as on rows 576 to 703 | 0 underflow cycles in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 543 cycles left and 462 right on rows 800 to 927, 264 left and 371 right (both missed) on rows 928 to 1,055 | `make test-top_full_width_row800`, `make test-top_full_width_row928` |
 | Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | left eye written at 1,042 cycles, both at 1,045 | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +25 ps estimated slack, -347 ps with wires, 170 ps with pin loads alone, 3.17 million cells, at revision 49acba6 | `make synth-top` |
-| Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation, every port timed from a register's clock, least slack 184 ps setup (lane, slow) and 11 ps hold (binner, fast), the binner at 965,309 cells from the netlists of its 12 proved parts; every unit proved equal from its RTL to its routed netlist at the revisions of doc/synthesis.rst section 8.3, the binner through its 12 parts of at most 1.8 GB each and a layout proof of 3.0 GB | `make pnr`, `make pnr-slv_binner` |
+| Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation and proved equal to the RTL of the revision given in `doc/synthesis.rst` section 6.2, least slack 184 ps setup (lane, slow) and 10 ps hold (slice setup, fast); the binner, lane, crossing, grid fetch, ray generator and transform table were laid out before this revision's last changes to their RTL or to the package types at their ports | `make pnr`, `make pnr-<unit>` |
 | Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.7% of lines, 98.8% of branches | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught, 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
