@@ -197,7 +197,7 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_axi_read``     2,548    0       339         664            73            902            24            b507b1b
 ``slv_stream_out``   8,958    45      13,907      274            64            824            19            b507b1b
 ``slv_setup``        25,134   12      6,281       322            64            1,339          10            7af8548
-``slv_raygen``       32,049   0       4,641       334            59            945            18            e0d4984
+``slv_raygen``       32,002   0       4,641       323            57            944            17            b507b1b
 ``slv_lane``         205,253  0       30,183      184            52            965            15            41829e6
 ``slv_filter``       32,428   0       4,321       237            64            1,292          19            41829e6
 ``slv_blend``        20,163   0       2,887       279            65            1,317          19            147ab0e
