@@ -191,7 +191,7 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 ``slv_frame_ctrl``   4,334    0       646         281            66            774            19            a00ef7e
 ``slv_regs``         56,635   0       8,828       4,659          70            4,806          21            7af8548
-``slv_cfg_cdc``      79,507   0       11,379      900            55            1,412          19            841c1eb
+``slv_cfg_cdc``      77,546   0       11,092      891            37            1,395          13            b507b1b
 ``slv_grid_fetch``   116,213  0       17,155      739            67            1,264          20            147ab0e
 ``slv_texel_fetch``  217,458  70      50,881      648            30            1,246          19            41829e6
 ``slv_axi_read``     2,548    0       339         664            73            902            24            b507b1b
