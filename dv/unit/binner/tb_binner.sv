@@ -1384,6 +1384,10 @@ module tb_binner #(
   int unsigned sweep_largest = 0;
   real         sweep_grid_limit = 1.2;
 
+  function automatic real magnitude(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
   function automatic real log_uniform(real low_exponent, real high_exponent);
     return $pow(2.0, random_real(low_exponent, high_exponent));
   endfunction
@@ -1404,7 +1408,7 @@ module tb_binner #(
   function automatic void complete_frame(input real v[3], output real second[3],
                                          output real third[3]);
     real helper[3];
-    if ($abs(v[0]) < 0.6) helper = '{1.0, 0.0, 0.0};
+    if (magnitude(v[0]) < 0.6) helper = '{1.0, 0.0, 0.0};
     else helper = '{0.0, 1.0, 0.0};
     cross_product(v, helper, second);
     normalize(second);
@@ -1543,9 +1547,9 @@ module tb_binner #(
       end
       origin_distance = $sqrt(eye[0] * eye[0] + eye[1] * eye[1] + eye[2] * eye[2]);
       sweep_drawn++;
-      if (sweep_unbounded || (origin_distance <= SWEEP_CONDITION * nearest && $abs(
+      if (sweep_unbounded || (origin_distance <= SWEEP_CONDITION * nearest && magnitude(
               eye[2]
-          ) >= origin_distance / SWEEP_ACCURACY && ($abs(
+          ) >= origin_distance / SWEEP_ACCURACY && (magnitude(
               eye[2]
           ) >= 0.125 || origin_distance <= 1.0))) begin
         break;
