@@ -60,7 +60,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Top-level tests take 10 to 298 s of processor time each, 132 s at the median (``make test``)
      - The testbench's aim is under a minute per test. A one-frame test simulates about 105,000 core cycles with eight FP32 lanes, and the simulator's compile takes close to half of its processor time. Tests that run two to four frames take the longest. This sets the CI time of the next item.
    * - Gate-level runs, whole-block synthesis and some layouts are of earlier RTL (``make gates``, ``make synth-top``, ``make pnr``)
-     - The gate-level runs are of revision e1fe61b and the whole-block synthesis of revision 49acba6, both before the fixes of this revision. The binner, lane and grid fetch were laid out before the last changes to their RTL or to the package types at their ports (the quad edge planes of the binner, the eye position registers and the 10-bit texel fractions), and the unit synthesis figures of ``doc/synthesis.rst`` section 6.1 are partly of earlier revisions, each named in its row. These runs were not repeated, so the netlist of the current RTL has no gate-level result and those units no routed figure of their current RTL.
+     - The gate-level runs are of revision e1fe61b and the whole-block synthesis of revision 49acba6, both before the fixes of this revision. The binner and lane were laid out before the last changes to their RTL or to the package types at their ports (the quad edge planes of the binner, the eye position registers and the 10-bit texel fractions), and the unit synthesis figures of ``doc/synthesis.rst`` section 6.1 are partly of earlier revisions, each named in its row. These runs were not repeated, so the netlist of the current RTL has no gate-level result and those units no routed figure of their current RTL.
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built, so the routed figures hold for each unit and not for the assembled block.
    * - The binner laid out from its parts is much larger than when synthesized whole (``make pnr-slv_binner``)

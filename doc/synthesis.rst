@@ -192,7 +192,7 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_frame_ctrl``   4,334    0       646         281            66            774            19            a00ef7e
 ``slv_regs``         56,635   0       8,828       4,659          70            4,806          21            7af8548
 ``slv_cfg_cdc``      77,546   0       11,092      891            37            1,395          13            b507b1b
-``slv_grid_fetch``   116,213  0       17,155      739            67            1,264          20            147ab0e
+``slv_grid_fetch``   116,311  0       17,123      531            69            1,221          21            b507b1b
 ``slv_texel_fetch``  217,458  70      50,881      648            30            1,246          19            41829e6
 ``slv_axi_read``     2,548    0       339         664            73            902            24            b507b1b
 ``slv_stream_out``   8,958    45      13,907      274            64            824            19            b507b1b
