@@ -197,20 +197,20 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
 
 ``.ci/run`` installs the Debian packages that it and the Makefile need (among them python3, ccache and git) if any of their commands is missing, stops with a clear message if one of the preinstalled design tools or of the open proof and coverage tools is absent, and runs ``make -k`` on ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in turn, so every step runs even after another one has failed. It prints the time of each step and of the whole run, works with an empty or unset ``HOME``, exits with a non-zero status on any failure and repeats the test totals (``N passed, M failed``) as its last line.
 
-CI must finish well within two hours on a 2-core machine, so its processor time, not its wall time, is the figure that counts. The figures of the last measured run are given in the following table. The run was made on a clean clone with an empty ``HOME`` by ``/usr/bin/time .ci/run`` on 8 cores.
+CI must finish well within two hours on a 2-core machine, so its processor time, not its wall time, is the figure that counts. The figures of the last measured run are given in the following table. The run was made on a clean clone at revision b507b1b with an empty ``HOME`` by ``/usr/bin/time .ci/run`` on 8 cores, with unit layouts and a full-size frame running beside it.
 
-========  =============  ================================================
+========  =============  ==========================================================
 Step      Wall time (s)  Result
-========  =============  ================================================
-lint      64             passed
-test      1,027          136 passed, 5 known failures
-elab      4              passed
-coverage  707            99.7% of lines, 98.8% of branches
-formal    126            10 of 10 proofs
-mutants   44             30 of 30 rows caught, proved equivalent or waived
-Whole     1,972          12,740 s of processor time
-========  =============  ================================================
+========  =============  ==========================================================
+lint      70             passed
+test      2,306          138 passed, 7 failed, 6 known failures, 14,662 s processor
+elab      6              passed
+coverage  999            failed, four binner builds did not compile
+formal    176            10 of 10 proofs
+mutants   64             30 of 30 rows caught, proved equivalent or waived
+Whole     3,626          20,242 s of processor time (19,686 s user, 556 s system)
+========  =============  ==========================================================
 
-The run was made at revision daa5b8b on an otherwise idle machine. It was not measured on 2 cores, where its processor time alone needs at least 6,370 s, about 1 hour 46 minutes.
+The failures of that run were mended in the commits after it. Three new control tests did not compile after a merge, two stall tests no longer made both eyes late with the round robin read master and now start their stall two lines earlier, two tests became known failures (``doc/known_issues.rst``), and the binner testbench used a system function that the coverage simulator does not take. The run was not repeated in full, and two cores were not measured. From its processor time two cores need at least about 10,100 s.
 
 Each test compiles in the simulator on one thread, because more threads add processor time when every core already runs a test, and the coverage builds carry points in the design alone (section 4.3). Further seeds, builds and display starts of the newer tests run from ``dv/tests_long.list`` and not in CI (``doc/test_plan.rst``).

@@ -74,7 +74,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
    * - CI would take about three hours on two cores (``.ci/run``)
-     - ``.ci/run`` at revision b507b1b took 3,626 s on the 8 cores, with layout runs and a full-size frame beside it, and used 20,242 s of processor time, 14,662 s of it in the test step (145 tests) and 4,650 s in coverage (``doc/build.rst``, section 6). Two cores therefore need at least about 10,100 s, past the two-hour limit of CI, a figure derived and not measured on two cores. The test step doubled since revision 841c1eb, from the tests added and from tests that now pass and run to their end in place of being stopped after 30 s as known failures, and part of it is the load beside the run. Until the tests are made cheaper, CI on a 2-core machine cannot finish within its limit.
+     - ``.ci/run`` at revision b507b1b took 3,626 s on the 8 cores, with layout runs and a full-size frame beside it, and used 20,242 s of processor time, 14,662 s of it in the test step (151 tests) and 4,650 s in coverage (``doc/build.rst``, section 6). Two cores therefore need at least about 10,100 s, past the two-hour limit of CI, a figure derived and not measured on two cores. The test step doubled since revision 841c1eb, from the tests added and from tests that now pass and run to their end in place of being stopped after 30 s as known failures, and part of it is the load beside the run. Until the tests are made cheaper, CI on a 2-core machine cannot finish within its limit.
    * - A layer that fits the texel cache can be read up to 7% more than once per line (``fetch_reread``, a known failure)
      - Section 12.2 of the specification says that a layer whose row pairs fit the slice is read once per line, within 5%. In the rolled-layer phase of the texel fetch test the layer at 0 degrees touches 224 lines and was read 236 times (1.054 per line) at seed 1 (``make test-fetch_reread``), and 233 to 239 times at other seeds, also before the texel fractions were widened. Under Verilator, which draws other footprints, it was read 1.07 times per line. The cost is a few percent more bus traffic than the specification states for such a layer. ``fetch_default`` runs the same phase with ``+reread_unchecked`` and reports the reads without holding them to the limit, so that the test's other checks and the mutant rows that rely on them still count.
    * - A quad's cell listing is not conservative where the eye lies very close to an edge line or to the quad's plane far from the layer origin (``binner_limits_unbounded``, a known failure)
