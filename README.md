@@ -106,7 +106,7 @@ The block is laid out unit by unit. Its 3.17 million cells and over 350 macros w
 
 The test command is `make -k lint test elab coverage formal mutants`, which `.ci/run` runs one step at a time to time each. The tools that run each step and their versions are listed in `tools/README.rst`.
 
-`.ci/run` took 2,152 s on eight cores at revision 841c1eb and used 12,475 s of processor time (7,593 s in `make test`, 4,064 s in `make coverage`), so two cores need at least about 1 hour 44 minutes, a figure derived and not measured. The step times and how they were measured are given in `doc/build.rst`, sections 6 and 7.
+`.ci/run` took 3,626 s on eight cores at revision b507b1b, with other runs beside it, and used 20,242 s of processor time (14,662 s in `make test`, 4,650 s in `make coverage`). Two cores would therefore need at least about 2 hours 48 minutes, past the two-hour limit of CI, a figure derived and not measured. The step times are given in `doc/build.rst`, section 6.
 
 | Target | Step |
 | --- | --- |
