@@ -211,6 +211,6 @@ mutants   64             30 of 30 rows caught, proved equivalent or waived
 Whole     3,626          20,242 s of processor time (19,686 s user, 556 s system)
 ========  =============  ==========================================================
 
-The failures of that run were mended in the commits after it. Three new control tests did not compile after a merge, two stall tests no longer made both eyes late with the round robin read master and now start their stall two lines earlier, two tests became known failures (``doc/known_issues.rst``), and the binner testbench used a system function that the coverage simulator does not take. The run was not repeated in full, and two cores were not measured. From its processor time two cores need at least about 10,100 s.
+The failures of that run were mended in the commits after it. Three new control tests did not compile after a merge, two stall tests no longer made both eyes late with the round robin read master and now start their stall two lines earlier, two tests became known failures (``doc/known_issues.rst``), and the binner testbench used a system function that the coverage simulator does not take. ``make coverage`` was then run alone on the final tree with the test logs of that run, in 1,908 s of builds and 1,771 s of runs on 5 jobs (3,722 s of processor time), and passed with 99.5% of lines and 98.5% of branches. The whole run was not repeated, and two cores were not measured. From its processor time two cores need at least about 10,100 s.
 
 Each test compiles in the simulator on one thread, because more threads add processor time when every core already runs a test, and the coverage builds carry points in the design alone (section 4.3). Further seeds, builds and display starts of the newer tests run from ``dv/tests_long.list`` and not in CI (``doc/test_plan.rst``).
