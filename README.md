@@ -71,7 +71,7 @@ The results in the following table were measured by the make target named in eac
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +25 ps estimated slack, -347 ps with wires, 170 ps with pin loads alone, 3.17 million cells, at revision 49acba6 | `make synth-top` |
 | Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation and proved equal to the RTL of the revision given in `doc/synthesis.rst` section 6.2, least slack 184 ps setup (lane, slow) and 10 ps hold (slice setup, fast); the binner and lane were laid out before this revision's last changes to their RTL or to the package types at their ports | `make pnr`, `make pnr-<unit>` |
-| Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.5% of lines, 98.5% of branches, every cover point of the test plan reached | `make coverage` |
+| Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.5% of lines, 98.5% of branches, every cover point of the test plan reached or excused with its reason | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught, 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
 | Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | pass on the netlist of revision e1fe61b (2.10 million cells): every control output known in and after reset, test passed with 100.0% of 131,072 pixels within 1 LSB and no underflow | `make gates` |
