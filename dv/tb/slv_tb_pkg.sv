@@ -49,7 +49,8 @@ package slv_tb_pkg;
     int              h0;
   } tb_layer_t;
 
-  // Outcome of one ray against one layer
+  // Outcome of one ray against one layer. The depth is the hit's distance
+  // in front of the eye along -z of eye space.
   typedef struct {
     bit  point;
     bit  in_rect;
@@ -57,6 +58,7 @@ package slv_tb_pkg;
     int  surface;
     real u;
     real v;
+    real depth;
   } tb_hit_t;
 
   // What one lane should produce for one pixel and layer. The first of the
@@ -692,6 +694,7 @@ package slv_tb_pkg;
       hit.surface = 0;
       hit.u = 0.0;
       hit.v = 0.0;
+      hit.depth = 0.0;
       mat_point(m, 0.0, 0.0, 0.0, ox, oy, oz);
       mat_direction(m, x, y, -1.0, dx, dy, dz);
       if (!layer.cylinder) begin
@@ -701,6 +704,7 @@ package slv_tb_pkg;
         hit.point = 1;
         hit.u = ox + t * dx;
         hit.v = oy + t * dy;
+        hit.depth = t;
         hit.in_rect = (hit.u >= 0.0) && (hit.u < layer.w0) && (hit.v >= 0.0) && (hit.v < layer.h0);
         hit.near_edge = (fabs(hit.u) < EDGE_SLACK) || (fabs(hit.u - layer.w0) < EDGE_SLACK) ||
             (fabs(hit.v) < EDGE_SLACK) || (fabs(hit.v - layer.h0) < EDGE_SLACK);
@@ -737,12 +741,14 @@ package slv_tb_pkg;
           hit.surface = s;
           hit.u = u;
           hit.v = v;
+          hit.depth = tc;
         end
         if ((u >= 0.0) && (u < layer.w0) && (v >= 0.0) && (v < layer.h0)) begin
           hit.in_rect = 1;
           hit.surface = s;
           hit.u = u;
           hit.v = v;
+          hit.depth = tc;
           hit.near_edge = (fabs(u) < EDGE_SLACK) || (fabs(u - layer.w0) < EDGE_SLACK) ||
               (fabs(v) < EDGE_SLACK) || (fabs(v - layer.h0) < EDGE_SLACK);
           return hit;
@@ -1145,28 +1151,75 @@ package slv_tb_pkg;
       return fmax(best, fmax(low - half_height, -half_height - high));
     endfunction
 
-    // Listing of one layer in one cell_index: 0 never, 1 always, 2 either
+    // Whether a pixel centre of the cell can hit the layer between the eye
+    // and the near plane. Each pixel ray is a convex combination of the
+    // corner rays and so no longer than the longest, which bounds the eye's
+    // distance from such a hit.
+    function bit near_surface(input slv_tb_cfg cfg, input tb_pose_t head, input int eye,
+                              input int n, input real x[4], input real y[4]);
+      real longest, ex, ey, ez, gap;
+      longest = 0.0;
+      for (int k = 0; k < 4; k++) longest = fmax(longest, $sqrt(1.0 + x[k] * x[k] + y[k] * y[k]));
+      mat_point(layer_from_eye(cfg, head, eye, n), 0.0, 0.0, 0.0, ex, ey, ez);
+      if (cfg.layer[n].cylinder) gap = fabs($sqrt(ex * ex + ez * ez) - cfg.layer[n].size_a);
+      else gap = fabs(ez);
+      return gap <= NEAR_PLANE * longest;
+    endfunction
+
+    // Every pixel centre of a cell near the layer: 1 when one hits it in
+    // front of the near plane, 3 when they hit it only between the eye and
+    // the near plane, 0 when none hits it
+    function int band_listing(input slv_tb_cfg cfg, input int eye, input int n, input int i,
+                              input int j, input tb_mat_t m);
+      real rx, ry;
+      tb_hit_t hit;
+      int result;
+      result = 0;
+      for (int b = 0; b < 32; b++) begin
+        for (int a = 0; a < 32; a++) begin
+          ray_at(cfg, eye, i, j, (a + 0.5) / 32.0, (b + 0.5) / 32.0, rx, ry);
+          hit = ray_hit(cfg.layer[n], m, rx, ry);
+          if (!hit.in_rect) continue;
+          if (hit.depth >= NEAR_PLANE) return 1;
+          result = 3;
+        end
+      end
+      return result;
+    endfunction
+
+    // Listing of one layer in one cell_index: 0 never, 1 always, 2 either,
+    // 3 either with its pixels accepted without the layer
     function int listing(input slv_tb_cfg cfg, input tb_pose_t head, input int eye, input int n,
                          input int i, input int j, input tb_mat_t m);
       real x[4], y[4], x0, x1, y0, y1, px[8], py[8], sep, rx, ry;
       int count;
+      int state;
+      bit band;
       tb_hit_t hit;
       grid_point(cfg, eye, i, j, x[0], y[0]);
       grid_point(cfg, eye, i + 1, j, x[1], y[1]);
       grid_point(cfg, eye, i, j + 1, x[2], y[2]);
       grid_point(cfg, eye, i + 1, j + 1, x[3], y[3]);
-      x0 = fmin(fmin(x[0], x[1]), fmin(x[2], x[3]));
-      x1 = fmax(fmax(x[0], x[1]), fmax(x[2], x[3]));
-      y0 = fmin(fmin(y[0], y[1]), fmin(y[2], y[3]));
-      y1 = fmax(fmax(y[0], y[1]), fmax(y[2], y[3]));
+      x0   = fmin(fmin(x[0], x[1]), fmin(x[2], x[3]));
+      x1   = fmax(fmax(x[0], x[1]), fmax(x[2], x[3]));
+      y0   = fmin(fmin(y[0], y[1]), fmin(y[2], y[3]));
+      y1   = fmax(fmax(y[0], y[1]), fmax(y[2], y[3]));
 
-      // Pixel centres on a 6 x 6 lattice prove a listing
+      // Pixel centres on a 6 x 6 lattice prove a listing with a hit in front
+      // of the near plane. The specification leaves a layer open that pixel
+      // centres hit only nearer than that, so such a cell is searched whole.
+      band = 1'b0;
       for (int b = 0; b < 6; b++) begin
         for (int a = 0; a < 6; a++) begin
           ray_at(cfg, eye, i, j, (6.0 * a + 0.5) / 32.0, (6.0 * b + 0.5) / 32.0, rx, ry);
           hit = ray_hit(cfg.layer[n], m, rx, ry);
-          if (hit.in_rect) return 1;
+          if (hit.in_rect && hit.depth >= NEAR_PLANE) return 1;
+          if (hit.in_rect) band = 1;
         end
+      end
+      if (band || near_surface(cfg, head, eye, n, x, y)) begin
+        state = band_listing(cfg, eye, n, i, j, m);
+        if (state != 0) return state;
       end
       if (cfg.layer[n].cylinder) begin
         if (!cylinder_bound(cfg, head, eye, n, px[0], px[1], py[0], py[1])) return 0;
@@ -1182,7 +1235,7 @@ package slv_tb_pkg;
             for (int a = 0; a < 32; a++) begin
               ray_at(cfg, eye, i, j, (a + 0.5) / 32.0, (b + 0.5) / 32.0, rx, ry);
               hit = ray_hit(cfg.layer[n], m, rx, ry);
-              if (hit.in_rect) return 1;
+              if (hit.in_rect && hit.depth >= NEAR_PLANE) return 1;
             end
           end
         end
@@ -1245,7 +1298,7 @@ package slv_tb_pkg;
         state[n] = listing(cfg, head, eye, n, i, j, m);
         if (state[n] == 0) continue;
         coverage = covering(cfg, eye, n, i, j, m);
-        if (coverage == 2) unsure_cull = 1;
+        if (coverage == 2 || (coverage == 1 && state[n] == 3)) unsure_cull = 1;
         if (coverage == 1 && state[n] == 1) begin
           for (int k = n - 1; k >= 0; k--) state[k] = 0;
           break;
@@ -1257,7 +1310,8 @@ package slv_tb_pkg;
       for (int n = LAYER_LIMIT - 1; n >= 0; n--) begin
         if (state[n] == 0) continue;
         if (kept < 4) begin
-          cell_keep[n] = 1;
+          cell_keep[n]  = 1;
+          cell_maybe[n] = state[n] == 3;
           kept++;
         end else if (sure < 4) begin
           cell_maybe[n] = 1;
