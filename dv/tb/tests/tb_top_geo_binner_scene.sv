@@ -219,7 +219,8 @@ module tb_top_geo_binner_scene #(
   endfunction
 
   // A steeply tilted quad whose rectangle reaches past the eyes, so it
-  // crosses the near plane, with its plane at least 4 mm from the eyes
+  // crosses the near plane. Its plane passes at least 4 mm from the head
+  // centre and can come within the near plane of an eye.
   function automatic tb_layer_t across_eye_quad(input int seed);
     return u_env.quad(
         pose_facing(
