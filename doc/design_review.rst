@@ -5,7 +5,7 @@ Silvester-LCE Design Review
 1. Findings
 ===========
 
-The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, the protocol models added M1 to M3, the top-level geometry tests added V1, the load tests added V2 to V4, and the tests written before release added V5 to V13. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
+The plan was reviewed before design work by readers who had only the requirements and the plan, and who worked concrete cases through it. A second reading of the plan added cases S1 to S6, the protocol models added M1 to M3, the top-level geometry tests added V1, the load tests added V2 to V4, and the tests written before release added V5 to V14. Each finding is listed in the following table with its failing case, its severity, the fix or the reason for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -211,3 +211,8 @@ The plan was reviewed before design work by readers who had only the requirement
      - Low
      - The eye terms are formed once for both arcs, and one converter per axis takes the upper and then the lower row of a grid point. Other pipelines were measured and not shared, because the first-cell time or the 64-cycle cell budget would break.
      - binner_lanes4 (first cell and cell times), binner_busy (pipeline use), ``make synth-slv_binner``, ``make pnr-slv_binner``
+   * - V14
+     - A quad that passes 0.65 mm from the right eye, whose pixel centres in two cells of the slice meet it only 0.4 to 0.84 mm in front of the eye, nearer than the near plane. The binner left it out of those cells, as section 10.1 of the specification allows, but the reference model took every hit inside the rectangle as a required listing and judged 2,048 right pixels wrong by 409 LSB.
+     - Low
+     - The model requires a listing only for a hit at z <= -2^-10. Where the eye lies close enough to a layer for a nearer hit, it tests every pixel centre of the cell, and a layer that only nearer hits reach is optional in that cell and in its pixels. No change to the design.
+     - model_near_plane, top_geo_binner_scene
