@@ -214,5 +214,5 @@ The plan was reviewed before design work by readers who had only the requirement
    * - V14
      - A quad that passes 0.65 mm from the right eye, whose pixel centres in two cells of the slice meet it only 0.4 to 0.84 mm in front of the eye, nearer than the near plane. The binner left it out of those cells, as section 10.1 of the specification allows, but the reference model took every hit inside the rectangle as a required listing and judged 2,048 right pixels wrong by 409 LSB.
      - Low
-     - The model requires a listing only for a hit at z <= -2^-10. Where the eye lies close enough to a layer for a nearer hit, it tests every pixel centre of the cell, and a layer that only nearer hits reach is optional in that cell and in its pixels. No change to the design.
+     - The model requires a listing only for a hit at z <= -2^-10. Where the eye lies close enough to a layer for a nearer hit, it tests every pixel centre of the cell, and a layer that only nearer hits reach is optional in that cell and in its pixels. An opaque quad that the cell's box corners meet nearer than that is not taken as a certain cull. No change to the design.
      - model_near_plane, top_geo_binner_scene

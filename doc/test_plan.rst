@@ -110,7 +110,7 @@ Where the specification lets a result vary, the model gives every allowed result
    * - Layer separation from a cell between zero and 2 m
      - The listing may go either way, so the expected drops are a range
    * - Pixel centres of a cell that hit a layer only between the eye and the near plane
-     - The listing may go either way, and the layer is accepted with and without its contribution in every pixel of the cell. Where the eye lies close enough to a layer's surface for such a hit, the model tests every pixel centre of the cell, and a single hit at z <= -2^-10 makes the listing certain.
+     - The listing may go either way, and the layer is accepted with and without its contribution in every pixel of the cell. Where the eye lies close enough to a layer's surface for such a hit, the model tests every pixel centre of the cell, and a single hit at z <= -2^-10 makes the listing certain. An opaque quad that a corner of the cell's grown box meets nearer than the near plane may cull or not, because the binner culls with the clipped projection alone.
    * - More than four layers listed in a cell, with a layer of that band among the four highest
      - Each lower layer that the binner may then keep, because fewer than four certain listings lie above it, is accepted with and without its contribution, and its lane samples are checked. Together with the level cases, at most four layers of a pixel vary.
    * - Eye within 2^-20 r^2 of a cylinder's inside threshold
@@ -124,7 +124,7 @@ Where the specification lets a result vary, the model gives every allowed result
    * - Slot after an underflow
      - The background or the produced pixel is accepted until the first produced pixel arrives
 
-The unit test ``model_alternatives`` (``dv/unit/model/tb_model_alternatives.sv``) checks these sets on the model's own functions. A one-texel layer with thirteen levels of different colours is hit 0.0015 texel inside its edge at an LOD of 3.0018, and the pixel check must accept level 4, level 3 and the miss, and reject level 5 and a grey. The test also covers a hit just outside the edge, each tolerance alone, a translucent layer in front that varies on its own (nine accepted pixels), and a layer that the binner may drop. Its expected pixels come from the blend and dither rules of the specification. The unit test ``model_near_plane`` (``dv/unit/model/tb_model_near_plane.sv``) checks the listing rule at the near plane on an undistorted grid of 90 degrees. A floor 0.4 mm below the eye must be listed for certain in the cell rows whose pixel centres meet it at least 2^-10 in front of the eye and only optionally in the rows below them, where every pixel centre meets it nearer, and a cylinder wall 0.4 mm ahead of the eye is optional in every cell. A pixel of an optional row must also accept the background.
+The unit test ``model_alternatives`` (``dv/unit/model/tb_model_alternatives.sv``) checks these sets on the model's own functions. A one-texel layer with thirteen levels of different colours is hit 0.0015 texel inside its edge at an LOD of 3.0018, and the pixel check must accept level 4, level 3 and the miss, and reject level 5 and a grey. The test also covers a hit just outside the edge, each tolerance alone, a translucent layer in front that varies on its own (nine accepted pixels), and a layer that the binner may drop. Its expected pixels come from the blend and dither rules of the specification. The unit test ``model_near_plane`` (``dv/unit/model/tb_model_near_plane.sv``) checks the listing rule at the near plane on an undistorted grid of 90 degrees. A floor 0.4 mm below the eye must be listed for certain in the cell rows whose pixel centres meet it at least 2^-10 in front of the eye and only optionally in the rows below them, where every pixel centre meets it nearer, and a cylinder wall 0.4 mm ahead of the eye is optional in every cell. A pixel of an optional row must also accept the background, and the floor made opaque must not be taken as a certain cull there.
 
 3. Checks in Every Test
 =======================

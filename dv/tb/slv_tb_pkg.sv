@@ -1268,6 +1268,9 @@ package slv_tb_pkg;
         du = 0.02 * cfg.layer[n].w0;
         dv = 0.02 * cfg.layer[n].h0;
         if (!hit.point) return 0;
+
+        // The binner culls with the part in front of the near plane alone
+        if (hit.depth < NEAR_PLANE) result = 2;
         if (hit.u < -du || hit.u > cfg.layer[n].w0 + du || hit.v < -dv
             || hit.v > cfg.layer[n].h0 + dv)
           return 0;

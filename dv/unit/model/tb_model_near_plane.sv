@@ -11,15 +11,18 @@ module tb_model_near_plane;
   // ---------------------------------------------------------------------------
   // A floor quad 0.4 mm below the eye, so that rays more than 0.4096 below
   // the horizon meet it nearer than the near plane, and a cylinder whose
-  // wall lies 0.4 mm ahead of the eye, which every ray meets nearer than that
+  // wall lies 0.4 mm ahead of the eye, which every ray meets nearer than that.
+  // An opaque panel 1 m ahead of the right eye alone shows a certain cull.
   localparam int WIDTH = 256;
   localparam real GAP = 0.0004;
   localparam longint unsigned GRID_BASE = 64'h0001_0000;
   localparam longint unsigned BASE_FLOOR = 64'h0002_0000;
   localparam longint unsigned BASE_WALL = 64'h0004_0000;
+  localparam longint unsigned BASE_PANEL = 64'h0006_0000;
   localparam logic [29:0] BACKGROUND = {10'd700, 10'd300, 10'd100};
   localparam int FLOOR = 0;
   localparam int WALL = 1;
+  localparam int PANEL = 2;
 
   slv_tb_memory memory;
   slv_tb_model model;
@@ -54,6 +57,14 @@ module tb_model_near_plane;
     listed = model.listing(cfg, head, 0, n, i, j, model.transform(cfg, head, 0, n));
     if (listed != state)
       fail($sformatf("layer %0d cell (%0d, %0d): listing %0d, not %0d", n, i, j, listed, state));
+  endfunction
+
+  function automatic void expect_cover(input int eye, input int n, input int i, input int j,
+                                       input int state);
+    int covered;
+    covered = model.covering(cfg, eye, n, i, j, model.transform(cfg, head, eye, n));
+    if (covered != state)
+      fail($sformatf("layer %0d cell (%0d, %0d): cover %0d, not %0d", n, i, j, covered, state));
   endfunction
 
   function automatic void expect_kept(input int i, input int j, input bit floor_maybe,
@@ -118,6 +129,15 @@ module tb_model_near_plane;
     cfg.layer[WALL].size_c = 1.0;
     memory.write_texture(BASE_WALL, 64, 64, 1, 2, 0);
 
+    // Opaque panel 4 m square, right eye only
+    cfg.layer[PANEL] = textured_layer(BASE_PANEL);
+    cfg.layer[PANEL].eye_mask = 2'b10;
+    cfg.layer[PANEL].use_alpha = 1'b0;
+    cfg.layer[PANEL].pose = pose_axis_angle(0.0, 1.0, 0.0, 0.0, 0.0, 0.0, -1.0);
+    cfg.layer[PANEL].size_a = 4.0;
+    cfg.layer[PANEL].size_b = 4.0;
+    memory.write_texture(BASE_PANEL, 64, 64, 1, 3, 0);
+
     // Floor by cell row: above the horizon, at it, in front of the near
     // plane, and only nearer than the near plane
     expect_listing(FLOOR, 3, 2, 0);
@@ -132,6 +152,13 @@ module tb_model_near_plane;
     expect_listing(WALL, 0, 0, 3);
     expect_listing(WALL, 3, 3, 3);
     expect_listing(WALL, 7, 6, 3);
+
+    // An opaque floor culls for certain in no cell whose box corners meet
+    // it nearer than the near plane
+    expect_cover(1, PANEL, 3, 3, 1);
+    cfg.layer[FLOOR].use_alpha = 1'b0;
+    expect_cover(0, FLOOR, 3, 6, 2);
+    cfg.layer[FLOOR].use_alpha = 1'b1;
 
     // Kept, and accepted without the layer only where its hits are nearer
     expect_kept(3, 5, 1'b0, 1'b1);
