@@ -24,7 +24,13 @@ module slv_tb_apb
 
   int longest_wait = 0;
 
+  // A bridge may drive any PWDATA while a read waits, so with this set it
+  // drives a new value in every wait state of a read
+  bit vary_read_wdata = 1'b0;
+  int read_wdata_changes = 0;
+
   initial begin
+    vary_read_wdata = $test$plusargs("vary_read_wdata");
     apb_paddr   = '0;
     apb_psel    = 1'b0;
     apb_penable = 1'b0;
@@ -70,6 +76,10 @@ module slv_tb_apb
         break;
       end
       @(negedge pclk);
+      if (!is_write && vary_read_wdata) begin
+        apb_pwdata = apb_pwdata ^ ($urandom | 32'h1);
+        read_wdata_changes++;
+      end
     end
     if (waited > longest_wait) longest_wait = waited;
     rdata  = apb_prdata;
