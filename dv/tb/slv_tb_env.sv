@@ -16,7 +16,8 @@ module slv_tb_env
 );
 
   // Only cycles matter, so time units are left at the default. The APB
-  // clock runs 3.4 times slower than the core clock.
+  // clock runs 3.4 times slower than the core clock unless a test gives
+  // another half period, which may have a fraction.
   localparam int CLK_HALF = 5;
   localparam int PCLK_HALF = 17;
 
@@ -35,7 +36,26 @@ module slv_tb_env
   int   reset_cycles = 0;
 
   always #(CLK_HALF) clk = !clk;
-  always #(PCLK_HALF) pclk = !pclk;
+
+  // Each pclk edge falls on the time unit nearest to its exact time
+  real pclk_half = PCLK_HALF;
+
+  initial begin
+    longint edges;
+    longint edge_time;
+    longint next_time;
+    real    half;
+    if ($value$plusargs("pclk_half=%f", half)) pclk_half = half;
+    edges = 0;
+    edge_time = 0;
+    forever begin
+      edges++;
+      next_time = longint'(edges * pclk_half);
+      #(next_time - edge_time);
+      edge_time = next_time;
+      pclk = !pclk;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Block ports
