@@ -23,13 +23,13 @@ The parts of the testbench are listed in the following table. All of them sit in
      - Register images, take points, frame modes, slice boundaries, pose window and latch, expected counters, pixel and sample comparison, figures and cover counts
    * - slv_tb_apb.sv
      - APB requester
-     - Read, write, expected-error and timed-read tasks on ``pclk``
+     - Read, write, expected-error and timed-read tasks on ``pclk``, and with ``+vary_read_wdata`` a new PWDATA in every wait state of a read
    * - slv_tb_pose.sv
      - Pose source
      - Random per-slice head poses offered inside each window, late on request
    * - slv_tb_display.sv
      - Display timing
-     - Programmable slots per line, active width, lines per frame and active height, slots at 351/425 of the core clock, line-start strobe with index
+     - Programmable slots per line, active width, lines per frame and active height, slots at 351/425 of the core clock or at a ratio that a test sets, line-start strobe with index
    * - slv_tb_stream.sv
      - Display pipe sink
      - TREADY in active slots only, slot timing, markers, raster order, underflow runs
@@ -46,7 +46,7 @@ The parts of the testbench are listed in the following table. All of them sit in
      - Harness
      - Clocks, resets, the block, the models, scene helpers, counter checks, verdict
 
-The core clock runs 3.4 times faster than the APB clock. Only cycle counts matter, so the time unit is left at the default. The display of most tests is 256 x 256 with 288 slots per line, which gives about 349 core cycles per line, and 276 lines per frame. LEAD_LINES is 11, LEAD_CYCLES is 600 and POSE_WINDOW is 500, so the pose-to-pixel bound is about 3,740 cycles and the blanking meets the specification's minimum with 274 lines. The display starts 40 lines before the end of a frame, so the first produced frame follows about 14,000 cycles after the engine is enabled, and a test stops the engine in the middle of its last produced frame.
+The core clock runs 3.4 times faster than the APB clock, unless a test gives another half period of ``pclk`` with ``+pclk_half``. That half period may have a fraction, and each edge then falls on the nearest time unit. Only cycle counts matter, so the time unit is left at the default. The display of most tests is 256 x 256 with 288 slots per line, which gives about 349 core cycles per line, and 276 lines per frame. LEAD_LINES is 11, LEAD_CYCLES is 600 and POSE_WINDOW is 500, so the pose-to-pixel bound is about 3,740 cycles and the blanking meets the specification's minimum with 274 lines. The display starts 40 lines before the end of a frame, so the first produced frame follows about 14,000 cycles after the engine is enabled, and a test stops the engine in the middle of its last produced frame.
 
 The eyes of the tests are those of a 64 mm head, with EYE_POSITION_LEFT at x = -0.032 m and EYE_POSITION_RIGHT at x = 0.032 m. Each eye is also canted outward by 0.01 rad about y. The cant is folded into the lens grids that the harness generates, so every grid ray is turned by the eye's rotation before its tangent pair is stored.
 
@@ -279,6 +279,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - As above with an APB reset four core cycles after the take point, held to line 0, with accesses on every port in the first cycle after it
      - The copy discarded, TAKE_DISCARDED raised, the next frame background, production resumes
      - S5, R15
+   * - top_enable_reset_apb
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, ``pclk`` at 1.02 core clock periods and a 32 x 32 display of 119 lines with 58 slots per line at one slot per core cycle. For each delay from 1 to 8 pclk cycles the core is reset, takes once in blanking, produces a frame and stops. ENABLE is then written with the configuration committed and its grids at non-zero bases, ``presetn`` is asserted for 2 pclk cycles from that many cycles after the write, and accesses follow in the first cycle after the release
+     - No frame from the take (FRAMES unchanged, FRAME not raised), or a take of the copy that software committed before the reset with its frame against the model. No read outside the grids and textures that software gave. After a new commit and ENABLE written 0 and then 1, the next frame is produced against the model
+     - S5, R15, APB reset after ENABLE
    * - top_enable_toggle
      - ENABLE low and high again before a take point, low just after a take point, high while the engine is stopped
      - No frame lost when ENABLE returns before the take point, the frame already taken produced in full, background uncounted while stopped, immediate take
@@ -307,6 +311,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Register map at 16 and at 4 layers
      - Reset values (POSE_WINDOW 400, eye positions 0), implemented bits, byte strobes, PSLVERR on read-only and unmapped offsets, among them reads and writes of 0x060 to 0x06C and 0x080 to 0x08C, which leave the eye positions unchanged, W1C interrupt status, ``irq``, counter reads during a core reset, accesses in the first cycle after each reset
      - Registers, R15
+   * - top_regs_read_wdata
+     - Engine stopped, every counter read with a new PWDATA in each wait state (``+vary_read_wdata``)
+     - Each read completes with zero and no assertion fires
+     - Registers, APB4 reads
    * - top_mixed_random, top_mixed_random_lanes2, top_mixed_random_lanes3
      - A wall around the viewer, a drum in front, panels stacked three deep in each quadrant of the view and four deep in one, and an opaque quad nearest, 16 layers in all, so that most cells of a quadrant list four layers and some five or six. Formats in turn, texture alpha used or ignored, premultiplied or straight colour, a quarter of the layers head-locked and an eighth seen by one eye, LOD bias from -2 to +2 with at most 0.9 level-0 texels per pixel under a negative bias and 1.8 otherwise. Poses up to 4 degrees and 3 cm per slice, latency 100 to 425 cycles, ARREADY withheld in 20% and R idle in 10% of cycles, one frame. Seed 1 at the default build, seed 6 at LANES_PER_EYE 2 and seed 7 at LANES_PER_EYE 3
      - Every check of section 3 with lane samples of every format and alpha mode, some cell listing a fifth layer by the model's drop range, and at four lanes no underflow cycle and every slot compared. At two and three lanes, cells with more layers than lanes run at half rate and the streams underflow, so only the slots not filled are compared.
@@ -331,6 +339,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, one panel, the engine stopped and ENABLE raised at line 268 of 276, after slice 0's boundary, so the next frame is skipped. top_ctl_display_size commits 192 x 160 and new grids first, and the display follows from its next line 0
      - The skipped frame shows the background, and the frame after it is produced with no underflow cycle and no slot filled
      - Immediate take, display size
+   * - top_ctl_size_taller, top_ctl_size_taller_vtotal, top_ctl_size_shorter, top_ctl_size_wider
+     - At the default build, a 64 x 32 display of 107 lines with 126 slots per line at one slot per core cycle, LEAD_LINES 16, LEAD_CYCLES 85 and POSE_WINDOW 1,262, two panels over an opaque back layer. A new size and new grids are committed at line 2 of a produced frame, and the display follows from its next line 0. top_ctl_size_taller commits 64 x 64, top_ctl_size_taller_vtotal 64 x 64 with V_TOTAL 139, top_ctl_size_shorter goes from 64 x 64 to 64 x 32 and top_ctl_size_wider from 64 x 32 to 96 x 32
+     - The take at the running take point copies the new size, which applies from the next line 0. The two frames after it are produced with no underflow cycle and no slot filled, every pixel against the model
+     - Take at a running take point, display size
    * - top_ctl_skip_pose_window, top_ctl_skip_pose_window_early
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, a 128 x 128 display with 160 slots per line, V_TOTAL 156 and LEAD_LINES 13, a wall over the whole view and a translucent panel. From reset the engine is stopped, the display size, grids and layers are committed, and ENABLE rises at line 148, after slice 0's boundary, which comes LEAD_CYCLES after the start of line 143, so the next frame is skipped. The pose source offers a new pose in every cycle, so a handshake follows in every cycle of an open window. One frame is produced, then the engine stops. top_ctl_skip_pose_window_early sets LEAD_CYCLES 100 and POSE_WINDOW 800, so that every window begins four line starts before its boundary
      - No handshake in the skipped frame or while the engine is stopped, every handshake inside a window of the produced frame, each slice's pose handed over in the last cycle of its own window, LATE_POSES zero, every pixel against the model
@@ -535,6 +547,7 @@ The specification leaves the following points open, and the testbench takes the 
 - The take's work after an immediate take ends after the APB write of ENABLE and at most T_TAKE plus 16 cycles later, the 16 cycles allowing for the crossing of ENABLE. Slice 0's window is expected to open within one cycle per line between the take and the boundary's line, plus the placement slack of the pose window check. The next frame is taken as produced when the window opens after that bound, and as skipped when it opens before the APB write. Between the two, the window decides. A window that opens must then be placed as in every produced frame, the frame is checked as produced, and the window of its slice 1 must open too. Where that window stays closed, an error is reported, the pose handed over in slice 0's window is not latched and the frame's pixels are not checked. No window means a skipped frame, checked as such.
 - No pose is taken in the first cycle after a core reset, because no window can be open before the core has seen a line start.
 - A take is in its handshake while STATUS reads see TAKE_BUSY. A test places a COMMIT in the middle of the span that such reads saw at the previous take point. APB resets start six cycles after the first read that saw it and come two cycles earlier at each further take, until one is discarded.
+- An APB reset a few cycles after ENABLE rises may find the take past its handshake with the copy that software committed. Such a take is valid and its frame is checked as produced. FRAMES tells it apart, because the reset may have cleared FRAME. Where FRAMES is unchanged, TAKE_DISCARDED is not required, because a take that had not begun leaves nothing to discard.
 - The transform bank of slice k - 2 is taken as free when the last lane sample of that slice has left both eyes, give or take 400 cycles, so LATE_SLICES is checked as a range around that prediction.
 - For an eye inside a cylinder's radius, the heights reached by a cell's corner rays do not bound the heights of the rays between them, because a ray's depth to the far side peaks inside the cell. The model therefore searches every pixel centre of a cell that the range test misses by less than 1/16 radian or metre, and a hit found there must be listed, as the listing rule of the specification requires.
 
