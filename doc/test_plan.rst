@@ -279,8 +279,8 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - As above with an APB reset four core cycles after the take point, held to line 0, with accesses on every port in the first cycle after it
      - The copy discarded, TAKE_DISCARDED raised, the next frame background, production resumes
      - S5, R15
-   * - top_enable_reset_apb
-     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, ``pclk`` at 1.02 core clock periods and a 32 x 32 display of 119 lines with 58 slots per line at one slot per core cycle. For each delay from 1 to 8 pclk cycles the core is reset, takes once in blanking, produces a frame and stops. ENABLE is then written with the configuration committed and its grids at non-zero bases, ``presetn`` is asserted for 2 pclk cycles from that many cycles after the write, and accesses follow in the first cycle after the release
+   * - top_enable_reset_apb, top_enable_reset_apb_late
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, ``pclk`` at 1.02 core clock periods and a 32 x 32 display of 119 lines with 58 slots per line at one slot per core cycle. For each delay from 1 to 8 pclk cycles (12 to 18 in top_enable_reset_apb_late, where most takes end before the reset) the core is reset, takes once in blanking, produces a frame and stops. ENABLE is then written with the configuration committed and its grids at non-zero bases, ``presetn`` is asserted for 2 pclk cycles from that many cycles after the write, and accesses follow in the first cycle after the release
      - No frame from the take (FRAMES unchanged, FRAME not raised), or a take of the copy that software committed before the reset with its frame against the model. No read outside the grids and textures that software gave. After a new commit and ENABLE written 0 and then 1, the next frame is produced against the model
      - S5, R15, APB reset after ENABLE
    * - top_enable_toggle

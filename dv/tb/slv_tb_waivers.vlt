@@ -23,3 +23,6 @@ lint_off -rule DECLFILENAME -file "*dv/tb/slv_tb_*pkg.sv"
 
 // The block resets asynchronously while the models sample the reset on the clock
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_env.rst_n'*"
+
+// The APB clock's edges follow a computed delay, which is never zero
+lint_off -rule ZERODLY -file "*dv/tb/slv_tb_env.sv"

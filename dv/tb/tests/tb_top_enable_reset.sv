@@ -40,8 +40,6 @@ module tb_top_enable_reset #(
   // the next frame opens near line 86
   localparam int TAKE_WAIT = 4000;
 
-  localparam int FIRST_DELAY = 1;
-  localparam int LAST_DELAY = 8;
 
   tb_layer_t back;
   tb_layer_t panel;
@@ -100,9 +98,11 @@ module tb_top_enable_reset #(
     int               bad_before;
     int               frame;
     bit               taken;
+    int               errors_before;
 
     u_env.wait_line(BLANK_LINE);
     u_env.core_reset(CORE_RESET_CYCLES);
+    errors_before = sb.errors;
     configure();
     u_env.enable(1'b1);
     u_env.wait_frames(2);
@@ -167,9 +167,16 @@ module tb_top_enable_reset #(
     u_env.wait_line(0);
     u_env.stop();
     u_env.check_counters();
+    $display("FIGURE %0d errors from the core reset of the case of %0d pclk cycles",
+             sb.errors - errors_before, delay);
   endtask
 
   initial begin
+    int first_delay;
+    int last_delay;
+
+    if (!$value$plusargs("first_delay=%d", first_delay)) first_delay = 1;
+    if (!$value$plusargs("last_delay=%d", last_delay)) last_delay = 8;
     u_env.reset_all();
     u_env.u_display.rate_num = 1;
     u_env.u_display.rate_den = 1;
@@ -193,10 +200,10 @@ module tb_top_enable_reset #(
     u_env.u_display.start(BLANK_LINE - 10);
     u_env.u_pose.active = 1'b1;
 
-    for (int delay = FIRST_DELAY; delay <= LAST_DELAY; delay++) run_case(delay);
+    for (int delay = first_delay; delay <= last_delay; delay++) run_case(delay);
     $display("FIGURE %0d takes discarded, %0d not begun, %0d completed before the reset",
              discarded, not_taken, completed);
-    sb.check_accuracy(2 * 2 * (LAST_DELAY - FIRST_DELAY + 1 + completed) * WIDTH * HEIGHT);
+    sb.check_accuracy(2 * (2 * (last_delay - first_delay + 1) + completed) * WIDTH * HEIGHT);
     u_env.finish();
   end
 
