@@ -173,7 +173,7 @@ Points are left out only by a rule of ``dv/coverage_exclusions.tsv``, which give
      - The test passed
      - Yes, unless ``dv/mutants_known.tsv`` lists the row as a known survivor or waives it
    * - equivalent, not equivalent
-     - The row is listed as equivalent, survived its test, and the equivalence check (eqy) proved or failed to prove the faulty unit equal to the original at the listed parameters
+     - The row is listed as equivalent, survived its test, and the equivalence check (eqy, by induction in SymbiYosys) proved or failed to prove the faulty unit equal to the original at the listed parameters
      - Only when not proved
    * - no build
      - The faulty file's module or the test's own sources no longer elaborate in slang

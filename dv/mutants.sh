@@ -187,7 +187,9 @@ known_verdict() {
 }
 
 # Sequential equivalence of the faulty unit with the original, at the
-# parameters of the row's test, by SymbiYosys through eqy
+# parameters of the row's test, by SymbiYosys through eqy. The sat strategy is
+# not used, because its problem has no model for a partition that holds a
+# register, so it passes any fault there.
 prove_equivalent() {
   local copy=$1 file=$2 id=$3
   local top parameters sources
@@ -204,9 +206,10 @@ prove_equivalent() {
       echo "prep -top $top"
       echo
     done
-    echo "[strategy sat]"
-    echo "use sat"
+    echo "[strategy sby]"
+    echo "use sby"
     echo "depth 5"
+    echo "engine smtbmc bitwuzla"
   } >"$copy/equivalence.eqy"
   (cd "$copy" && TMPDIR=/tmp timeout "$EQUIVALENCE_TIMEOUT" eqy -f equivalence.eqy >equivalence.log 2>&1) &&
     grep -q 'DONE (PASS' "$copy/equivalence.log"
