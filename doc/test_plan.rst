@@ -697,8 +697,8 @@ The rows of the mutant table that are not expected to be caught are listed in th
      - The AXI read's loop over used lanes runs one lane longer
      - Equivalent at four lanes, the build of its test, proved by the equivalence check in ``make mutants``
    * - 27
-     - The pending V_TOTAL flag set at reset
-     - Waived, held equivalent by reasoning and not proved
+     - The pending V_TOTAL flag left set by an immediate take
+     - Waived, not equivalent. It differs only where a take commits in the cycle of a line 0 strobe, and there it applies the new V_TOTAL from that line 0 as section 15 of the specification states, where the RTL applies it one frame later
 
 9. Run Time
 ===========
