@@ -54,9 +54,17 @@ module slv_regs_check
   assert property (@(posedge pclk) disable iff (!presetn)
     apb_psel && apb_penable && !apb_pready
     |=> apb_psel && apb_penable && $stable(
-      {apb_paddr, apb_pwrite, apb_pwdata, apb_pstrb}
+      {apb_paddr, apb_pwrite}
   ))
   else $error("%m: request changed while the slave was waiting");
+
+  // PWDATA and PSTRB are driven by the bridge in writes only
+  a_write_data_stable_while_waiting :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    apb_psel && apb_penable && apb_pwrite && !apb_pready |=> $stable(
+      {apb_pwdata, apb_pstrb}
+  ))
+  else $error("%m: write data changed while the slave was waiting");
 
   // ---------------------------------------------------------------------------
   // Commit and interrupt

@@ -372,6 +372,7 @@ module tb_regs;
   int unsigned                  slot_waits;
   bit                           slot_busy = 1'b0;
   bit                           slot_abort = 1'b0;
+  int unsigned                  read_data_changes = 0;
 
   initial begin : apb_driver
     longint unsigned start;
@@ -391,6 +392,11 @@ module tb_regs;
       #1;
       while (apb_pready !== 1'b1 && !slot_abort) begin
         @(negedge pclk);
+        // A bridge may drive any PWDATA in a read's wait states
+        if (!slot_write) begin
+          apb_pwdata = $urandom();
+          read_data_changes++;
+        end
         #1;
         slot_waits++;
       end
@@ -1444,6 +1450,9 @@ module tb_regs;
     $display("tb_regs: %s %0d takes discarded by an APB reset before the capture", label,
              early_discards);
     $display("tb_regs: %s TAKE_BUSY lasts up to %0d pclk cycles", label, busy_max);
+    $display("tb_regs: %s PWDATA changed in %0d read wait states", label, read_data_changes);
+    check(read_data_changes > 0, "no read wait state with a new PWDATA");
+    read_data_changes = 0;
     busy_max         = 0;
     commit_waited    = 0;
     commit_saw_old   = 0;
