@@ -24,8 +24,9 @@ module slv_cfg_counters
     output logic [COUNTER_W-1:0] cdc_regs_count_value
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     READ_IDLE,
+    READ_LAUNCH,
     READ_WAIT,
     READ_ANSWER,
     READ_DRAIN
@@ -67,7 +68,9 @@ module slv_cfg_counters
       .ack_answer(1'b1)
   );
 
-  // The index is held by the requester from before the request rises
+  // The index is registered a pclk cycle before the request rises and held
+  // until the acknowledge has fallen, so the crossing data path has that
+  // cycle and the two request synchronizer stages to settle.
   always_comb begin
     core_selected = '0;
     for (int index = 0; index < COUNTERS; index++) begin
@@ -93,6 +96,7 @@ module slv_cfg_counters
   logic                        pclk_ack_sync;
   logic                        unused_hold;
   logic                        core_down;
+  logic                        index_load;
   logic                        launch;
   logic                        answer_core;
   logic                        answer_zero;
@@ -115,6 +119,7 @@ module slv_cfg_counters
 
   always_comb begin
     state_d     = state_q;
+    index_load  = 1'b0;
     launch      = 1'b0;
     answer_core = 1'b0;
     answer_zero = 1'b0;
@@ -124,6 +129,15 @@ module slv_cfg_counters
         if (regs_cdc_count_req && core_down) begin
           answer_now = 1'b1;
         end else if (regs_cdc_count_req && !pclk_ack_sync) begin
+          index_load = 1'b1;
+          state_d    = READ_LAUNCH;
+        end
+      end
+      READ_LAUNCH: begin
+        if (core_down) begin
+          answer_zero = 1'b1;
+          state_d     = READ_ANSWER;
+        end else begin
           launch  = 1'b1;
           state_d = READ_WAIT;
         end
@@ -170,7 +184,7 @@ module slv_cfg_counters
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
       pclk_fetch_index_q <= '0;
-    end else if (launch) begin
+    end else if (index_load) begin
       pclk_fetch_index_q <= regs_cdc_count_index;
     end
   end

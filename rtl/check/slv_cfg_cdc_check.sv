@@ -131,11 +131,19 @@ module slv_cfg_cdc_check
   ))
   else $error("%m: counter fetch raised before the acknowledge fell");
 
-  a_fetch_index_stable :
-  assert property (@(posedge pclk) disable iff (!presetn) fetch_req ##1 fetch_req |-> $stable(
+  // The index settles for a pclk cycle before the request rises, and holds
+  // until the synchronized acknowledge has fallen
+  a_fetch_index_before_request :
+  assert property (@(posedge pclk) disable iff (!presetn) $rose(fetch_req) |-> $stable(
       fetch_index
   ))
-  else $error("%m: counter index changed during a fetch");
+  else $error("%m: counter index launched with its request");
+
+  a_fetch_index_held :
+  assert property (@(posedge pclk) disable iff (!presetn) fetch_req || fetch_ack_sync |=> $stable(
+      fetch_index
+  ))
+  else $error("%m: counter index changed before the acknowledge fell");
 
   a_count_ack_follows_request :
   assert property (@(posedge pclk) disable iff (!presetn)
