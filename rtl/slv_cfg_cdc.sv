@@ -51,9 +51,11 @@ module slv_cfg_cdc
   // Reset of the other side
   // ---------------------------------------------------------------------------
   // Each side keeps a reset synchronizer of the other side's reset. It falls
-  // at once with that reset, however short, and is used to return the
-  // handshake halves on this side to idle. A requester on the other side can
-  // then never take an acknowledge that predates its own reset.
+  // at once with that reset, however short, and holds the handshake halves on
+  // this side in reset. A requester on the other side can then never take an
+  // acknowledge that predates its own reset. The level falls at any time
+  // against this side's clock, so it is used as a reset only, and the
+  // counter read and the take synchronize it again before using it as data.
   logic pclk_core_alive;
   logic clk_apb_alive;
   logic pclk_cross_rst_n;
@@ -74,9 +76,7 @@ module slv_cfg_cdc
   );
 
   assign pclk_cross_rst_n = presetn && pclk_core_alive;
-  assign clk_cross_rst_n = rst_n && clk_apb_alive;
-
-  assign cdc_regs_core_ready = pclk_core_alive;
+  assign clk_cross_rst_n  = rst_n && clk_apb_alive;
 
   // ---------------------------------------------------------------------------
   // Levels crossing into pclk
@@ -189,7 +189,8 @@ module slv_cfg_cdc
       .regs_cdc_count_req  (regs_cdc_count_req),
       .regs_cdc_count_index(regs_cdc_count_index),
       .cdc_regs_count_ack  (cdc_regs_count_ack),
-      .cdc_regs_count_value(cdc_regs_count_value)
+      .cdc_regs_count_value(cdc_regs_count_value),
+      .cdc_regs_core_ready (cdc_regs_core_ready)
   );
 
   // ---------------------------------------------------------------------------

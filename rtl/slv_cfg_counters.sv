@@ -21,7 +21,8 @@ module slv_cfg_counters
     input  logic                 regs_cdc_count_req,
     input  logic [          3:0] regs_cdc_count_index,
     output logic                 cdc_regs_count_ack,
-    output logic [COUNTER_W-1:0] cdc_regs_count_value
+    output logic [COUNTER_W-1:0] cdc_regs_count_value,
+    output logic                 cdc_regs_core_ready
 );
 
   typedef enum logic [2:0] {
@@ -94,6 +95,7 @@ module slv_cfg_counters
   read_state_e                 state_q;
   read_state_e                 state_d;
   logic                        pclk_ack_sync;
+  logic                        pclk_core_up;
   logic                        unused_hold;
   logic                        core_down;
   logic                        index_load;
@@ -114,8 +116,21 @@ module slv_cfg_counters
       .sync_out(pclk_ack_sync)
   );
 
-  assign unused_hold = core_hold;
-  assign core_down   = !pclk_core_alive;
+  // The core's alive level is cleared by rst_n at any time, so it is
+  // synchronized here before any pclk flop uses it. Every requester flop then
+  // sees the same core_down at each edge.
+  slv_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_core_up_sync (
+      .clk     (pclk),
+      .rst_n   (presetn),
+      .async_in(pclk_core_alive),
+      .sync_out(pclk_core_up)
+  );
+
+  assign unused_hold         = core_hold;
+  assign core_down           = !pclk_core_up;
+  assign cdc_regs_core_ready = pclk_core_up;
 
   always_comb begin
     state_d     = state_q;
