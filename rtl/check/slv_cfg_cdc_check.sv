@@ -134,9 +134,7 @@ module slv_cfg_cdc_check
   // The index settles for a pclk cycle before the request rises, and holds
   // until the synchronized acknowledge has fallen
   a_fetch_index_before_request :
-  assert property (@(posedge pclk) disable iff (!presetn) $rose(fetch_req) |-> $stable(
-      fetch_index
-  ))
+  assert property (@(posedge pclk) disable iff (!presetn) $rose(fetch_req) |-> $stable(fetch_index))
   else $error("%m: counter index launched with its request");
 
   a_fetch_index_held :

@@ -1453,14 +1453,14 @@ module tb_regs;
     $display("tb_regs: %s PWDATA changed in %0d read wait states", label, read_data_changes);
     check(read_data_changes > 0, "no read wait state with a new PWDATA");
     read_data_changes = 0;
-    busy_max         = 0;
-    commit_waited    = 0;
-    commit_saw_old   = 0;
-    commit_saw_new   = 0;
-    reset_read_zero  = 0;
-    reset_read_value = 0;
-    discard_seen     = 0;
-    early_discards   = 0;
+    busy_max          = 0;
+    commit_waited     = 0;
+    commit_saw_old    = 0;
+    commit_saw_new    = 0;
+    reset_read_zero   = 0;
+    reset_read_value  = 0;
+    discard_seen      = 0;
+    early_discards    = 0;
   endtask
 
   initial begin
