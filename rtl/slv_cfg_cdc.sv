@@ -110,6 +110,7 @@ module slv_cfg_cdc
       .clk                 (clk),
       .rst_n               (rst_n),
       .pclk                (pclk),
+      .presetn             (presetn),
       .pclk_cross_rst_n    (pclk_cross_rst_n),
       .clk_apb_alive       (clk_apb_alive),
       .regs_cdc_committed  (regs_cdc_committed),

@@ -10,6 +10,7 @@ module slv_cfg_take
     input logic clk,
     input logic rst_n,
     input logic pclk,
+    input logic presetn,
     input logic pclk_cross_rst_n,
     input logic clk_apb_alive,
 
@@ -27,7 +28,10 @@ module slv_cfg_take
     output logic             take_event_discard
 );
 
-  localparam int unsigned HOLD_CYCLES = 4;
+  // Four cycles of acknowledge, and three more for the APB alive level to
+  // pass its synchronizer, so an APB reset that falls in the first four is
+  // still seen before the copy is used
+  localparam int unsigned HOLD_CYCLES = 7;
   localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
   localparam logic [HOLD_W-1:0] HOLD_LAST = HOLD_W'(HOLD_CYCLES - 1);
 
@@ -41,9 +45,12 @@ module slv_cfg_take
   // ---------------------------------------------------------------------------
   // Register side responder
   // ---------------------------------------------------------------------------
-  // COMMIT is held from the cycle the request is seen, and the acknowledge
-  // rises a cycle later, so the committed copy is still for a full pclk cycle
-  // before the core is told to sample it.
+  // The responder is held in reset by rst_n as well, so its busy level can
+  // fall at any time against pclk. TAKE_BUSY gates the load of the whole
+  // committed copy and apb_pready, so it is taken through a synchronizer
+  // reset by presetn alone. The acknowledge waits for the synchronized level,
+  // so COMMIT is held for a full pclk cycle before the core is told to sample
+  // the committed copy.
   logic core_take_req_q;
   logic pclk_take_ack;
   logic pclk_take_new;
@@ -56,10 +63,15 @@ module slv_cfg_take
       .hs_ack    (pclk_take_ack),
       .ack_new   (pclk_take_new),
       .ack_hold  (pclk_take_hold),
-      .ack_answer(1'b1)
+      .ack_answer(cdc_regs_take_busy)
   );
 
-  assign cdc_regs_take_busy = pclk_take_new || pclk_take_hold;
+  slv_sync_bit u_busy_sync (
+      .clk     (pclk),
+      .rst_n   (presetn),
+      .async_in(pclk_take_new || pclk_take_hold),
+      .sync_out(cdc_regs_take_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Core side requester
@@ -67,6 +79,7 @@ module slv_cfg_take
   take_state_e              state_q;
   take_state_e              state_d;
   logic                     core_ack_sync;
+  logic                     core_apb_up;
   logic        [HOLD_W-1:0] hold_count_q;
   logic                     capture;
   logic                     levels_start;
@@ -83,6 +96,18 @@ module slv_cfg_take
       .rst_n   (rst_n),
       .async_in(pclk_take_ack),
       .sync_out(core_ack_sync)
+  );
+
+  // The APB side's alive level is cleared by presetn at any time against
+  // clk, so it is synchronized before the state and the level table use it.
+  // Both then see the same value at every edge.
+  slv_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_apb_up_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(clk_apb_alive),
+      .sync_out(core_apb_up)
   );
 
   always_comb begin
@@ -103,7 +128,7 @@ module slv_cfg_take
       // register side answers the standing request once its reset ends, with
       // the committed copy at its reset values.
       TAKE_REQUEST: begin
-        if (!clk_apb_alive) begin
+        if (!core_apb_up) begin
           discard = 1'b1;
           state_d = TAKE_IDLE;
         end else if (core_ack_sync) begin
@@ -112,7 +137,7 @@ module slv_cfg_take
         end
       end
       TAKE_HOLD: begin
-        if (!core_ack_sync || !clk_apb_alive) begin
+        if (!core_ack_sync || !core_apb_up) begin
           discard = 1'b1;
           state_d = TAKE_IDLE;
         end else if (hold_count_q == HOLD_LAST) begin

@@ -37,7 +37,8 @@ module slv_cfg_cdc_check
   localparam int unsigned STEP_LIMIT = 15;
   localparam int unsigned SYNC_STAGES = 2;
   localparam int unsigned ACK_LIMIT = SYNC_STAGES + 2;
-  localparam int unsigned ACK_WAIT_W = $clog2(ACK_LIMIT + 2);
+  localparam int unsigned TAKE_ACK_LIMIT = ACK_LIMIT + SYNC_STAGES;
+  localparam int unsigned ACK_WAIT_W = $clog2(TAKE_ACK_LIMIT + 2);
 
   // ---------------------------------------------------------------------------
   // Take handshake
@@ -174,7 +175,8 @@ module slv_cfg_cdc_check
 
   // Acknowledging clock cycles spent with the request high and no acknowledge.
   // A request is answered at once, so the acknowledge follows the
-  // synchronizer, the move to busy and the answer.
+  // synchronizer, the move to busy and the answer. The take's answer also
+  // waits for TAKE_BUSY through its own synchronizer.
   logic [    IRQ_BITS:0][ACK_WAIT_W-1:0] pclk_wait_q;
   logic [    IRQ_BITS:0]                 pclk_req;
   logic [    IRQ_BITS:0]                 pclk_ack;
@@ -184,20 +186,22 @@ module slv_cfg_cdc_check
   assign pclk_ack = {take_ack, event_ack};
 
   for (genvar pair = 0; pair <= IRQ_BITS; pair++) begin : g_pclk_pair
+    localparam int unsigned PAIR_LIMIT = (pair == IRQ_BITS) ? TAKE_ACK_LIMIT : ACK_LIMIT;
+
     always_ff @(posedge pclk or negedge pclk_cross_rst_n) begin
       if (!pclk_cross_rst_n) begin
         pclk_wait_q[pair] <= '0;
       end else if (!pclk_req[pair] || pclk_ack[pair]) begin
         pclk_wait_q[pair] <= '0;
-      end else if (pclk_wait_q[pair] <= ACK_WAIT_W'(ACK_LIMIT)) begin
+      end else if (pclk_wait_q[pair] <= ACK_WAIT_W'(PAIR_LIMIT)) begin
         pclk_wait_q[pair] <= pclk_wait_q[pair] + ACK_WAIT_W'(1);
       end
     end
 
     a_ack_bound :
     assert property (@(posedge pclk) disable iff (!pclk_cross_rst_n)
-        pclk_wait_q[pair] <= ACK_WAIT_W'(ACK_LIMIT))
-    else $error("%m: request %0d not acknowledged in %0d pclk cycles", pair, ACK_LIMIT);
+        pclk_wait_q[pair] <= ACK_WAIT_W'(PAIR_LIMIT))
+    else $error("%m: request %0d not acknowledged in %0d pclk cycles", pair, PAIR_LIMIT);
   end
 
   always_ff @(posedge clk or negedge clk_cross_rst_n) begin
@@ -227,7 +231,7 @@ bind slv_cfg_cdc slv_cfg_cdc_check u_cfg_cdc_check (
     .take_ack_sync(u_take.core_ack_sync),
     .take_ack(u_take.pclk_take_ack),
     .take_hold(u_take.pclk_take_hold),
-    .apb_alive(clk_apb_alive),
+    .apb_alive(u_take.core_apb_up),
     .cdc_regs_take_busy(cdc_regs_take_busy),
     .cdc_frame_take_done(cdc_frame_take_done),
     .cdc_frame_take_valid(cdc_frame_take_valid),

@@ -1403,6 +1403,70 @@ module tb_regs;
     read_counters_exact("after first-cycle take");
   endtask
 
+  // Core reset while a COMMIT is held by a take. The global part of the
+  // committed copy is made to keep its value at the first pclk edge after
+  // rst_n falls, as its flops may do if their load enable changes in that
+  // edge's setup window while the layer part loads. The COMMIT must still
+  // complete with the whole pending copy committed.
+  int unsigned commit_split_forced = 0;
+
+  task automatic test_commit_split_core_reset();
+    repeat (12) begin
+      logic [31:0] rdata;
+      bit error;
+      int unsigned waits;
+      random_textures();
+      apb_write('h008, 32'h1);
+      random_textures();
+      apb_write('h024, $urandom());
+      apb_write('h040, $urandom());
+      fork
+        begin
+          @(negedge clk);
+          frame_cdc_take_req = 1'b1;
+          while (cdc_frame_take_done !== 1'b1 && rst_n === 1'b1) @(negedge clk);
+          frame_cdc_take_req = 1'b0;
+        end
+        begin
+          slv_global_cfg_t held_global;
+          bit completed;
+          wait (cdc_regs_take_busy === 1'b1);
+          fork
+            begin
+              apb_transfer('h008, 1'b1, 32'h1, 4'hF, rdata, error, waits);
+              model_write('h008, 32'h1, 4'hF);
+            end
+          join_none
+          wait (dut_regs.commit_request === 1'b1);
+          repeat ($urandom_range(0, 2)) @(negedge pclk);
+          #(1 + $urandom_range(0, pclk_half_ps - 2));
+          if ($time % 100 == 0) #1;
+          rst_n = 1'b0;
+          held_global = dut_regs.committed_global_q;
+          @(posedge pclk);
+          // PREADY as the bridge sees it at this edge
+          completed = (apb_pready === 1'b1) && (dut_regs.commit_request === 1'b1);
+          #1;
+          if (dut_regs.committed_global_q !== held_global) commit_split_forced++;
+          force dut_regs.committed_global_q = held_global;
+          #1;
+          if (completed) begin
+            check(regs_cdc_committed === cfg_of(pending_model),
+                  "COMMIT completed across a core reset with a torn committed copy");
+          end
+          @(negedge pclk);
+          release dut_regs.committed_global_q;
+          repeat ($urandom_range(1, 20)) @(negedge clk);
+          rst_n = 1'b1;
+        end
+      join
+      wait fork;
+      settle();
+      check(regs_cdc_committed === cfg_of(committed_model),
+            "COMMIT held across a core reset left a torn committed copy");
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1434,6 +1498,7 @@ module tb_regs;
     test_apb_reset_before_capture();
     test_core_reset_midtraffic();
     test_core_reset_during_take();
+    test_commit_split_core_reset();
     test_apb_reset_midtraffic();
     test_apb_reset_during_read();
     test_first_cycle_after_reset();
@@ -1450,17 +1515,20 @@ module tb_regs;
     $display("tb_regs: %s %0d takes discarded by an APB reset before the capture", label,
              early_discards);
     $display("tb_regs: %s TAKE_BUSY lasts up to %0d pclk cycles", label, busy_max);
+    $display("tb_regs: %s committed copy held against its load at %0d core resets", label,
+             commit_split_forced);
     $display("tb_regs: %s PWDATA changed in %0d read wait states", label, read_data_changes);
     check(read_data_changes > 0, "no read wait state with a new PWDATA");
-    read_data_changes = 0;
-    busy_max          = 0;
-    commit_waited     = 0;
-    commit_saw_old    = 0;
-    commit_saw_new    = 0;
-    reset_read_zero   = 0;
-    reset_read_value  = 0;
-    discard_seen      = 0;
-    early_discards    = 0;
+    read_data_changes   = 0;
+    commit_split_forced = 0;
+    busy_max            = 0;
+    commit_waited       = 0;
+    commit_saw_old      = 0;
+    commit_saw_new      = 0;
+    reset_read_zero     = 0;
+    reset_read_value    = 0;
+    discard_seen        = 0;
+    early_discards      = 0;
   endtask
 
   initial begin

@@ -1,0 +1,273 @@
+// =============================================================================
+// tb_cfg_take.sv : configuration take with APB resets in its hold window
+// =============================================================================
+
+`timescale 1ps / 1ps
+
+module tb_cfg_take;
+  import slv_pkg::*;
+
+  parameter int unsigned MAX_LAYERS = 16;
+  parameter int unsigned CLK_HALF_PS = 1175;
+  parameter int unsigned PCLK_HALF_PS = 1210;
+
+  localparam int unsigned TAKE_LIMIT = 2000;
+  localparam int unsigned SPLIT_ROUNDS = 24;
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+
+  // ---------------------------------------------------------------------------
+  // Clocks and resets
+  // ---------------------------------------------------------------------------
+  logic            clk = 1'b0;
+  logic            pclk = 1'b0;
+  logic            rst_n = 1'b0;
+  logic            presetn = 1'b0;
+  longint unsigned clk_cycles = 0;
+
+  initial begin
+    #(293);
+    forever #(CLK_HALF_PS) clk = ~clk;
+  end
+
+  initial begin
+    forever #(PCLK_HALF_PS) pclk = ~pclk;
+  end
+
+  always @(posedge clk) clk_cycles++;
+
+  initial begin
+    wait (clk_cycles > WATCHDOG_CYCLES);
+    $display("FAIL: tb_cfg_take watchdog expired");
+    $fatal(1, "watchdog");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Alive levels and crossing resets, as in the configuration crossing
+  // ---------------------------------------------------------------------------
+  logic pclk_core_alive;
+  logic clk_apb_alive;
+  logic pclk_cross_rst_n;
+
+  slv_sync_bit u_core_alive_sync (
+      .clk     (pclk),
+      .rst_n   (rst_n),
+      .async_in(1'b1),
+      .sync_out(pclk_core_alive)
+  );
+
+  slv_sync_bit u_apb_alive_sync (
+      .clk     (clk),
+      .rst_n   (presetn),
+      .async_in(1'b1),
+      .sync_out(clk_apb_alive)
+  );
+
+  assign pclk_cross_rst_n = presetn && pclk_core_alive;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  slv_cfg_t         regs_cdc_committed = '0;
+  logic             cdc_regs_take_busy;
+  logic             frame_cdc_take_req = 1'b0;
+  logic             cdc_frame_take_done;
+  logic             cdc_frame_take_valid;
+  slv_cfg_t         cdc_core_active;
+  slv_level_table_t cdc_core_levels;
+  logic             take_event_frame;
+  logic             take_event_discard;
+
+  slv_cfg_take #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pclk                (pclk),
+      .presetn             (presetn),
+      .pclk_cross_rst_n    (pclk_cross_rst_n),
+      .clk_apb_alive       (clk_apb_alive),
+      .regs_cdc_committed  (regs_cdc_committed),
+      .cdc_regs_take_busy  (cdc_regs_take_busy),
+      .frame_cdc_take_req  (frame_cdc_take_req),
+      .cdc_frame_take_done (cdc_frame_take_done),
+      .cdc_frame_take_valid(cdc_frame_take_valid),
+      .cdc_core_active     (cdc_core_active),
+      .cdc_core_levels     (cdc_core_levels),
+      .take_event_frame    (take_event_frame),
+      .take_event_discard  (take_event_discard)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) $error("%s", message);
+    end
+  endfunction
+
+  // Random committed copy, layers past MAX_LAYERS left at zero
+  function automatic slv_cfg_t random_cfg();
+    slv_cfg_t cfg = '0;
+    cfg.general.width        = 12'($urandom_range(1, 60) * 32);
+    cfg.general.height       = 12'($urandom_range(1, 60) * 32);
+    cfg.general.v_total      = 12'($urandom());
+    cfg.general.lead_lines   = 8'($urandom());
+    cfg.general.lead_cycles  = 16'($urandom());
+    cfg.general.pose_window  = 16'($urandom());
+    cfg.general.grid_base[0] = LINE_ADDR_W'({$urandom(), $urandom()});
+    cfg.general.grid_base[1] = LINE_ADDR_W'({$urandom(), $urandom()});
+    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+      cfg.layer[layer].enable     = 1'($urandom());
+      cfg.layer[layer].levels     = 4'($urandom());
+      cfg.layer[layer].size_a     = $urandom();
+      cfg.layer[layer].tex_base   = LINE_ADDR_W'({$urandom(), $urandom()});
+      cfg.layer[layer].tex_width  = TEX_DIM_W'($urandom_range(1, 4096));
+      cfg.layer[layer].tex_height = TEX_DIM_W'($urandom_range(1, 4096));
+    end
+    return cfg;
+  endfunction
+
+  // Line offsets of the mip levels, from the layout formula of the textures
+  function automatic slv_level_table_t levels_of(slv_cfg_t cfg);
+    slv_level_table_t table_value = '0;
+    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+      longint offset = 0;
+      int width0 = cfg.layer[layer].tex_width;
+      int height0 = cfg.layer[layer].tex_height;
+      for (int level = 0; level < LEVEL_LIMIT; level++) begin
+        int width_l = (width0 >> level) > 1 ? (width0 >> level) : 1;
+        int height_l = (height0 >> level) > 1 ? (height0 >> level) : 1;
+        table_value[layer][level] = LEVEL_OFFSET_W'(offset);
+        offset += ((width_l + 7) / 8) * ((height_l + 3) / 4);
+      end
+    end
+    return table_value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Take from frame control, held until done
+  // ---------------------------------------------------------------------------
+  task automatic core_take(output bit done, output bit valid);
+    int unsigned waits = 0;
+    @(negedge clk);
+    frame_cdc_take_req = 1'b1;
+    do begin
+      @(negedge clk);
+      waits++;
+    end while (cdc_frame_take_done !== 1'b1 && waits < TAKE_LIMIT);
+    done = (cdc_frame_take_done === 1'b1);
+    valid = cdc_frame_take_valid;
+    frame_cdc_take_req = 1'b0;
+  endtask
+
+  task automatic take_checked(string label);
+    bit done;
+    bit valid;
+    slv_cfg_t expected;
+    regs_cdc_committed = random_cfg();
+    expected = regs_cdc_committed;
+    core_take(done, valid);
+    check(done, $sformatf("%s: take never completed", label));
+    check(valid, $sformatf("%s: take not valid", label));
+    check(cdc_core_active === expected, $sformatf("%s: active copy differs", label));
+    check(cdc_core_levels === levels_of(expected), $sformatf(
+          "%s: level table differs from the reference", label));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  // An APB reset in the last cycle of the hold window. The state register is
+  // made to take the next state that it had before the reset, as a flop
+  // sampling the alive level in the edge's setup window may do while the
+  // level table takes the new one. The take must still complete, either
+  // with the captured copy or discarded with nothing changed.
+  int unsigned split_forced = 0;
+  int unsigned split_valid = 0;
+  int unsigned split_discarded = 0;
+
+  task automatic test_forced_split();
+    for (int unsigned round = 0; round < SPLIT_ROUNDS; round++) begin
+      bit done;
+      bit valid;
+      slv_cfg_t expected;
+      slv_cfg_t active_before;
+      slv_level_table_t levels_before;
+      regs_cdc_committed = random_cfg();
+      expected = regs_cdc_committed;
+      active_before = cdc_core_active;
+      levels_before = cdc_core_levels;
+      fork
+        core_take(done, valid);
+        begin
+          logic [$bits(dut.state_d)-1:0] state_before;
+          wait (dut.levels_start === 1'b1);
+          #(1 + $urandom_range(0, CLK_HALF_PS - 2));
+          if ($time % 10 == 0) #1;
+          state_before = dut.state_d;
+          presetn = 1'b0;
+          regs_cdc_committed = '0;
+          regs_cdc_committed.general = GLOBAL_CFG_RESET;
+          @(posedge clk);
+          #1;
+          if (dut.state_q !== state_before) split_forced++;
+          force dut.state_q = type (dut.state_q)'(state_before);
+          @(negedge clk);
+          release dut.state_q;
+          repeat ($urandom_range(1, 4)) @(negedge pclk);
+          presetn = 1'b1;
+        end
+      join
+      check(done, $sformatf("round %0d: take across an APB reset never completed", round));
+      if (valid) begin
+        split_valid++;
+        check(cdc_core_active === expected, $sformatf(
+              "round %0d: active copy is not the captured copy", round));
+        check(cdc_core_levels === levels_of(expected), $sformatf(
+              "round %0d: level table differs from the reference", round));
+      end else begin
+        split_discarded++;
+        check(cdc_core_active === active_before, $sformatf(
+              "round %0d: discarded take changed the active copy", round));
+        check(cdc_core_levels === levels_before, $sformatf(
+              "round %0d: discarded take changed the level table", round));
+      end
+      repeat (20) @(negedge clk);
+      take_checked($sformatf("round %0d, take after the APB reset", round));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("tb_cfg_take: clk %0d ps, pclk %0d ps", 2 * CLK_HALF_PS, 2 * PCLK_HALF_PS);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge pclk);
+    presetn = 1'b1;
+    repeat (8) @(negedge clk);
+    repeat (4) take_checked("take");
+    test_forced_split();
+    $display("tb_cfg_take: state forced against its new value in %0d of %0d rounds", split_forced,
+             SPLIT_ROUNDS);
+    $display("tb_cfg_take: takes across the reset valid %0d, discarded %0d", split_valid,
+             split_discarded);
+    if (errors == 0) begin
+      $display("PASS: tb_cfg_take MAX_LAYERS=%0d, %0d checks", MAX_LAYERS, checks);
+    end else begin
+      $display("FAIL: tb_cfg_take MAX_LAYERS=%0d, %0d of %0d checks failed", MAX_LAYERS, errors,
+               checks);
+    end
+    $finish;
+  end
+
+endmodule
