@@ -115,6 +115,7 @@ module slv_cfg_cdc
       .clk_apb_alive       (clk_apb_alive),
       .regs_cdc_committed  (regs_cdc_committed),
       .cdc_regs_take_busy  (cdc_regs_take_busy),
+      .cdc_frame_enable    (cdc_frame_enable),
       .frame_cdc_take_req  (frame_cdc_take_req),
       .cdc_frame_take_done (cdc_frame_take_done),
       .cdc_frame_take_valid(cdc_frame_take_valid),

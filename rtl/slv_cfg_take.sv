@@ -19,6 +19,7 @@ module slv_cfg_take
     output logic     cdc_regs_take_busy,
 
     // Core side (clk)
+    input  logic             cdc_frame_enable,
     input  logic             frame_cdc_take_req,
     output logic             cdc_frame_take_done,
     output logic             cdc_frame_take_valid,
@@ -80,6 +81,8 @@ module slv_cfg_take
   take_state_e              state_d;
   logic                     core_ack_sync;
   logic                     core_apb_up;
+  logic                     apb_reset_seen_q;
+  logic                     apb_reset_seen;
   logic        [HOLD_W-1:0] hold_count_q;
   logic                     capture;
   logic                     levels_start;
@@ -110,6 +113,22 @@ module slv_cfg_take
       .sync_out(core_apb_up)
   );
 
+  // An APB reset clears ENABLE and writes the committed copy, but frame
+  // control can still ask for a take that ENABLE caused before the reset,
+  // from a stale synchronized ENABLE or a take point waiting for the frame in
+  // production. Such a take is discarded. The mark is cleared only once the
+  // core sees ENABLE high with the APB side up, which after a reset means
+  // that software has written ENABLE again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_reset_seen_q <= 1'b0;
+    end else if (!core_apb_up || cdc_frame_enable) begin
+      apb_reset_seen_q <= !core_apb_up;
+    end
+  end
+
+  assign apb_reset_seen = apb_reset_seen_q || !core_apb_up;
+
   always_comb begin
     state_d       = state_q;
     capture       = 1'b0;
@@ -118,7 +137,9 @@ module slv_cfg_take
     commit_active = 1'b0;
     unique case (state_q)
       TAKE_IDLE: begin
-        if (frame_cdc_take_req && !core_ack_sync) begin
+        if (frame_cdc_take_req && apb_reset_seen) begin
+          discard = 1'b1;
+        end else if (frame_cdc_take_req && !core_ack_sync) begin
           state_d = TAKE_REQUEST;
         end
       end
@@ -128,7 +149,7 @@ module slv_cfg_take
       // register side answers the standing request once its reset ends, with
       // the committed copy at its reset values.
       TAKE_REQUEST: begin
-        if (!core_apb_up) begin
+        if (apb_reset_seen) begin
           discard = 1'b1;
           state_d = TAKE_IDLE;
         end else if (core_ack_sync) begin
@@ -137,7 +158,7 @@ module slv_cfg_take
         end
       end
       TAKE_HOLD: begin
-        if (!core_ack_sync || !core_apb_up) begin
+        if (!core_ack_sync || apb_reset_seen) begin
           discard = 1'b1;
           state_d = TAKE_IDLE;
         end else if (hold_count_q == HOLD_LAST) begin

@@ -231,7 +231,7 @@ bind slv_cfg_cdc slv_cfg_cdc_check u_cfg_cdc_check (
     .take_ack_sync(u_take.core_ack_sync),
     .take_ack(u_take.pclk_take_ack),
     .take_hold(u_take.pclk_take_hold),
-    .apb_alive(u_take.core_apb_up),
+    .apb_alive(!u_take.apb_reset_seen),
     .cdc_regs_take_busy(cdc_regs_take_busy),
     .cdc_frame_take_done(cdc_frame_take_done),
     .cdc_frame_take_valid(cdc_frame_take_valid),

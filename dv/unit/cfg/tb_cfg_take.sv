@@ -69,6 +69,7 @@ module tb_cfg_take;
   // ---------------------------------------------------------------------------
   slv_cfg_t         regs_cdc_committed = '0;
   logic             cdc_regs_take_busy;
+  logic             cdc_frame_enable = 1'b1;
   logic             frame_cdc_take_req = 1'b0;
   logic             cdc_frame_take_done;
   logic             cdc_frame_take_valid;
@@ -88,6 +89,7 @@ module tb_cfg_take;
       .clk_apb_alive       (clk_apb_alive),
       .regs_cdc_committed  (regs_cdc_committed),
       .cdc_regs_take_busy  (cdc_regs_take_busy),
+      .cdc_frame_enable    (cdc_frame_enable),
       .frame_cdc_take_req  (frame_cdc_take_req),
       .cdc_frame_take_done (cdc_frame_take_done),
       .cdc_frame_take_valid(cdc_frame_take_valid),

@@ -630,6 +630,14 @@ module tb_regs;
     repeat (12) @(negedge clk);
   endtask
 
+  // Frame control asks for takes only while ENABLE is high, and after an APB
+  // reset only once software has written ENABLE again
+  task automatic enable_core();
+    apb_write('h004, 32'h1);
+    wait (cdc_frame_enable === 1'b1);
+    repeat (2) @(negedge clk);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Register tests
   // ---------------------------------------------------------------------------
@@ -1073,6 +1081,7 @@ module tb_regs;
       slv_level_table_t levels_before;
       random_textures();
       apb_write('h008, 32'h1);
+      enable_core();
       active_before = cdc_core_active;
       levels_before = cdc_core_levels;
       fork
@@ -1104,9 +1113,10 @@ module tb_regs;
       irq_model = '0;
       read_counters_exact("after a discarded take");
     end
-    // The next take brings the reset copy
+    // Once ENABLE is written again, the next take brings the reset copy
     begin
       bit valid;
+      enable_core();
       core_take(valid);
       check(valid, "take after APB reset not valid");
       check_active(cfg_of(committed_model), "take after APB reset");
@@ -1134,6 +1144,7 @@ module tb_regs;
       int unsigned captures_before;
       random_textures();
       apb_write('h008, 32'h1);
+      enable_core();
       core_take(valid);
       check(valid, "take before an early APB reset not valid");
       settle();
@@ -1378,6 +1389,7 @@ module tb_regs;
     check(data === 32'(count_model[COUNT_FRAMES]), "counter read right after APB reset");
     // Core take and counter read in the first cycle after the core reset
     apb_write('h008, 32'h1);
+    enable_core();
     @(negedge clk);
     rst_n = 1'b0;
     repeat (6) @(negedge clk);
@@ -1467,6 +1479,77 @@ module tb_regs;
     end
   endtask
 
+  // ENABLE rises and an APB reset follows in the next pclk cycle, as in a
+  // write of CTRL just before presetn. The take that frame control then asks
+  // for, from the stale synchronized ENABLE or from a take point that waits
+  // for the frame in production, comes before, during or after the reset's
+  // end. It must be discarded rather than take the reset committed copy, and
+  // the next ENABLE must take the copy that software commits again.
+  int unsigned stale_takes = 0;
+
+  task automatic test_stale_take_after_apb_reset();
+    for (int unsigned delay = 0; delay < 40; delay += 3) begin
+      bit valid;
+      logic [31:0] data;
+      slv_cfg_t active_before;
+      slv_level_table_t levels_before;
+      random_textures();
+      random_pending(4);
+      apb_write('h008, 32'h1);
+      enable_core();
+      core_take(valid);
+      check(valid, "take before a stale take not valid");
+      settle();
+      apb_write('h010, 32'h7FF);
+      irq_model = '0;
+      active_before = cdc_core_active;
+      levels_before = cdc_core_levels;
+      apb_write('h004, 32'h0);
+      wait (cdc_frame_enable === 1'b0);
+      apb_write('h004, 32'h1);
+      fork
+        begin
+          #(1 + $urandom_range(0, pclk_half_ps - 2));
+          if ($time % 100 == 0) #1;
+          presetn = 1'b0;
+          model_apb_reset();
+          irq_model = '0;
+          repeat (2) @(negedge pclk);
+          presetn = 1'b1;
+        end
+        begin
+          wait (presetn === 1'b0);
+          repeat (delay) @(negedge clk);
+          core_take(valid);
+        end
+      join
+      stale_takes++;
+      check(!valid, $sformatf("take %0d core cycles after an APB reset completed", delay));
+      check(cdc_core_active === active_before, $sformatf(
+            "take %0d core cycles after an APB reset changed the active copy", delay));
+      check(cdc_core_levels === levels_before, $sformatf(
+            "take %0d core cycles after an APB reset changed the level table", delay));
+      settle();
+      apb_read('h010, data);
+      check(data[IRQ_TAKE_DISCARDED] === 1'b1 && data[IRQ_FRAME] === 1'b0, $sformatf(
+            "IRQ_STATUS 0x%03h after a take %0d core cycles after an APB reset", data, delay));
+      apb_write('h010, 32'h7FF);
+      irq_model = '0;
+      read_counters_exact("after a stale take");
+      // Software commits again and writes ENABLE low and high
+      random_textures();
+      random_pending(4);
+      apb_write('h008, 32'h1);
+      apb_write('h004, 32'h0);
+      wait (cdc_frame_enable === 1'b0);
+      enable_core();
+      core_take(valid);
+      check(valid, $sformatf("take after re-enabling, %0d, not valid", delay));
+      check_active(cfg_of(committed_model), "take after re-enabling");
+      settle();
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1487,6 +1570,7 @@ module tb_regs;
     test_unmapped();
     test_strobes();
     test_commit();
+    enable_core();
     test_takes(10);
     test_commit_during_take(24);
     test_take_busy_status();
@@ -1502,6 +1586,7 @@ module tb_regs;
     test_apb_reset_midtraffic();
     test_apb_reset_during_read();
     test_first_cycle_after_reset();
+    test_stale_take_after_apb_reset();
     $display(
         "tb_regs: %s take %0d to %0d clk cycles (%0d pclk), counter read %0d to %0d wait states (%0d clk)",
         label, take_clk_min, take_clk_max, take_pclk_max, count_read_waits_min,
@@ -1517,10 +1602,13 @@ module tb_regs;
     $display("tb_regs: %s TAKE_BUSY lasts up to %0d pclk cycles", label, busy_max);
     $display("tb_regs: %s committed copy held against its load at %0d core resets", label,
              commit_split_forced);
+    $display("tb_regs: %s %0d takes asked for after an APB reset that followed ENABLE", label,
+             stale_takes);
     $display("tb_regs: %s PWDATA changed in %0d read wait states", label, read_data_changes);
     check(read_data_changes > 0, "no read wait state with a new PWDATA");
     read_data_changes   = 0;
     commit_split_forced = 0;
+    stale_takes         = 0;
     busy_max            = 0;
     commit_waited       = 0;
     commit_saw_old      = 0;
