@@ -204,6 +204,7 @@ module slv_cfg_cdc
         .rst_n           (rst_n),
         .clk_cross_rst_n (clk_cross_rst_n),
         .pclk            (pclk),
+        .presetn         (presetn),
         .pclk_cross_rst_n(pclk_cross_rst_n),
         .core_event      (core_event[bit_index]),
         .regs_event      (cdc_regs_event[bit_index])

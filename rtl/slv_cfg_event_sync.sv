@@ -7,6 +7,7 @@ module slv_cfg_event_sync (
     input  logic rst_n,
     input  logic clk_cross_rst_n,
     input  logic pclk,
+    input  logic presetn,
     input  logic pclk_cross_rst_n,
     input  logic core_event,
     output logic regs_event
@@ -50,16 +51,28 @@ module slv_cfg_event_sync (
   // ---------------------------------------------------------------------------
   // Register side
   // ---------------------------------------------------------------------------
+  // The acknowledging half is held in reset by rst_n as well, so its pulse
+  // can end at any time against pclk. The pulse loads IRQ_STATUS and irq,
+  // so it passes a synchronizer reset by presetn alone, and both flops see
+  // the same value at every edge.
   logic regs_hold;
+  logic regs_event_new;
 
   slv_handshake_ack u_ack (
       .clk       (pclk),
       .rst_n     (pclk_cross_rst_n),
       .hs_req    (core_regs_req),
       .hs_ack    (regs_core_ack),
-      .ack_new   (regs_event),
+      .ack_new   (regs_event_new),
       .ack_hold  (regs_hold),
       .ack_answer(1'b1)
+  );
+
+  slv_sync_bit u_event_sync (
+      .clk     (pclk),
+      .rst_n   (presetn),
+      .async_in(regs_event_new),
+      .sync_out(regs_event)
   );
 
   logic unused_status;

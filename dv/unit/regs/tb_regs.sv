@@ -1479,6 +1479,50 @@ module tb_regs;
     end
   endtask
 
+  // Core reset while an event pulse of the acknowledging half is high.
+  // IRQ_STATUS is made to take, at the first pclk edge after rst_n falls,
+  // the next value that it had before the reset, as its flops may do if the
+  // pulse ends in that edge's setup window while irq takes the new value.
+  // IRQ_STATUS and irq must still agree.
+  logic        [IRQ_BITS-1:0] event_pulse;
+  int unsigned                event_split_forced = 0;
+
+  for (genvar bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin : g_event_pulse
+    assign event_pulse[bit_index] = dut_cdc.g_event[bit_index].u_event_sync.u_ack.ack_new;
+  end
+
+  task automatic test_event_split_core_reset();
+    apb_write('h014, 32'h7FF);
+    repeat (12) begin
+      logic [IRQ_BITS-1:0] held_status;
+      apb_write('h010, 32'h7FF);
+      irq_model = '0;
+      events_on = 1'b1;
+      wait (event_pulse !== '0);
+      events_on = 1'b0;
+      #(1 + $urandom_range(0, pclk_half_ps - 2));
+      if ($time % 100 == 0) #1;
+      held_status = dut_regs.irq_status_d;
+      rst_n = 1'b0;
+      @(posedge pclk);
+      #1;
+      if (dut_regs.irq_status_q !== held_status) event_split_forced++;
+      force dut_regs.irq_status_q = held_status;
+      @(negedge pclk);
+      release dut_regs.irq_status_q;
+      check(irq === |(held_status & irq_enable_model[IRQ_BITS-1:0]), $sformatf(
+            "irq %0d with IRQ_STATUS 0x%03h after a core reset cut an event", irq, held_status));
+      repeat ($urandom_range(1, 20)) @(negedge clk);
+      rst_n = 1'b1;
+      settle();
+    end
+    apb_write('h010, 32'h7FF);
+    irq_model = '0;
+    apb_write('h014, 32'h0);
+    settle();
+    read_counters_exact("after core resets that cut events");
+  endtask
+
   // ENABLE rises and an APB reset follows in the next pclk cycle, as in a
   // write of CTRL just before presetn. The take that frame control then asks
   // for, from the stale synchronized ENABLE or from a take point that waits
@@ -1583,6 +1627,7 @@ module tb_regs;
     test_core_reset_midtraffic();
     test_core_reset_during_take();
     test_commit_split_core_reset();
+    test_event_split_core_reset();
     test_apb_reset_midtraffic();
     test_apb_reset_during_read();
     test_first_cycle_after_reset();
@@ -1602,6 +1647,8 @@ module tb_regs;
     $display("tb_regs: %s TAKE_BUSY lasts up to %0d pclk cycles", label, busy_max);
     $display("tb_regs: %s committed copy held against its load at %0d core resets", label,
              commit_split_forced);
+    $display("tb_regs: %s IRQ_STATUS held against an event at %0d core resets", label,
+             event_split_forced);
     $display("tb_regs: %s %0d takes asked for after an APB reset that followed ENABLE", label,
              stale_takes);
     $display("tb_regs: %s PWDATA changed in %0d read wait states", label, read_data_changes);
