@@ -51,9 +51,11 @@ module slv_cfg_cdc
   // Reset of the other side
   // ---------------------------------------------------------------------------
   // Each side keeps a reset synchronizer of the other side's reset. It falls
-  // at once with that reset, however short, and is used to return the
-  // handshake halves on this side to idle. A requester on the other side can
-  // then never take an acknowledge that predates its own reset.
+  // at once with that reset, however short, and holds the handshake halves on
+  // this side in reset. A requester on the other side can then never take an
+  // acknowledge that predates its own reset. The level falls at any time
+  // against this side's clock, so it is used as a reset only, and the
+  // counter read and the take synchronize it again before using it as data.
   logic pclk_core_alive;
   logic clk_apb_alive;
   logic pclk_cross_rst_n;
@@ -74,9 +76,7 @@ module slv_cfg_cdc
   );
 
   assign pclk_cross_rst_n = presetn && pclk_core_alive;
-  assign clk_cross_rst_n = rst_n && clk_apb_alive;
-
-  assign cdc_regs_core_ready = pclk_core_alive;
+  assign clk_cross_rst_n  = rst_n && clk_apb_alive;
 
   // ---------------------------------------------------------------------------
   // Levels crossing into pclk
@@ -110,10 +110,12 @@ module slv_cfg_cdc
       .clk                 (clk),
       .rst_n               (rst_n),
       .pclk                (pclk),
+      .presetn             (presetn),
       .pclk_cross_rst_n    (pclk_cross_rst_n),
       .clk_apb_alive       (clk_apb_alive),
       .regs_cdc_committed  (regs_cdc_committed),
       .cdc_regs_take_busy  (cdc_regs_take_busy),
+      .cdc_frame_enable    (cdc_frame_enable),
       .frame_cdc_take_req  (frame_cdc_take_req),
       .cdc_frame_take_done (cdc_frame_take_done),
       .cdc_frame_take_valid(cdc_frame_take_valid),
@@ -189,7 +191,8 @@ module slv_cfg_cdc
       .regs_cdc_count_req  (regs_cdc_count_req),
       .regs_cdc_count_index(regs_cdc_count_index),
       .cdc_regs_count_ack  (cdc_regs_count_ack),
-      .cdc_regs_count_value(cdc_regs_count_value)
+      .cdc_regs_count_value(cdc_regs_count_value),
+      .cdc_regs_core_ready (cdc_regs_core_ready)
   );
 
   // ---------------------------------------------------------------------------
@@ -201,6 +204,7 @@ module slv_cfg_cdc
         .rst_n           (rst_n),
         .clk_cross_rst_n (clk_cross_rst_n),
         .pclk            (pclk),
+        .presetn         (presetn),
         .pclk_cross_rst_n(pclk_cross_rst_n),
         .core_event      (core_event[bit_index]),
         .regs_event      (cdc_regs_event[bit_index])

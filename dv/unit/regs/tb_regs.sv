@@ -372,6 +372,7 @@ module tb_regs;
   int unsigned                  slot_waits;
   bit                           slot_busy = 1'b0;
   bit                           slot_abort = 1'b0;
+  int unsigned                  read_data_changes = 0;
 
   initial begin : apb_driver
     longint unsigned start;
@@ -391,6 +392,11 @@ module tb_regs;
       #1;
       while (apb_pready !== 1'b1 && !slot_abort) begin
         @(negedge pclk);
+        // A bridge may drive any PWDATA in a read's wait states
+        if (!slot_write) begin
+          apb_pwdata = $urandom();
+          read_data_changes++;
+        end
         #1;
         slot_waits++;
       end
@@ -622,6 +628,14 @@ module tb_regs;
   task automatic settle();
     repeat (12) @(negedge pclk);
     repeat (12) @(negedge clk);
+  endtask
+
+  // Frame control asks for takes only while ENABLE is high, and after an APB
+  // reset only once software has written ENABLE again
+  task automatic enable_core();
+    apb_write('h004, 32'h1);
+    wait (cdc_frame_enable === 1'b1);
+    repeat (2) @(negedge clk);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1067,6 +1081,7 @@ module tb_regs;
       slv_level_table_t levels_before;
       random_textures();
       apb_write('h008, 32'h1);
+      enable_core();
       active_before = cdc_core_active;
       levels_before = cdc_core_levels;
       fork
@@ -1098,9 +1113,10 @@ module tb_regs;
       irq_model = '0;
       read_counters_exact("after a discarded take");
     end
-    // The next take brings the reset copy
+    // Once ENABLE is written again, the next take brings the reset copy
     begin
       bit valid;
+      enable_core();
       core_take(valid);
       check(valid, "take after APB reset not valid");
       check_active(cfg_of(committed_model), "take after APB reset");
@@ -1128,6 +1144,7 @@ module tb_regs;
       int unsigned captures_before;
       random_textures();
       apb_write('h008, 32'h1);
+      enable_core();
       core_take(valid);
       check(valid, "take before an early APB reset not valid");
       settle();
@@ -1372,6 +1389,7 @@ module tb_regs;
     check(data === 32'(count_model[COUNT_FRAMES]), "counter read right after APB reset");
     // Core take and counter read in the first cycle after the core reset
     apb_write('h008, 32'h1);
+    enable_core();
     @(negedge clk);
     rst_n = 1'b0;
     repeat (6) @(negedge clk);
@@ -1397,6 +1415,185 @@ module tb_regs;
     read_counters_exact("after first-cycle take");
   endtask
 
+  // Core reset while a COMMIT is held by a take. The global part of the
+  // committed copy is made to keep its value at the first pclk edge after
+  // rst_n falls, as its flops may do if their load enable changes in that
+  // edge's setup window while the layer part loads. The COMMIT must still
+  // complete with the whole pending copy committed.
+  int unsigned commit_split_forced = 0;
+
+  task automatic test_commit_split_core_reset();
+    repeat (12) begin
+      logic [31:0] rdata;
+      bit error;
+      int unsigned waits;
+      random_textures();
+      apb_write('h008, 32'h1);
+      random_textures();
+      apb_write('h024, $urandom());
+      apb_write('h040, $urandom());
+      fork
+        begin
+          @(negedge clk);
+          frame_cdc_take_req = 1'b1;
+          while (cdc_frame_take_done !== 1'b1 && rst_n === 1'b1) @(negedge clk);
+          frame_cdc_take_req = 1'b0;
+        end
+        begin
+          slv_global_cfg_t held_global;
+          bit completed;
+          wait (cdc_regs_take_busy === 1'b1);
+          fork
+            begin
+              apb_transfer('h008, 1'b1, 32'h1, 4'hF, rdata, error, waits);
+              model_write('h008, 32'h1, 4'hF);
+            end
+          join_none
+          wait (dut_regs.commit_request === 1'b1);
+          repeat ($urandom_range(0, 2)) @(negedge pclk);
+          #(1 + $urandom_range(0, pclk_half_ps - 2));
+          if ($time % 100 == 0) #1;
+          rst_n = 1'b0;
+          held_global = dut_regs.committed_global_q;
+          @(posedge pclk);
+          // PREADY as the bridge sees it at this edge
+          completed = (apb_pready === 1'b1) && (dut_regs.commit_request === 1'b1);
+          #1;
+          if (dut_regs.committed_global_q !== held_global) commit_split_forced++;
+          force dut_regs.committed_global_q = held_global;
+          #1;
+          if (completed) begin
+            check(regs_cdc_committed === cfg_of(pending_model),
+                  "COMMIT completed across a core reset with a torn committed copy");
+          end
+          @(negedge pclk);
+          release dut_regs.committed_global_q;
+          repeat ($urandom_range(1, 20)) @(negedge clk);
+          rst_n = 1'b1;
+        end
+      join
+      wait fork;
+      settle();
+      check(regs_cdc_committed === cfg_of(committed_model),
+            "COMMIT held across a core reset left a torn committed copy");
+    end
+  endtask
+
+  // Core reset while an event pulse of the acknowledging half is high.
+  // IRQ_STATUS is made to take, at the first pclk edge after rst_n falls,
+  // the next value that it had before the reset, as its flops may do if the
+  // pulse ends in that edge's setup window while irq takes the new value.
+  // IRQ_STATUS and irq must still agree.
+  logic        [IRQ_BITS-1:0] event_pulse;
+  int unsigned                event_split_forced = 0;
+
+  for (genvar bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin : g_event_pulse
+    assign event_pulse[bit_index] = dut_cdc.g_event[bit_index].u_event_sync.u_ack.ack_new;
+  end
+
+  task automatic test_event_split_core_reset();
+    apb_write('h014, 32'h7FF);
+    repeat (12) begin
+      logic [IRQ_BITS-1:0] held_status;
+      apb_write('h010, 32'h7FF);
+      irq_model = '0;
+      events_on = 1'b1;
+      wait (event_pulse !== '0);
+      events_on = 1'b0;
+      #(1 + $urandom_range(0, pclk_half_ps - 2));
+      if ($time % 100 == 0) #1;
+      held_status = dut_regs.irq_status_d;
+      rst_n = 1'b0;
+      @(posedge pclk);
+      #1;
+      if (dut_regs.irq_status_q !== held_status) event_split_forced++;
+      force dut_regs.irq_status_q = held_status;
+      @(negedge pclk);
+      release dut_regs.irq_status_q;
+      check(irq === |(held_status & irq_enable_model[IRQ_BITS-1:0]), $sformatf(
+            "irq %0d with IRQ_STATUS 0x%03h after a core reset cut an event", irq, held_status));
+      repeat ($urandom_range(1, 20)) @(negedge clk);
+      rst_n = 1'b1;
+      settle();
+    end
+    apb_write('h010, 32'h7FF);
+    irq_model = '0;
+    apb_write('h014, 32'h0);
+    settle();
+    read_counters_exact("after core resets that cut events");
+  endtask
+
+  // ENABLE rises and an APB reset follows in the next pclk cycle, as in a
+  // write of CTRL just before presetn. The take that frame control then asks
+  // for, from the stale synchronized ENABLE or from a take point that waits
+  // for the frame in production, comes before, during or after the reset's
+  // end. It must be discarded rather than take the reset committed copy, and
+  // the next ENABLE must take the copy that software commits again.
+  int unsigned stale_takes = 0;
+
+  task automatic test_stale_take_after_apb_reset();
+    for (int unsigned delay = 0; delay < 40; delay += 3) begin
+      bit valid;
+      logic [31:0] data;
+      slv_cfg_t active_before;
+      slv_level_table_t levels_before;
+      random_textures();
+      random_pending(4);
+      apb_write('h008, 32'h1);
+      enable_core();
+      core_take(valid);
+      check(valid, "take before a stale take not valid");
+      settle();
+      apb_write('h010, 32'h7FF);
+      irq_model = '0;
+      active_before = cdc_core_active;
+      levels_before = cdc_core_levels;
+      apb_write('h004, 32'h0);
+      wait (cdc_frame_enable === 1'b0);
+      apb_write('h004, 32'h1);
+      fork
+        begin
+          #(1 + $urandom_range(0, pclk_half_ps - 2));
+          if ($time % 100 == 0) #1;
+          presetn = 1'b0;
+          model_apb_reset();
+          irq_model = '0;
+          repeat (2) @(negedge pclk);
+          presetn = 1'b1;
+        end
+        begin
+          wait (presetn === 1'b0);
+          repeat (delay) @(negedge clk);
+          core_take(valid);
+        end
+      join
+      stale_takes++;
+      check(!valid, $sformatf("take %0d core cycles after an APB reset completed", delay));
+      check(cdc_core_active === active_before, $sformatf(
+            "take %0d core cycles after an APB reset changed the active copy", delay));
+      check(cdc_core_levels === levels_before, $sformatf(
+            "take %0d core cycles after an APB reset changed the level table", delay));
+      settle();
+      apb_read('h010, data);
+      check(data[IRQ_TAKE_DISCARDED] === 1'b1 && data[IRQ_FRAME] === 1'b0, $sformatf(
+            "IRQ_STATUS 0x%03h after a take %0d core cycles after an APB reset", data, delay));
+      apb_write('h010, 32'h7FF);
+      irq_model = '0;
+      read_counters_exact("after a stale take");
+      // Software commits again and writes ENABLE low and high
+      random_textures();
+      random_pending(4);
+      apb_write('h008, 32'h1);
+      apb_write('h004, 32'h0);
+      wait (cdc_frame_enable === 1'b0);
+      enable_core();
+      core_take(valid);
+      check(valid, $sformatf("take after re-enabling, %0d, not valid", delay));
+      check_active(cfg_of(committed_model), "take after re-enabling");
+      settle();
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1417,6 +1614,7 @@ module tb_regs;
     test_unmapped();
     test_strobes();
     test_commit();
+    enable_core();
     test_takes(10);
     test_commit_during_take(24);
     test_take_busy_status();
@@ -1428,9 +1626,12 @@ module tb_regs;
     test_apb_reset_before_capture();
     test_core_reset_midtraffic();
     test_core_reset_during_take();
+    test_commit_split_core_reset();
+    test_event_split_core_reset();
     test_apb_reset_midtraffic();
     test_apb_reset_during_read();
     test_first_cycle_after_reset();
+    test_stale_take_after_apb_reset();
     $display(
         "tb_regs: %s take %0d to %0d clk cycles (%0d pclk), counter read %0d to %0d wait states (%0d clk)",
         label, take_clk_min, take_clk_max, take_pclk_max, count_read_waits_min,
@@ -1444,14 +1645,25 @@ module tb_regs;
     $display("tb_regs: %s %0d takes discarded by an APB reset before the capture", label,
              early_discards);
     $display("tb_regs: %s TAKE_BUSY lasts up to %0d pclk cycles", label, busy_max);
-    busy_max         = 0;
-    commit_waited    = 0;
-    commit_saw_old   = 0;
-    commit_saw_new   = 0;
-    reset_read_zero  = 0;
-    reset_read_value = 0;
-    discard_seen     = 0;
-    early_discards   = 0;
+    $display("tb_regs: %s committed copy held against its load at %0d core resets", label,
+             commit_split_forced);
+    $display("tb_regs: %s IRQ_STATUS held against an event at %0d core resets", label,
+             event_split_forced);
+    $display("tb_regs: %s %0d takes asked for after an APB reset that followed ENABLE", label,
+             stale_takes);
+    $display("tb_regs: %s PWDATA changed in %0d read wait states", label, read_data_changes);
+    check(read_data_changes > 0, "no read wait state with a new PWDATA");
+    read_data_changes   = 0;
+    commit_split_forced = 0;
+    stale_takes         = 0;
+    busy_max            = 0;
+    commit_waited       = 0;
+    commit_saw_old      = 0;
+    commit_saw_new      = 0;
+    reset_read_zero     = 0;
+    reset_read_value    = 0;
+    discard_seen        = 0;
+    early_discards      = 0;
   endtask
 
   initial begin
