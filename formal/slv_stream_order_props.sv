@@ -68,6 +68,7 @@ module slv_stream_order_props
       .rst_n                 (rst_n),
       .cdc_eye_global        (cdc_eye_global),
       .frame_eye_running     (frame_eye_running),
+      .frame_eye_size_hold   (1'b0),
       .frame_eye_frame_parity(frame_eye_frame_parity),
       .disp_line_start       (disp_line_start),
       .disp_line_index       (disp_line_index),

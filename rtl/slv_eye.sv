@@ -22,6 +22,7 @@ module slv_eye
 
     // Frame control
     input  logic                                 frame_eye_running,
+    input  logic                                 frame_eye_size_hold,
     input  logic                                 frame_eye_frame_start,
     input  logic                                 frame_eye_frame_parity,
     input  logic                                 frame_eye_abandon,
@@ -305,6 +306,7 @@ module slv_eye
       .rst_n                 (rst_n),
       .cdc_eye_global        (cdc_eye_active.general),
       .frame_eye_running     (frame_eye_running),
+      .frame_eye_size_hold   (frame_eye_size_hold),
       .frame_eye_frame_parity(frame_eye_frame_parity),
       .disp_line_start       (disp_line_start),
       .disp_line_index       (disp_line_index),

@@ -39,6 +39,7 @@ module slv_frame_ctrl
 
     // Eye pipelines
     output logic            frame_eye_running,
+    output logic            frame_eye_size_hold,
     output logic            frame_eye_frame_start,
     output logic            frame_eye_frame_parity,
     output logic            frame_eye_abandon,
@@ -90,6 +91,8 @@ module slv_frame_ctrl
   logic               v_total_pending_q;
   logic               take_apply_now;
   logic               take_apply_later;
+  logic               size_hold_start;
+  logic               immediate_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,6 +127,38 @@ module slv_frame_ctrl
       v_total_pending_q <= 1'b0;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Display height of the lines on the display
+  // ---------------------------------------------------------------------------
+  // A take at the take point holds the old height until line 0, because the
+  // blanking lines before it still belong to the old frame. The hold starts
+  // at the take point, before the take can replace the active copy.
+  logic               size_hold_q;
+  logic [COORD_W-1:0] line_height_q;
+  logic               line_zero;
+
+  assign line_zero = disp_line_start && (disp_line_index == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_hold_q <= 1'b0;
+    end else if (size_hold_start) begin
+      size_hold_q <= 1'b1;
+    end else if (line_zero || immediate_take) begin
+      size_hold_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_height_q <= '0;
+    end else if (!size_hold_q || line_zero) begin
+      line_height_q <= cdc_frame_global.height;
+    end
+  end
+
+  assign frame_eye_size_hold = size_hold_q;
 
   // ---------------------------------------------------------------------------
   // Shortest line
@@ -192,6 +227,7 @@ module slv_frame_ctrl
   logic [             1:0] decode_step_q;
   logic [       SUM_W-1:0] boundary_sum_q;
   logic [     COORD_W-1:0] boundary_row_q;
+  logic [     COORD_W-1:0] boundary_height_q;
   logic                    next_valid_q;
   logic                    next_boundary_q;
   logic [     SLICE_W-1:0] next_boundary_slice_q;
@@ -225,6 +261,7 @@ module slv_frame_ctrl
       decode_step_q         <= '0;
       boundary_sum_q        <= '0;
       boundary_row_q        <= '0;
+      boundary_height_q     <= '0;
       next_valid_q          <= 1'b0;
       next_boundary_q       <= 1'b0;
       next_boundary_slice_q <= '0;
@@ -243,10 +280,17 @@ module slv_frame_ctrl
       next_window_offset_q <= window_offset_q;
       decode_step_q        <= 2'd2;
     end else if (decode_step_q == 2'd2) begin
-      logic [SUM_W-1:0] boundary_row;
+      logic [  SUM_W-1:0] boundary_row;
+      logic [COORD_W-1:0] boundary_height;
       boundary_row = wrap_line(boundary_sum_q, v_total_q);
+
+      // A row after the next line 0 belongs to the next frame, whose height is
+      // that of the active copy, while the display still shows the held one
+      boundary_height = ((boundary_sum_q >= SUM_W'(v_total_q)) || (next_line_q == '0)) ?
+          cdc_frame_global.height : line_height_q;
       boundary_row_q        <= COORD_W'(boundary_row);
-      next_boundary_q       <= slice_line(boundary_row, cdc_frame_global.height);
+      boundary_height_q     <= boundary_height;
+      next_boundary_q       <= slice_line(boundary_row, boundary_height);
       next_boundary_slice_q <= SLICE_W'(boundary_row >> SLICE_SHIFT);
       next_valid_q          <= (next_line_q < v_total_q);
       decode_step_q         <= 2'd3;
@@ -259,7 +303,7 @@ module slv_frame_ctrl
       frame_lines    = v_total_q - boundary_row_q;
 
       // Lines to the next slice row of this frame, or else to row 0
-      if (upcoming_slice < ROW_SLICE_W'(frame_slices)) begin
+      if (upcoming_slice < ROW_SLICE_W'(boundary_height_q >> SLICE_SHIFT)) begin
         next_window_due_q   <= (slice_lines <= next_window_lines_q);
         next_window_exact_q <= (slice_lines == next_window_lines_q);
         next_window_slice_q <= SLICE_W'(upcoming_slice);
@@ -462,7 +506,6 @@ module slv_frame_ctrl
   logic                    first_window_begun;
   logic                    first_boundary_now;
   logic                    frame_decide;
-  logic                    immediate_take;
   logic                    take_point;
   logic                    frame_start;
   logic                    take_done_ok;
@@ -480,8 +523,9 @@ module slv_frame_ctrl
   assign frame_declined = (frame_state_q == FRAME_DECLINED);
 
   assign immediate_take = stopped && enable_q && immediate_allowed_q && (take_state_q == TAKE_IDLE);
-  assign take_point     = disp_line_start && (disp_line_index == cdc_frame_global.height) &&
+  assign take_point     = disp_line_start && (disp_line_index == line_height_q) &&
       ((frame_state_q == FRAME_PRODUCED) || (frame_state_q == FRAME_SKIPPED));
+  assign size_hold_start = take_point && enable_q;
   assign take_done_ok   = (take_state_q == TAKE_REQUEST) && cdc_frame_take_done && cdc_frame_take_valid;
   assign take_discarded = (take_state_q == TAKE_REQUEST) && cdc_frame_take_done && !cdc_frame_take_valid;
   assign frame_start = (take_state_q == TAKE_START) && !setup_busy_q;
@@ -695,7 +739,7 @@ module slv_frame_ctrl
     end else if (frame_start) begin
       take_line_seen_q <= 1'b0;
     end else if (disp_line_start) begin
-      take_line_seen_q <= engine_running && (disp_line_index == cdc_frame_global.height);
+      take_line_seen_q <= engine_running && (disp_line_index == line_height_q);
     end
   end
 

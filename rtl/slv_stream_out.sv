@@ -11,6 +11,7 @@ module slv_stream_out
     input logic                          rst_n,
     input slv_global_cfg_t               cdc_eye_global,
     input logic                          frame_eye_running,
+    input logic                          frame_eye_size_hold,
     input logic                          frame_eye_frame_parity,
     input logic                          disp_line_start,
     input logic            [COORD_W-1:0] disp_line_index,
@@ -75,6 +76,7 @@ module slv_stream_out
   logic                           underflow_run;
 
   logic                           size_taken_q;
+  logic          [   COORD_W-1:0] line_height_q;
   logic                           idle_active;
   logic                           finished_live;
   logic                           line_zero;
@@ -122,13 +124,23 @@ module slv_stream_out
     end
   end
 
+  // Lines are placed by the height of the frame on the display. After a take
+  // at the take point, frame control holds the old height until line 0.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_height_q <= '0;
+    end else if (!frame_eye_size_hold || line_zero) begin
+      line_height_q <= cdc_eye_global.height;
+    end
+  end
+
   assign idle_active = (state == STREAM_ACTIVE) && !live;
   assign line_zero = disp_line_start && (disp_line_index == '0);
   assign line_resync = disp_line_start && size_taken_q
       && ((state != STREAM_ACTIVE) || idle_active)
-      && (disp_line_index != '0) && (disp_line_index < cdc_eye_global.height);
+      && (disp_line_index != '0) && (disp_line_index < line_height_q);
   assign line_blank = disp_line_start && size_taken_q && ((state == STREAM_WAIT) || idle_active)
-      && (disp_line_index >= cdc_eye_global.height);
+      && (disp_line_index >= line_height_q);
   assign line_event = line_zero || line_resync || line_blank;
 
   // A stream armed for line 0 keeps what it has prepared, unless beats of

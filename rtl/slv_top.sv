@@ -164,6 +164,7 @@ module slv_top
   logic                    setup_frame_slice_done;
   logic                    frame_grid_frame_start;
   logic                    frame_eye_running;
+  logic                    frame_eye_size_hold;
   logic                    frame_eye_frame_start;
   logic                    frame_eye_frame_parity;
   logic                    frame_eye_abandon;
@@ -197,6 +198,7 @@ module slv_top
       .setup_frame_slice_done  (setup_frame_slice_done),
       .frame_grid_frame_start  (frame_grid_frame_start),
       .frame_eye_running       (frame_eye_running),
+      .frame_eye_size_hold     (frame_eye_size_hold),
       .frame_eye_frame_start   (frame_eye_frame_start),
       .frame_eye_frame_parity  (frame_eye_frame_parity),
       .frame_eye_abandon       (frame_eye_abandon),
@@ -338,6 +340,7 @@ module slv_top
         .disp_line_start       (disp_line_start),
         .disp_line_index       (disp_line_index),
         .frame_eye_running     (frame_eye_running),
+        .frame_eye_size_hold   (frame_eye_size_hold),
         .frame_eye_frame_start (frame_eye_frame_start),
         .frame_eye_frame_parity(frame_eye_frame_parity),
         .frame_eye_abandon     (frame_eye_abandon),

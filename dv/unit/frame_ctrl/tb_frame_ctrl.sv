@@ -356,10 +356,14 @@ module tb_frame_ctrl;
   int unsigned timing_error_count = 0;
   int unsigned frame_event_count = 0;
   int unsigned eye_start_count = 0;
+  int unsigned window_rises = 0;
 
   always @(posedge clk) begin
     pose_ready_q <= pose_ready;
-    if (pose_ready && !pose_ready_q) window_rise = cycle;
+    if (pose_ready && !pose_ready_q) begin
+      window_rise = cycle;
+      window_rises++;
+    end
     if (!pose_ready && pose_ready_q) window_fall = cycle;
     if (pose_valid && pose_ready) begin
       handshake_cycle.push_back(cycle);
@@ -1419,9 +1423,82 @@ module tb_frame_ctrl;
              windows_unbounded);
   endtask
 
+  // A take at a running take point raises H from 32 to 96. Lines 33 to 139
+  // of the frame that is taken in are its blanking, so row 64 of a line
+  // there is no boundary, line 96 is no take point, and the new frame keeps
+  // its row pairs and takes a pose at every one of its boundaries.
+  task automatic scenario_size_taller();
+    int unsigned first;
+    int unsigned abandons;
+    int unsigned late;
+    int unsigned windows;
+    scenario             = "size_taller";
+    line_length          = 126;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    setup_slice_cycles   = 300;
+    eye_slice_cycles     = 200;
+    display_next_v_total = 140;
+    committed            = timing(32, 140, 16, 85, 1262);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 400000);
+    wait_slice(0, 400000);
+    pose_stream = 1'b1;
+    wait_line(8);
+    committed = timing(96, 140, 16, 85, 1262);
+    abandons  = abandon_count;
+    late      = late_pose_count;
+    wait_line(33);
+    if (take_count == 0) fail("no take at the take point");
+    windows = window_rises;
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    wait_slice(2, 100000);
+    check_order(first, 3);
+    check_starts(first, 140, 1'b0);
+    if (window_rises != windows + 3)
+      fail($sformatf("%0d pose windows up to slice 2, expected 3", window_rises - windows));
+    for (int unsigned n = first; n < first + 3; n++) begin
+      if (start_pose[n] !== make_pose(start_boundary[n] - 1)) begin
+        fail($sformatf(
+             "slice %0d did not take the pose of cycle %0d", start_index[n], start_boundary[n] - 1
+             ));
+      end
+    end
+    wait_line(100);
+    if (abandon_count != abandons) fail("row pairs abandoned after the taller take");
+    if (late_pose_count != late) fail("late pose after the taller take");
+    if (timing_error_count != 0) fail("timing error after the taller take");
+
+    // And the frame after it
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    wait_slice(2, 100000);
+    check_order(first, 3);
+    check_starts(first, 140, 1'b0);
+    pose_stream = 1'b0;
+    pose_valid  = 1'b0;
+    $display("tb_frame_ctrl: H raised from 32 to 96 at a running take point");
+  endtask
+
   initial begin
+    string only;
     committed = '0;
     repeat (3) @(negedge clk);
+
+    // One of the later scenarios alone
+    if ($value$plusargs("scenario=%s", only)) begin
+      case (only)
+        "size_taller": scenario_size_taller();
+        default: fail($sformatf("no scenario %s", only));
+      endcase
+      if (errors == 0) $display("PASS tb_frame_ctrl");
+      else $display("FAIL tb_frame_ctrl: %0d errors", errors);
+      $finish;
+    end
+
     scenario_windows();
     scenario_v_total();
     scenario_busy_bank();
@@ -1438,6 +1515,7 @@ module tb_frame_ctrl;
     scenario_default_timing();
     scenario_placement();
     scenario_short_line();
+    scenario_size_taller();
     if (errors == 0) $display("PASS tb_frame_ctrl");
     else $display("FAIL tb_frame_ctrl: %0d errors", errors);
     $finish;

@@ -30,6 +30,7 @@ module tb_slv_stream_out;
   logic                          rst_n = 1'b0;
   slv_global_cfg_t               cdc_eye_global;
   logic                          frame_eye_running = 1'b0;
+  logic                          frame_eye_size_hold = 1'b0;
   logic                          frame_eye_frame_parity;
   logic                          disp_line_start = 1'b0;
   logic            [COORD_W-1:0] disp_line_index = '0;
@@ -51,10 +52,16 @@ module tb_slv_stream_out;
 
   always #5 clk = !clk;
 
+  // Display height of the active copy, and the height the display shows
+  int active_height = HEIGHT;
+  int display_height = HEIGHT;
+  int next_height = -1;
+  bit no_size_hold = $test$plusargs("no_size_hold");
+
   always_comb begin
     cdc_eye_global            = '0;
     cdc_eye_global.width      = COORD_W'(WIDTH);
-    cdc_eye_global.height     = COORD_W'(HEIGHT);
+    cdc_eye_global.height     = COORD_W'(active_height);
     cdc_eye_global.v_total    = COORD_W'(V_TOTAL);
     cdc_eye_global.background = BACKGROUND;
   end
@@ -66,6 +73,7 @@ module tb_slv_stream_out;
       .rst_n                 (rst_n),
       .cdc_eye_global        (cdc_eye_global),
       .frame_eye_running     (frame_eye_running),
+      .frame_eye_size_hold   (frame_eye_size_hold),
       .frame_eye_frame_parity(frame_eye_frame_parity),
       .disp_line_start       (disp_line_start),
       .disp_line_index       (disp_line_index),
@@ -343,6 +351,8 @@ module tb_slv_stream_out;
     disp_line_index <= COORD_W'(line);
     display_line = line;
     if (line == 0) begin
+      display_height      = active_height;
+      frame_eye_size_hold = 1'b0;
       if (late_held) begin
         stall_until = cycle + longint'(late_start);
         late_start  = -1;
@@ -367,11 +377,11 @@ module tb_slv_stream_out;
     if (verbose) begin
       $display("tb_slv_stream_out: line %0d at cycle %0d", line, start);
     end
-    extra_line_now = (line >= HEIGHT) && (line < HEIGHT + extra_lines);
+    extra_line_now = (line >= display_height) && (line < display_height + extra_lines);
     if (extra_line_now) begin
       display_checked = 1'b0;
     end
-    if (line < HEIGHT + extra_lines) begin
+    if (line < display_height + extra_lines) begin
       for (int col = 0; col < WIDTH; col++) begin
         due = start + SLOT_DELAY + (col * 121) / 100;
         while (int'(cycle) < due) begin
@@ -427,7 +437,7 @@ module tb_slv_stream_out;
     slv_pixel_tag_t  tag;
   } flight_t;
 
-  flight_t     flight                [$];
+  flight_t     flight                  [$];
   bit          producing = 1'b0;
   int          produce_pair = 0;
   int          produce_quad = 0;
@@ -447,6 +457,7 @@ module tb_slv_stream_out;
   int          stall_col = -1;
   int          stall_next_row = -1;
   int unsigned stall_cycles = 0;
+  int          produce_height = HEIGHT;
 
 
   function automatic slv_pixel_tag_t producer_tag();
@@ -475,7 +486,7 @@ module tb_slv_stream_out;
         if (produce_pair == skip_pair) begin
           produce_pair++;
         end
-        if (produce_pair == HEIGHT / 2) begin
+        if (produce_pair == produce_height / 2) begin
           producing = 1'b0;
         end
       end
@@ -548,6 +559,7 @@ module tb_slv_stream_out;
   task automatic start_frame();
     producer_frames++;
     producer_parity = !producer_parity;
+    produce_height  = active_height;
     produce_pair    = (skip_pair == 0) ? 1 : 0;
     produce_quad    = 0;
     produce_pixel   = 0;
@@ -565,10 +577,19 @@ module tb_slv_stream_out;
   task automatic run_frame(input bit produce_next, input int restart_line = -1,
                            input int restart_col = -1, input int reset_line = -1);
     for (int line = 0; line < V_TOTAL; line++) begin
-      if ((line == HEIGHT) && produce_next) begin
+      if ((line == display_height) && produce_next) begin
+        // A take at the take point holds the old height until line 0, as
+        // frame control does, and then replaces the active copy
+        if (next_height >= 0) begin
+          frame_eye_size_hold = !no_size_hold;
+        end
         fork
           begin
             repeat (TAKE_DELAY) @(negedge clk);
+            if (next_height >= 0) begin
+              active_height = next_height;
+              next_height   = -1;
+            end
             start_frame();
           end
         join_none
@@ -701,6 +722,28 @@ module tb_slv_stream_out;
     check_counts("first produced frame after it", 0, 0);
   endtask
 
+  // Display size changed at the take point of a running engine: lower, then
+  // taller. The blanking lines of the lower frame that lie below the new
+  // height still belong to it and must leave the finished stream armed.
+  task automatic run_size_scenarios();
+    next_height = HEIGHT - 8;
+    run_frame(1'b1);
+    check_counts("frame before the lower one", 0, 0);
+    next_height = HEIGHT;
+    run_frame(1'b1);
+    check_counts("lower frame", 0, 0);
+    if (display_height != HEIGHT - 8) begin
+      fail($sformatf("display showed %0d lines, expected %0d", display_height, HEIGHT - 8));
+    end
+    run_frame(1'b1);
+    check_counts("taller frame after the lower one", 0, 0);
+    if (display_height != HEIGHT) begin
+      fail($sformatf("display showed %0d lines, expected %0d", display_height, HEIGHT));
+    end
+    run_frame(1'b1);
+    check_counts("frame after the taller one", 0, 0);
+  endtask
+
   task automatic finish_test();
     if (overruns != 0) begin
       fail($sformatf("%0d lines overran", overruns));
@@ -731,6 +774,10 @@ module tb_slv_stream_out;
     if (projected_cycles != 0) begin
       fail($sformatf("skip slot ahead of the stream in %0d cycles of clean frames", projected_cycles
            ));
+    end
+    if ($test$plusargs("size_change")) begin
+      run_size_scenarios();
+      finish_test();
     end
     if ($value$plusargs("restart=%d", late_rows)) begin
       strict_runs = 1'b1;
