@@ -542,6 +542,41 @@ module slv_frame_ctrl
   assign frame_decide = first_window_begins || first_boundary_now;
   assign first_window_begun = first_window_seen_q || frame_decide;
 
+  // A line start that was not predicted, as before V_TOTAL is known after a
+  // core reset, can hide the line in which slice 0's window began. A window
+  // then found overdue began before frame control could place it. A taken
+  // frame passes over that frame as over one whose boundary has gone, and the
+  // window of the frame after it decides.
+  logic line_blind_q;
+  logic first_window_late;
+  logic first_window_passed_q;
+  logic taken_decide;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_blind_q <= 1'b1;
+    end else if (disp_line_start && !line_predicted) begin
+      line_blind_q <= 1'b1;
+    end else if (first_boundary_now) begin
+      line_blind_q <= 1'b0;
+    end
+  end
+
+  assign first_window_late = line_blind_q && strobe_window && !next_window_exact_q &&
+      (next_window_slice_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_window_passed_q <= 1'b0;
+    end else if (first_boundary_now) begin
+      first_window_passed_q <= 1'b0;
+    end else if (frame_taken && first_window_late) begin
+      first_window_passed_q <= 1'b1;
+    end
+  end
+
+  assign taken_decide = frame_decide && !first_window_late && !first_window_passed_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_window_seen_q <= 1'b0;
@@ -586,7 +621,7 @@ module slv_frame_ctrl
       FRAME_TAKEN: begin
         if (take_discarded) begin
           frame_state_next = FRAME_STOPPED;
-        end else if (frame_decide) begin
+        end else if (taken_decide) begin
           frame_state_next = work_done_q ? FRAME_ARMED : FRAME_DECLINED;
         end
       end
@@ -864,7 +899,8 @@ module slv_frame_ctrl
   // first cycle if its work is done. A window whose take is discarded closes at
   // once, because its frame will not be produced.
   assign window_engaged = (window_begins_slice == '0) ?
-      (frame_armed || (frame_taken && work_done_q)) : engine_running;
+      (frame_armed || (frame_taken && work_done_q && !first_window_late && !first_window_passed_q)) :
+      engine_running;
   assign window_live = window_first_q ? frame_armed : engine_running;
 
   logic late_slice;

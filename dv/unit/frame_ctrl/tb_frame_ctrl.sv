@@ -1483,6 +1483,70 @@ module tb_frame_ctrl;
     $display("tb_frame_ctrl: H raised from 32 to 96 at a running take point");
   endtask
 
+  // After a core reset with ENABLE low, ENABLE rises 113 cycles after the
+  // first cycle of slice 0's window. Lines of 99 cycles, LEAD_CYCLES 11 and
+  // POSE_WINDOW 2,274 put that window 23 lines back, 14 cycles into line 275.
+  // The window began before the take, so that frame is skipped with the
+  // window closed, and the next one is produced from the same take.
+  task automatic scenario_reset_take_in_window();
+    int unsigned window_first;
+    int unsigned boundary;
+    int unsigned ready;
+    int unsigned starts;
+    int unsigned first;
+    int unsigned takes;
+    scenario             = "reset_take_in_window";
+    line_length          = 99;
+    line_fraction        = 0;
+    setup_frame_cycles   = 20;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 11, 2274);
+    enable               = 1'b0;
+    wait_line(0);
+    core_reset();
+    pose_stream = 1'b1;
+    wait_line(275);
+    window_first = cycle + 14;
+    boundary     = cycle + 23 * line_length + 11;
+    starts       = start_cycle.size();
+    takes        = take_count;
+    while (cycle < window_first + 113) @(negedge clk);
+    enable = 1'b1;
+    ready  = 0;
+    while (cycle < boundary + START_DELAY + 1) begin
+      @(negedge clk);
+      if (pose_ready) ready++;
+    end
+    if (take_count != takes + 1) fail($sformatf("%0d takes, expected 1", take_count - takes));
+    if (work_done_cycle >= boundary) fail("take work not done before the boundary");
+    if (ready != 0)
+      fail($sformatf("pose port ready for %0d cycles in a window begun before the take", ready));
+    if (start_cycle.size() != starts)
+      fail("slice set up in a frame whose window began before the take");
+    wait_line(10);
+    if (eye_running) fail("running in the skipped frame");
+
+    // The frame after it is produced from its own boundary
+    boundary = boundary + 300 * line_length;
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    if (start_boundary[first] != boundary)
+      fail($sformatf(
+           "slice 0 set up for boundary %0d, expected %0d", start_boundary[first], boundary));
+    if (start_pose[first] !== make_pose(boundary - 1))
+      fail($sformatf("slice 0 did not take the pose of cycle %0d", boundary - 1));
+    if (take_count != takes + 1)
+      fail($sformatf("%0d takes up to the produced frame, expected 1", take_count - takes));
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    pose_stream        = 1'b0;
+    pose_valid         = 1'b0;
+    setup_frame_cycles = 800;
+    $display("tb_frame_ctrl: ENABLE after a core reset inside slice 0's window skipped that frame");
+  endtask
+
   initial begin
     string only;
     committed = '0;
@@ -1492,6 +1556,7 @@ module tb_frame_ctrl;
     if ($value$plusargs("scenario=%s", only)) begin
       case (only)
         "size_taller": scenario_size_taller();
+        "reset_take_in_window": scenario_reset_take_in_window();
         default: fail($sformatf("no scenario %s", only));
       endcase
       if (errors == 0) $display("PASS tb_frame_ctrl");
@@ -1516,6 +1581,7 @@ module tb_frame_ctrl;
     scenario_placement();
     scenario_short_line();
     scenario_size_taller();
+    scenario_reset_take_in_window();
     if (errors == 0) $display("PASS tb_frame_ctrl");
     else $display("FAIL tb_frame_ctrl: %0d errors", errors);
     $finish;
