@@ -38,16 +38,6 @@ module slv_cfg_cdc
   localparam int unsigned INCREMENT_W = 4;
 
   // ---------------------------------------------------------------------------
-  // Levels crossing into the core
-  // ---------------------------------------------------------------------------
-  slv_sync_bit u_enable_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .async_in(regs_cdc_enable),
-      .sync_out(cdc_frame_enable)
-  );
-
-  // ---------------------------------------------------------------------------
   // Reset of the other side
   // ---------------------------------------------------------------------------
   // Each side keeps a reset synchronizer of the other side's reset. It falls
@@ -77,6 +67,29 @@ module slv_cfg_cdc
 
   assign pclk_cross_rst_n = presetn && pclk_core_alive;
   assign clk_cross_rst_n  = rst_n && clk_apb_alive;
+
+  // The alive level synchronized again for use as data. Its flops change only
+  // on the clk edge, so the loads that it gates are never torn by presetn.
+  logic clk_apb_up;
+
+  slv_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_apb_up_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(clk_apb_alive),
+      .sync_out(clk_apb_up)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Levels crossing into the core
+  // ---------------------------------------------------------------------------
+  slv_sync_bit u_enable_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(regs_cdc_enable),
+      .sync_out(cdc_frame_enable)
+  );
 
   // ---------------------------------------------------------------------------
   // Levels crossing into pclk
@@ -184,6 +197,7 @@ module slv_cfg_cdc
       .clk                 (clk),
       .rst_n               (rst_n),
       .clk_cross_rst_n     (clk_cross_rst_n),
+      .clk_apb_up          (clk_apb_up),
       .pclk                (pclk),
       .presetn             (presetn),
       .core_count_increment(count_increment),
@@ -202,7 +216,7 @@ module slv_cfg_cdc
     slv_cfg_event_sync u_event_sync (
         .clk             (clk),
         .rst_n           (rst_n),
-        .clk_cross_rst_n (clk_cross_rst_n),
+        .clk_apb_up      (clk_apb_up),
         .pclk            (pclk),
         .presetn         (presetn),
         .pclk_cross_rst_n(pclk_cross_rst_n),

@@ -10,6 +10,7 @@ module slv_cfg_counters
     input logic clk,
     input logic rst_n,
     input logic clk_cross_rst_n,
+    input logic clk_apb_up,
     input logic pclk,
     input logic presetn,
 
@@ -54,20 +55,46 @@ module slv_cfg_counters
   logic                 pclk_fetch_req_q;
   logic [          3:0] pclk_fetch_index_q;
   logic                 core_regs_ack;
-  logic                 core_answer;
+  logic                 core_ack_new;
   logic                 core_hold;
+  logic                 core_fetch_sync;
+  logic                 core_fetch_seen;
+  logic                 core_loaded_q;
+  logic                 core_answer;
   logic [COUNTER_W-1:0] core_selected;
   logic [COUNTER_W-1:0] core_value_q;
 
+  // The acknowledging half waits for the value, which is loaded under a
+  // request seen through a synchronizer of its own. That synchronizer and the
+  // alive level are cleared by rst_n alone, so the load never moves with an
+  // APB reset between two clk edges.
   slv_handshake_ack u_ack (
       .clk       (clk),
       .rst_n     (clk_cross_rst_n),
       .hs_req    (pclk_fetch_req_q),
       .hs_ack    (core_regs_ack),
-      .ack_new   (core_answer),
+      .ack_new   (core_ack_new),
       .ack_hold  (core_hold),
-      .ack_answer(1'b1)
+      .ack_answer(core_loaded_q)
   );
+
+  slv_sync_bit u_fetch_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(pclk_fetch_req_q),
+      .sync_out(core_fetch_sync)
+  );
+
+  assign core_fetch_seen = core_fetch_sync && clk_apb_up;
+  assign core_answer     = core_fetch_seen && !core_loaded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_loaded_q <= 1'b0;
+    end else begin
+      core_loaded_q <= core_fetch_seen;
+    end
+  end
 
   // The index is registered a pclk cycle before the request rises and held
   // until the acknowledge has fallen, so the crossing data path has that
@@ -128,7 +155,7 @@ module slv_cfg_counters
       .sync_out(pclk_core_up)
   );
 
-  assign unused_hold         = core_hold;
+  assign unused_hold         = core_hold || core_ack_new;
   assign core_down           = !pclk_core_up;
   assign cdc_regs_core_ready = pclk_core_up;
 

@@ -64,6 +64,17 @@ module tb_cfg_counters;
 
   assign clk_cross_rst_n = rst_n && clk_apb_alive;
 
+  logic clk_apb_up;
+
+  slv_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_apb_up_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(clk_apb_alive),
+      .sync_out(clk_apb_up)
+  );
+
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
@@ -80,6 +91,7 @@ module tb_cfg_counters;
       .clk                 (clk),
       .rst_n               (rst_n),
       .clk_cross_rst_n     (clk_cross_rst_n),
+      .clk_apb_up          (clk_apb_up),
       .pclk                (pclk),
       .presetn             (presetn),
       .core_count_increment(core_count_increment),
@@ -309,6 +321,44 @@ module tb_cfg_counters;
     end
   endtask
 
+  // An APB reset that falls in the core cycle in which the counter value is
+  // loaded. The load gate must keep its value until the next clk edge,
+  // because flops of the value sampling a gate that moves in their setup
+  // window would load a torn value. The reads after the reset must be exact.
+  int unsigned load_resets = 0;
+
+  task automatic test_apb_reset_at_load();
+    for (int unsigned round = 0; round < SPLIT_ROUNDS; round++) begin
+      logic [COUNTER_W-1:0] value;
+      bit done;
+      fork
+        begin
+          fork
+            read_counter($urandom_range(COUNTERS - 1), value, done);
+          join_none
+          wait (dut.core_answer === 1'b1);
+          #(1 + $urandom_range(0, 2 * CLK_HALF_PS - 4));
+          if ($time % 10 == 0) #1;
+          if (dut.core_answer === 1'b1) begin
+            presetn = 1'b0;
+            regs_cdc_count_req = 1'b0;
+            #1;
+            load_resets++;
+            check(dut.core_answer === 1'b1, $sformatf(
+                  "round %0d: counter load gate fell with presetn between clk edges", round));
+          end
+          disable fork;
+        end
+      join
+      @(negedge pclk);
+      presetn = 1'b0;
+      regs_cdc_count_req = 1'b0;
+      repeat ($urandom_range(1, 3)) @(negedge pclk);
+      presetn = 1'b1;
+      read_exact($sformatf("round %0d after an APB reset at the load", round));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -326,7 +376,10 @@ module tb_cfg_counters;
     test_forced_split();
     test_core_down_reads();
     test_apb_reset_reads();
+    test_apb_reset_at_load();
     test_reads(20);
+    $display("tb_cfg_counters: APB reset fell in the load cycle %0d times", load_resets);
+    check(load_resets > 0, "no APB reset fell in the load cycle");
     $display("tb_cfg_counters: request flop held against its new value in %0d of %0d core resets",
              split_forced, SPLIT_ROUNDS);
     if (errors == 0) begin
