@@ -5,7 +5,7 @@
 module slv_cfg_event_sync (
     input  logic clk,
     input  logic rst_n,
-    input  logic clk_cross_rst_n,
+    input  logic clk_apb_up,
     input  logic pclk,
     input  logic presetn,
     input  logic pclk_cross_rst_n,
@@ -21,14 +21,29 @@ module slv_cfg_event_sync (
   // crossing is not used, since a reset of either side alone would make its
   // toggle look like a new event. The pending flag survives an APB reset, so
   // an event raised by that reset is delivered once it ends.
+  //
+  // The requesting half is reset by the synchronized APB alive level, one
+  // cycle after a launch is blocked by it, so its ready level changes only on
+  // the clk edge and a request is never cut to a runt pulse.
   logic core_pending_q;
+  logic core_apb_up_q;
+  logic core_req_rst_n;
   logic core_ready;
   logic core_launch;
   logic core_done;
   logic core_regs_req;
   logic regs_core_ack;
 
-  assign core_launch = (core_pending_q || core_event) && core_ready;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_apb_up_q <= 1'b1;
+    end else begin
+      core_apb_up_q <= clk_apb_up;
+    end
+  end
+
+  assign core_req_rst_n = rst_n && core_apb_up_q;
+  assign core_launch    = (core_pending_q || core_event) && core_ready && clk_apb_up;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -40,7 +55,7 @@ module slv_cfg_event_sync (
 
   slv_handshake_req u_req (
       .clk      (clk),
-      .rst_n    (clk_cross_rst_n),
+      .rst_n    (core_req_rst_n),
       .req_start(core_launch),
       .req_ready(core_ready),
       .req_done (core_done),

@@ -154,16 +154,13 @@ module slv_cfg_cdc_check
   // ---------------------------------------------------------------------------
   // Crossing pairs
   // ---------------------------------------------------------------------------
-  // Each acknowledging half, its hold included, is reset by either domain,
-  // and so is the requesting half of every event pair. The take and counter
-  // requesters withdraw only once they see the other side down, so their
+  // Each acknowledging half, its hold included, is reset by either domain.
+  // The requesters withdraw only once they see the other side down, so their
   // requests are left out. Unknown wires are let through, because a reset
   // held from time zero reaches the flops at their first edge.
   logic reset_wires;
 
-  assign reset_wires = |{
-    event_req, event_ack, event_hold, take_ack, take_hold, count_ack, count_hold
-  };
+  assign reset_wires = |{event_ack, event_hold, take_ack, take_hold, count_ack, count_hold};
 
   a_reset_idle :
   assert property (@(posedge clk) (!rst_n || !presetn) |-> (reset_wires !== 1'b1))

@@ -109,7 +109,7 @@ endmodule
 // Every event crossing of the configuration crossing is a proved pair
 bind slv_cfg_event_sync slv_handshake_pair_check u_handshake_pair_check (
     .req_clk  (clk),
-    .req_rst_n(clk_cross_rst_n),
+    .req_rst_n(core_req_rst_n),
     .ack_clk  (pclk),
     .ack_rst_n(pclk_cross_rst_n),
     .req_start(core_launch),

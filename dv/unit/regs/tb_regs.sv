@@ -1523,6 +1523,52 @@ module tb_regs;
     read_counters_exact("after core resets that cut events");
   endtask
 
+  // An APB reset that falls in a core cycle in which an event is launched.
+  // The launch clears the pending flag, so it must keep its value until the
+  // next clk edge, or flops sampling it in their setup window could drop the
+  // event or launch it twice.
+  logic [IRQ_BITS-1:0] event_launch;
+  int unsigned         launch_resets = 0;
+
+  for (genvar bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin : g_event_launch
+    assign event_launch[bit_index] = dut_cdc.g_event[bit_index].u_event_sync.core_launch;
+  end
+
+  task automatic test_apb_reset_at_launch();
+    repeat (16) begin
+      logic [IRQ_BITS-1:0] held_launch;
+      events_on = 1'b1;
+      wait (event_launch !== '0);
+      #(1 + $urandom_range(0, 2 * clk_half_ps - 4));
+      if ($time % 100 == 0) #1;
+      held_launch = event_launch;
+      if (held_launch !== '0) begin
+        presetn = 1'b0;
+        model_apb_reset();
+        irq_model = '0;
+        #1;
+        launch_resets++;
+        check(event_launch === held_launch, $sformatf(
+              "event launch 0x%03h moved to 0x%03h with presetn between clk edges", held_launch,
+              event_launch));
+      end else begin
+        @(negedge pclk);
+        presetn = 1'b0;
+        model_apb_reset();
+        irq_model = '0;
+      end
+      events_on = 1'b0;
+      repeat ($urandom_range(1, 3)) @(negedge pclk);
+      presetn = 1'b1;
+      settle();
+      apb_write('h010, 32'h7FF);
+      irq_model = '0;
+    end
+    check(launch_resets > 0, "no APB reset fell in a launch cycle");
+    settle();
+    read_counters_exact("after APB resets at event launches");
+  endtask
+
   // ENABLE rises and an APB reset follows in the next pclk cycle, as in a
   // write of CTRL just before presetn. The take that frame control then asks
   // for, from the stale synchronized ENABLE or from a take point that waits
@@ -1632,6 +1678,7 @@ module tb_regs;
     test_apb_reset_during_read();
     test_first_cycle_after_reset();
     test_stale_take_after_apb_reset();
+    test_apb_reset_at_launch();
     $display(
         "tb_regs: %s take %0d to %0d clk cycles (%0d pclk), counter read %0d to %0d wait states (%0d clk)",
         label, take_clk_min, take_clk_max, take_pclk_max, count_read_waits_min,
@@ -1652,10 +1699,12 @@ module tb_regs;
     $display("tb_regs: %s %0d takes asked for after an APB reset that followed ENABLE", label,
              stale_takes);
     $display("tb_regs: %s PWDATA changed in %0d read wait states", label, read_data_changes);
+    $display("tb_regs: %s APB reset fell in an event launch cycle %0d times", label, launch_resets);
     check(read_data_changes > 0, "no read wait state with a new PWDATA");
     read_data_changes   = 0;
     commit_split_forced = 0;
     stale_takes         = 0;
+    launch_resets       = 0;
     busy_max            = 0;
     commit_waited       = 0;
     commit_saw_old      = 0;
