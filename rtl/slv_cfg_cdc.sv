@@ -84,9 +84,11 @@ module slv_cfg_cdc
   // ---------------------------------------------------------------------------
   // Levels crossing into the core
   // ---------------------------------------------------------------------------
+  // ENABLE is cleared with the APB side, so the core sees it high only while
+  // that side is up and never keeps a value written before presetn fell.
   slv_sync_bit u_enable_sync (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (clk_cross_rst_n),
       .async_in(regs_cdc_enable),
       .sync_out(cdc_frame_enable)
   );

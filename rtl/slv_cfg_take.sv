@@ -115,10 +115,10 @@ module slv_cfg_take
 
   // An APB reset clears ENABLE and writes the committed copy, but frame
   // control can still ask for a take that ENABLE caused before the reset,
-  // from a stale synchronized ENABLE or a take point waiting for the frame in
-  // production. Such a take is discarded. The mark is cleared only once the
-  // core sees ENABLE high with the APB side up, which after a reset means
-  // that software has written ENABLE again.
+  // from a take point waiting for the frame in production. Such a take is
+  // discarded. The ENABLE synchronizer is cleared with the APB side, so
+  // ENABLE seen high after the reset means that software has written it
+  // again, and it clears the mark in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_reset_seen_q <= 1'b0;
@@ -127,7 +127,7 @@ module slv_cfg_take
     end
   end
 
-  assign apb_reset_seen = apb_reset_seen_q || !core_apb_up;
+  assign apb_reset_seen = !core_apb_up || (apb_reset_seen_q && !cdc_frame_enable);
 
   always_comb begin
     state_d       = state_q;

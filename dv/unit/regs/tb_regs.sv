@@ -1415,6 +1415,61 @@ module tb_regs;
     read_counters_exact("after first-cycle take");
   endtask
 
+  // ENABLE written in the setup phase of the first pclk cycle after an APB
+  // reset, with ENABLE high or low before the reset. Frame control asks for
+  // a take in the first core cycle after it sees ENABLE, and the take must
+  // be valid with the committed copy at its reset values.
+  int unsigned enable_first_takes = 0;
+
+  task automatic test_enable_first_cycle_after_reset();
+    for (int unsigned round = 0; round < 8; round++) begin
+      bit valid;
+      if (round % 2 == 0) begin
+        apb_write('h004, 32'h1);
+        wait (cdc_frame_enable === 1'b1);
+      end else begin
+        apb_write('h004, 32'h0);
+        wait (cdc_frame_enable === 1'b0);
+      end
+      settle();
+      @(negedge pclk);
+      #($urandom_range(0, pclk_half_ps - 2));
+      presetn = 1'b0;
+      model_apb_reset();
+      irq_model = '0;
+      repeat ($urandom_range(1, 4)) @(negedge pclk);
+      presetn     = 1'b1;
+      apb_psel    = 1'b1;
+      apb_penable = 1'b0;
+      apb_paddr   = 'h004;
+      apb_pwrite  = 1'b1;
+      apb_pwdata  = 32'h0000_0001;
+      apb_pstrb   = 4'hF;
+      @(negedge pclk);
+      apb_penable = 1'b1;
+      #1;
+      while (apb_pready !== 1'b1) begin
+        @(negedge pclk);
+        #1;
+      end
+      @(posedge pclk);
+      #1;
+      apb_psel    = 1'b0;
+      apb_penable = 1'b0;
+      model_write('h004, 32'h0000_0001, 4'hF);
+      wait (cdc_frame_enable === 1'b1);
+      core_take(valid);
+      enable_first_takes++;
+      check(valid, $sformatf("round %0d: take after ENABLE in the first cycle after an APB reset discarded",
+                             round));
+      check_active(cfg_of(committed_model), $sformatf(
+                   "round %0d: take after ENABLE in the first cycle after an APB reset", round));
+      settle();
+      apb_write('h010, 32'h7FF);
+      irq_model = '0;
+    end
+  endtask
+
   // Core reset while a COMMIT is held by a take. The global part of the
   // committed copy is made to keep its value at the first pclk edge after
   // rst_n falls, as its flops may do if their load enable changes in that
@@ -1679,6 +1734,7 @@ module tb_regs;
     test_first_cycle_after_reset();
     test_stale_take_after_apb_reset();
     test_apb_reset_at_launch();
+    test_enable_first_cycle_after_reset();
     $display(
         "tb_regs: %s take %0d to %0d clk cycles (%0d pclk), counter read %0d to %0d wait states (%0d clk)",
         label, take_clk_min, take_clk_max, take_pclk_max, count_read_waits_min,
@@ -1700,11 +1756,14 @@ module tb_regs;
              stale_takes);
     $display("tb_regs: %s PWDATA changed in %0d read wait states", label, read_data_changes);
     $display("tb_regs: %s APB reset fell in an event launch cycle %0d times", label, launch_resets);
+    $display("tb_regs: %s %0d takes after ENABLE in the first cycle after an APB reset", label,
+             enable_first_takes);
     check(read_data_changes > 0, "no read wait state with a new PWDATA");
     read_data_changes   = 0;
     commit_split_forced = 0;
     stale_takes         = 0;
     launch_resets       = 0;
+    enable_first_takes  = 0;
     busy_max            = 0;
     commit_waited       = 0;
     commit_saw_old      = 0;
