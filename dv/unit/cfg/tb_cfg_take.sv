@@ -64,12 +64,22 @@ module tb_cfg_take;
 
   assign pclk_cross_rst_n = presetn && pclk_core_alive;
 
+  // ENABLE as the core sees it, cleared with the APB side
+  logic regs_enable = 1'b1;
+  logic cdc_frame_enable;
+
+  slv_sync_bit u_enable_sync (
+      .clk     (clk),
+      .rst_n   (rst_n && clk_apb_alive),
+      .async_in(regs_enable),
+      .sync_out(cdc_frame_enable)
+  );
+
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
   slv_cfg_t         regs_cdc_committed = '0;
   logic             cdc_regs_take_busy;
-  logic             cdc_frame_enable = 1'b1;
   logic             frame_cdc_take_req = 1'b0;
   logic             cdc_frame_take_done;
   logic             cdc_frame_take_valid;
@@ -214,6 +224,7 @@ module tb_cfg_take;
           if ($time % 10 == 0) #1;
           state_before = dut.state_d;
           presetn = 1'b0;
+          regs_enable = 1'b0;
           regs_cdc_committed = '0;
           regs_cdc_committed.general = GLOBAL_CFG_RESET;
           @(posedge clk);
@@ -224,6 +235,8 @@ module tb_cfg_take;
           release dut.state_q;
           repeat ($urandom_range(1, 4)) @(negedge pclk);
           presetn = 1'b1;
+          @(negedge pclk);
+          regs_enable = 1'b1;
         end
       join
       check(done, $sformatf("round %0d: take across an APB reset never completed", round));
@@ -245,6 +258,93 @@ module tb_cfg_take;
     end
   endtask
 
+  // An APB reset at each point of a take that frame control has asked for:
+  // the request just raised, the request waiting for its acknowledge, the
+  // capture cycle and every cycle of the hold window. The reset writes the
+  // committed copy, and software writes ENABLE again in the first pclk cycle
+  // after it ends. Up to the fourth cycle of acknowledge after the capture
+  // the take must be discarded with nothing changed. A later reset may let
+  // it complete, but only with the copy captured before the reset. The next
+  // take must be valid.
+  localparam int unsigned POINTS = 10;
+  localparam int unsigned CONFIRM_POINTS = 7;
+  localparam int unsigned POINT_ROUNDS = 6;
+
+  int unsigned point_discarded[POINTS];
+
+  task automatic reach_point(int unsigned point);
+    if (point == 0) begin
+      wait (dut.state_q == dut.TAKE_REQUEST);
+    end else if (point == 1) begin
+      wait (dut.state_q == dut.TAKE_REQUEST);
+      @(negedge clk);
+      repeat ($urandom_range(0, 2)) begin
+        if (dut.state_q == dut.TAKE_REQUEST && dut.core_ack_sync !== 1'b1) @(negedge clk);
+      end
+    end else if (point == 2) begin
+      wait (dut.capture === 1'b1);
+    end else begin
+      wait (dut.state_q == dut.TAKE_HOLD && dut.hold_count_q == ($bits(dut.hold_count_q))'(point - 3));
+    end
+  endtask
+
+  task automatic test_reset_in_path();
+    for (int unsigned point = 0; point < POINTS; point++) begin
+      point_discarded[point] = 0;
+      for (int unsigned round = 0; round < POINT_ROUNDS; round++) begin
+        bit done;
+        bit valid;
+        slv_cfg_t active_before;
+        slv_level_table_t levels_before;
+        slv_cfg_t expected;
+        regs_cdc_committed = random_cfg();
+        expected = regs_cdc_committed;
+        active_before = cdc_core_active;
+        levels_before = cdc_core_levels;
+        fork
+          core_take(done, valid);
+          begin
+            reach_point(point);
+            #(1 + $urandom_range(0, CLK_HALF_PS - 2));
+            if ($time % 10 == 0) #1;
+            presetn = 1'b0;
+            regs_enable = 1'b0;
+            regs_cdc_committed = '0;
+            regs_cdc_committed.general = GLOBAL_CFG_RESET;
+            if (round % 2 == 0) begin
+              #($urandom_range(1, 2 * PCLK_HALF_PS - 2));
+            end else begin
+              repeat ($urandom_range(1, 4)) @(negedge pclk);
+            end
+            presetn = 1'b1;
+            @(negedge pclk);
+            regs_enable = 1'b1;
+          end
+        join
+        check(done, $sformatf("point %0d, round %0d: take never completed", point, round));
+        if (point < CONFIRM_POINTS) begin
+          check(!valid, $sformatf(
+                "point %0d, round %0d: take completed across an APB reset", point, round));
+        end
+        if (valid) begin
+          check(cdc_core_active === expected, $sformatf(
+                "point %0d, round %0d: take completed from another copy than the captured one",
+                point, round));
+          check(cdc_core_levels === levels_of(expected), $sformatf(
+                "point %0d, round %0d: level table differs from the reference", point, round));
+        end else begin
+          point_discarded[point]++;
+          check(cdc_core_active === active_before, $sformatf(
+                "point %0d, round %0d: discarded take changed the active copy", point, round));
+          check(cdc_core_levels === levels_before, $sformatf(
+                "point %0d, round %0d: discarded take changed the level table", point, round));
+        end
+        repeat (20) @(negedge clk);
+        take_checked($sformatf("point %0d, round %0d, take after the APB reset", point, round));
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -259,6 +359,11 @@ module tb_cfg_take;
     repeat (8) @(negedge clk);
     repeat (4) take_checked("take");
     test_forced_split();
+    test_reset_in_path();
+    for (int unsigned point = 0; point < POINTS; point++) begin
+      $display("tb_cfg_take: APB reset at point %0d, %0d of %0d takes discarded", point,
+               point_discarded[point], POINT_ROUNDS);
+    end
     $display("tb_cfg_take: state forced against its new value in %0d of %0d rounds", split_forced,
              SPLIT_ROUNDS);
     $display("tb_cfg_take: takes across the reset valid %0d, discarded %0d", split_valid,
