@@ -129,7 +129,7 @@ module slv_cfg_counters
   logic                        launch;
   logic                        answer_core;
   logic                        answer_zero;
-  logic                        answer_now;
+  logic                        pclk_ack_q;
   logic        [COUNTER_W-1:0] pclk_value_q;
 
   // Resets high, so a register file fresh out of reset waits for an old
@@ -165,11 +165,11 @@ module slv_cfg_counters
     launch      = 1'b0;
     answer_core = 1'b0;
     answer_zero = 1'b0;
-    answer_now  = 1'b0;
     unique case (state_q)
       READ_IDLE: begin
         if (regs_cdc_count_req && core_down) begin
-          answer_now = 1'b1;
+          answer_zero = 1'b1;
+          state_d     = READ_ANSWER;
         end else if (regs_cdc_count_req && !pclk_ack_sync) begin
           index_load = 1'b1;
           state_d    = READ_LAUNCH;
@@ -239,7 +239,15 @@ module slv_cfg_counters
     end
   end
 
-  assign cdc_regs_count_ack   = (state_q == READ_ANSWER) || answer_now;
-  assign cdc_regs_count_value = (state_q == READ_ANSWER) ? pclk_value_q : '0;
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      pclk_ack_q <= 1'b0;
+    end else begin
+      pclk_ack_q <= (state_d == READ_ANSWER);
+    end
+  end
+
+  assign cdc_regs_count_ack   = pclk_ack_q;
+  assign cdc_regs_count_value = pclk_ack_q ? pclk_value_q : '0;
 
 endmodule

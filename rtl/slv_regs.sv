@@ -309,6 +309,13 @@ module slv_regs
   assign setup_read_only = (setup_kind == ACCESS_ID) || (setup_kind == ACCESS_STATUS)
                            || (setup_kind == ACCESS_COUNTER);
 
+  // A counter read while the core is down and the crossing idle is answered
+  // here with zero, so its access phase needs no wait state
+  logic count_zero;
+
+  assign count_zero = !apb_pwrite && (setup_kind == ACCESS_COUNTER) && !cdc_regs_core_ready
+                      && !regs_cdc_count_req && !cdc_regs_count_ack;
+
   always_comb begin
     setup_layer_cfg = pending_layer_q[0];
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
@@ -342,6 +349,7 @@ module slv_regs
   logic         [LAYER_SELECT_W-1:0] layer_q;
   logic         [  LAYER_WORD_W-1:0] layer_word_q;
   logic         [               3:0] counter_q;
+  logic                              count_zero_q;
 
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
@@ -352,6 +360,7 @@ module slv_regs
       layer_q      <= '0;
       layer_word_q <= '0;
       counter_q    <= '0;
+      count_zero_q <= 1'b0;
     end else if (setup_phase) begin
       kind_q       <= setup_kind;
       error_q      <= (setup_kind == ACCESS_NONE) || (apb_pwrite && setup_read_only);
@@ -360,6 +369,7 @@ module slv_regs
       layer_q      <= setup_layer_select;
       layer_word_q <= setup_layer_word;
       counter_q    <= setup_counter;
+      count_zero_q <= count_zero;
     end
   end
 
@@ -383,7 +393,7 @@ module slv_regs
   assign commit_request = write_fire && (kind_q == ACCESS_COMMIT) && merged_data[0];
   assign commit_fire    = commit_request && !cdc_regs_take_busy;
   assign counter_read   = access_phase && !apb_pwrite && (kind_q == ACCESS_COUNTER);
-  assign counter_done   = counter_read && regs_cdc_count_req && cdc_regs_count_ack;
+  assign counter_done   = counter_read && (count_zero_q || (regs_cdc_count_req && cdc_regs_count_ack));
 
   always_comb begin
     apb_pready = 1'b1;
@@ -399,7 +409,11 @@ module slv_regs
   always_comb begin
     apb_prdata = '0;
     if (access_phase && !apb_pwrite && !error_q) begin
-      apb_prdata = (kind_q == ACCESS_COUNTER) ? cdc_regs_count_value : data_q;
+      if (kind_q != ACCESS_COUNTER) begin
+        apb_prdata = data_q;
+      end else if (!count_zero_q) begin
+        apb_prdata = cdc_regs_count_value;
+      end
     end
   end
 
@@ -411,7 +425,8 @@ module slv_regs
   logic count_start;
 
   assign count_start = !regs_cdc_count_req && !cdc_regs_count_ack
-                       && ((setup_phase && !apb_pwrite && (setup_kind == ACCESS_COUNTER)) || counter_read);
+                       && ((setup_phase && !apb_pwrite && (setup_kind == ACCESS_COUNTER) && !count_zero)
+                           || (counter_read && !count_zero_q));
 
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin

@@ -286,6 +286,18 @@ module tb_cfg_counters;
     rst_n = 1'b0;
     repeat (8) @(negedge pclk);
     check(cdc_regs_core_ready === 1'b0, "core shown ready while in reset");
+    // The acknowledge comes from a register, never within the request's cycle
+    @(negedge pclk);
+    regs_cdc_count_req   = 1'b1;
+    regs_cdc_count_index = 4'($urandom_range(COUNTERS - 1));
+    #1;
+    check(cdc_regs_count_ack === 1'b0, "counter acknowledge followed the request within its cycle");
+    @(posedge pclk);
+    #1;
+    check(cdc_regs_count_ack === 1'b1 && cdc_regs_count_value === 0,
+          "read during a core reset not answered with zero at the next pclk edge");
+    @(negedge pclk);
+    regs_cdc_count_req = 1'b0;
     repeat (4) begin
       read_counter($urandom_range(COUNTERS - 1), value, done);
       check(done && value === 0, "read during a core reset did not complete with zero");

@@ -1040,7 +1040,7 @@ module tb_regs;
       apb_transfer(APB_ADDR_W'('h100 + 4 * index), 1'b0, '0, '0, data, error, waits);
       check(data === 0 && !error, $sformatf(
             "counter %0d read during core reset returned 0x%08h", index, data));
-      check(waits <= 1, $sformatf("counter read during core reset waited %0d cycles", waits));
+      check(waits == 0, $sformatf("counter read during core reset waited %0d cycles", waits));
     end
     apb_read('h00C, data);
     check(data[0] === 1'b0, "CORE_READY set during core reset");
