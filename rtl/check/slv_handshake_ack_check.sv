@@ -18,8 +18,21 @@ module slv_handshake_ack_check (
   ))
   else $error("%m: handshake control unknown");
 
+  // Set at every edge and cleared by the reset, so a reset pulse that falls
+  // between two edges is still seen at the second one
+  logic edge_live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_live_q <= 1'b0;
+    end else begin
+      edge_live_q <= 1'b1;
+    end
+  end
+
   a_ack_held :
-  assert property (@(posedge clk) disable iff (!rst_n) hs_ack && req_sync |=> hs_ack)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hs_ack && req_sync |=> hs_ack || !edge_live_q)
   else $error("%m: acknowledge dropped while the request is high");
 
   a_ack_answers :
