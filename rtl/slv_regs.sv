@@ -379,6 +379,7 @@ module slv_regs
   logic        commit_request;
   logic        commit_fire;
   logic        counter_read;
+  logic        counter_answered;
   logic        counter_done;
 
   always_comb begin
@@ -387,13 +388,14 @@ module slv_regs
     end
   end
 
-  assign merged_data = (data_q & ~byte_mask) | (apb_pwdata & byte_mask);
-  assign write_fire  = access_phase && apb_pwrite && !error_q;
+  assign merged_data      = (data_q & ~byte_mask) | (apb_pwdata & byte_mask);
+  assign write_fire       = access_phase && apb_pwrite && !error_q;
 
-  assign commit_request = write_fire && (kind_q == ACCESS_COMMIT) && merged_data[0];
-  assign commit_fire    = commit_request && !cdc_regs_take_busy;
-  assign counter_read   = access_phase && !apb_pwrite && (kind_q == ACCESS_COUNTER);
-  assign counter_done   = counter_read && (count_zero_q || (regs_cdc_count_req && cdc_regs_count_ack));
+  assign commit_request   = write_fire && (kind_q == ACCESS_COMMIT) && merged_data[0];
+  assign commit_fire      = commit_request && !cdc_regs_take_busy;
+  assign counter_read     = access_phase && !apb_pwrite && (kind_q == ACCESS_COUNTER);
+  assign counter_answered = regs_cdc_count_req && cdc_regs_count_ack;
+  assign counter_done     = counter_read && (count_zero_q || counter_answered);
 
   always_comb begin
     apb_pready = 1'b1;

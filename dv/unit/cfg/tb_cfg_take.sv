@@ -276,15 +276,17 @@ module tb_cfg_take;
     if (point == 0) begin
       wait (dut.state_q == dut.TAKE_REQUEST);
     end else if (point == 1) begin
+      int unsigned extra = $urandom_range(0, 2);
       wait (dut.state_q == dut.TAKE_REQUEST);
       @(negedge clk);
-      repeat ($urandom_range(0, 2)) begin
+      repeat (extra) begin
         if (dut.state_q == dut.TAKE_REQUEST && dut.core_ack_sync !== 1'b1) @(negedge clk);
       end
     end else if (point == 2) begin
       wait (dut.capture === 1'b1);
     end else begin
-      wait (dut.state_q == dut.TAKE_HOLD && dut.hold_count_q == ($bits(dut.hold_count_q))'(point - 3));
+      wait (dut.state_q == dut.TAKE_HOLD &&
+            dut.hold_count_q == ($bits(dut.hold_count_q))'(point - 3));
     end
   endtask
 
@@ -329,7 +331,9 @@ module tb_cfg_take;
         if (valid) begin
           check(cdc_core_active === expected, $sformatf(
                 "point %0d, round %0d: take completed from another copy than the captured one",
-                point, round));
+                point,
+                round
+                ));
           check(cdc_core_levels === levels_of(expected), $sformatf(
                 "point %0d, round %0d: level table differs from the reference", point, round));
         end else begin

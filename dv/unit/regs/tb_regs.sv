@@ -1460,8 +1460,8 @@ module tb_regs;
       wait (cdc_frame_enable === 1'b1);
       core_take(valid);
       enable_first_takes++;
-      check(valid, $sformatf("round %0d: take after ENABLE in the first cycle after an APB reset discarded",
-                             round));
+      check(valid, $sformatf(
+            "round %0d: take after ENABLE in the first cycle after an APB reset discarded", round));
       check_active(cfg_of(committed_model), $sformatf(
                    "round %0d: take after ENABLE in the first cycle after an APB reset", round));
       settle();
@@ -1582,8 +1582,8 @@ module tb_regs;
   // The launch clears the pending flag, so it must keep its value until the
   // next clk edge, or flops sampling it in their setup window could drop the
   // event or launch it twice.
-  logic [IRQ_BITS-1:0] event_launch;
-  int unsigned         launch_resets = 0;
+  logic        [IRQ_BITS-1:0] event_launch;
+  int unsigned                launch_resets = 0;
 
   for (genvar bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin : g_event_launch
     assign event_launch[bit_index] = dut_cdc.g_event[bit_index].u_event_sync.core_launch;
@@ -1604,8 +1604,10 @@ module tb_regs;
         #1;
         launch_resets++;
         check(event_launch === held_launch, $sformatf(
-              "event launch 0x%03h moved to 0x%03h with presetn between clk edges", held_launch,
-              event_launch));
+              "event launch 0x%03h moved to 0x%03h with presetn between clk edges",
+              held_launch,
+              event_launch
+              ));
       end else begin
         @(negedge pclk);
         presetn = 1'b0;
