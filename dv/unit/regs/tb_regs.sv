@@ -1040,7 +1040,7 @@ module tb_regs;
       apb_transfer(APB_ADDR_W'('h100 + 4 * index), 1'b0, '0, '0, data, error, waits);
       check(data === 0 && !error, $sformatf(
             "counter %0d read during core reset returned 0x%08h", index, data));
-      check(waits <= 1, $sformatf("counter read during core reset waited %0d cycles", waits));
+      check(waits == 0, $sformatf("counter read during core reset waited %0d cycles", waits));
     end
     apb_read('h00C, data);
     check(data[0] === 1'b0, "CORE_READY set during core reset");
@@ -1415,6 +1415,61 @@ module tb_regs;
     read_counters_exact("after first-cycle take");
   endtask
 
+  // ENABLE written in the setup phase of the first pclk cycle after an APB
+  // reset, with ENABLE high or low before the reset. Frame control asks for
+  // a take in the first core cycle after it sees ENABLE, and the take must
+  // be valid with the committed copy at its reset values.
+  int unsigned enable_first_takes = 0;
+
+  task automatic test_enable_first_cycle_after_reset();
+    for (int unsigned round = 0; round < 8; round++) begin
+      bit valid;
+      if (round % 2 == 0) begin
+        apb_write('h004, 32'h1);
+        wait (cdc_frame_enable === 1'b1);
+      end else begin
+        apb_write('h004, 32'h0);
+        wait (cdc_frame_enable === 1'b0);
+      end
+      settle();
+      @(negedge pclk);
+      #($urandom_range(0, pclk_half_ps - 2));
+      presetn = 1'b0;
+      model_apb_reset();
+      irq_model = '0;
+      repeat ($urandom_range(1, 4)) @(negedge pclk);
+      presetn     = 1'b1;
+      apb_psel    = 1'b1;
+      apb_penable = 1'b0;
+      apb_paddr   = 'h004;
+      apb_pwrite  = 1'b1;
+      apb_pwdata  = 32'h0000_0001;
+      apb_pstrb   = 4'hF;
+      @(negedge pclk);
+      apb_penable = 1'b1;
+      #1;
+      while (apb_pready !== 1'b1) begin
+        @(negedge pclk);
+        #1;
+      end
+      @(posedge pclk);
+      #1;
+      apb_psel    = 1'b0;
+      apb_penable = 1'b0;
+      model_write('h004, 32'h0000_0001, 4'hF);
+      wait (cdc_frame_enable === 1'b1);
+      core_take(valid);
+      enable_first_takes++;
+      check(valid, $sformatf(
+            "round %0d: take after ENABLE in the first cycle after an APB reset discarded", round));
+      check_active(cfg_of(committed_model), $sformatf(
+                   "round %0d: take after ENABLE in the first cycle after an APB reset", round));
+      settle();
+      apb_write('h010, 32'h7FF);
+      irq_model = '0;
+    end
+  endtask
+
   // Core reset while a COMMIT is held by a take. The global part of the
   // committed copy is made to keep its value at the first pclk edge after
   // rst_n falls, as its flops may do if their load enable changes in that
@@ -1521,6 +1576,54 @@ module tb_regs;
     apb_write('h014, 32'h0);
     settle();
     read_counters_exact("after core resets that cut events");
+  endtask
+
+  // An APB reset that falls in a core cycle in which an event is launched.
+  // The launch clears the pending flag, so it must keep its value until the
+  // next clk edge, or flops sampling it in their setup window could drop the
+  // event or launch it twice.
+  logic        [IRQ_BITS-1:0] event_launch;
+  int unsigned                launch_resets = 0;
+
+  for (genvar bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin : g_event_launch
+    assign event_launch[bit_index] = dut_cdc.g_event[bit_index].u_event_sync.core_launch;
+  end
+
+  task automatic test_apb_reset_at_launch();
+    repeat (16) begin
+      logic [IRQ_BITS-1:0] held_launch;
+      events_on = 1'b1;
+      wait (event_launch !== '0);
+      #(1 + $urandom_range(0, 2 * clk_half_ps - 4));
+      if ($time % 100 == 0) #1;
+      held_launch = event_launch;
+      if (held_launch !== '0) begin
+        presetn = 1'b0;
+        model_apb_reset();
+        irq_model = '0;
+        #1;
+        launch_resets++;
+        check(event_launch === held_launch, $sformatf(
+              "event launch 0x%03h moved to 0x%03h with presetn between clk edges",
+              held_launch,
+              event_launch
+              ));
+      end else begin
+        @(negedge pclk);
+        presetn = 1'b0;
+        model_apb_reset();
+        irq_model = '0;
+      end
+      events_on = 1'b0;
+      repeat ($urandom_range(1, 3)) @(negedge pclk);
+      presetn = 1'b1;
+      settle();
+      apb_write('h010, 32'h7FF);
+      irq_model = '0;
+    end
+    check(launch_resets > 0, "no APB reset fell in a launch cycle");
+    settle();
+    read_counters_exact("after APB resets at event launches");
   endtask
 
   // ENABLE rises and an APB reset follows in the next pclk cycle, as in a
@@ -1632,6 +1735,8 @@ module tb_regs;
     test_apb_reset_during_read();
     test_first_cycle_after_reset();
     test_stale_take_after_apb_reset();
+    test_apb_reset_at_launch();
+    test_enable_first_cycle_after_reset();
     $display(
         "tb_regs: %s take %0d to %0d clk cycles (%0d pclk), counter read %0d to %0d wait states (%0d clk)",
         label, take_clk_min, take_clk_max, take_pclk_max, count_read_waits_min,
@@ -1652,10 +1757,15 @@ module tb_regs;
     $display("tb_regs: %s %0d takes asked for after an APB reset that followed ENABLE", label,
              stale_takes);
     $display("tb_regs: %s PWDATA changed in %0d read wait states", label, read_data_changes);
+    $display("tb_regs: %s APB reset fell in an event launch cycle %0d times", label, launch_resets);
+    $display("tb_regs: %s %0d takes after ENABLE in the first cycle after an APB reset", label,
+             enable_first_takes);
     check(read_data_changes > 0, "no read wait state with a new PWDATA");
     read_data_changes   = 0;
     commit_split_forced = 0;
     stale_takes         = 0;
+    launch_resets       = 0;
+    enable_first_takes  = 0;
     busy_max            = 0;
     commit_waited       = 0;
     commit_saw_old      = 0;
