@@ -188,7 +188,7 @@ The global registers are listed in the following table. Registers marked S are s
      - STATUS
      - RO
      - 0
-     - [0] CORE_READY (core out of reset), [1] RUNNING (a frame is in production), [2] TAKE_BUSY (a take is reading the committed copy)
+     - [0] CORE_READY (core out of reset), [1] RUNNING (from slice 0's boundary of a produced frame until the next slice 0 boundary that starts no produced frame), [2] TAKE_BUSY (a take is reading the committed copy)
    * - 0x010
      - IRQ_STATUS
      - W1C
@@ -260,7 +260,7 @@ The global registers are listed in the following table. Registers marked S are s
      - 0
      - Section 5.2
 
-Writes honour ``apb_pstrb`` byte by byte, and ``apb_paddr[1:0]`` is ignored. A write to a read-only register or an access to an unmapped offset completes with ``apb_pslverr`` high and changes nothing. Bits not listed read as zero and ignore writes. A write to COMMIT with bit 0 clear, or with byte lane 0 disabled, does nothing and is never held.
+Writes honour ``apb_pstrb`` byte by byte, and ``apb_paddr[1:0]`` is ignored. A write to a read-only register or an access to an unmapped offset completes with ``apb_pslverr`` high and changes nothing. Bits not listed read as zero and ignore writes. A write to COMMIT with bit 0 clear, or with byte lane 0 disabled, does nothing and is never held. A write of 1 to COMMIT waits while a take reads the committed copy (section 7.2), and a read of a counter waits until its value has crossed (section 5.4). Every other access completes without wait states.
 
 5.2 Layer Entry
 ---------------
@@ -308,7 +308,7 @@ FORMAT is 0 for RGBA8, 1 for RGBA8 with sRGB-encoded colour, 2 for RGB10A2, and 
 5.3 Interrupts
 --------------
 
-The IRQ_STATUS bits are set by the events in the following table and cleared by writing one. An event in the same cycle as the clearing write keeps its bit set. ``irq`` is registered and is high, one pclk cycle later, while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+The IRQ_STATUS bits are set by the events in the following table and cleared by writing one. An event sets its bit at most 10 clk cycles plus 13 pclk cycles after the core cycle in which it occurs, or 2 clk cycles plus 4 pclk cycles when no earlier event of the same bit is still crossing. An event that sets its bit in the pclk cycle of the clearing write keeps the bit set. ``irq`` is registered and is high, one pclk cycle later, while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 
 .. list-table::
    :header-rows: 1
@@ -424,7 +424,9 @@ Takes occur at these times:
 - At the take point of every frame while ENABLE is high (section 8.2).
 - At once when the core leaves reset with ENABLE high, and at once when ENABLE rises while the engine is stopped. After a discarded take, ENABLE must be seen low before another immediate take.
 
-At an immediate take, the display size and V_TOTAL apply at once. At the take point of a running engine, a new V_TOTAL applies from the next line 0, because the lines before it still belong to the old timing.
+The engine is stopped after a core reset, after a take that is discarded while no frame is in production, from the take point of a skipped frame at which ENABLE is low, and from slice 0's boundary of a frame that no take armed.
+
+At an immediate take, the display size and V_TOTAL apply at once. At the take point of a running engine, a new display size and V_TOTAL apply from the next line 0, because the lines before it still belong to the old frame.
 
 8. Frame Timing
 ===============
@@ -439,7 +441,7 @@ Slice k covers rows 32 k to 32 k + 31, k = 0 to H / 32 - 1. Its boundary is the 
 8.2 Take Point and Frame Start
 ------------------------------
 
-The take point of a frame is the start of line H of the previous frame, or the moment the previous frame has been fully produced if that is later. The take's work is the copy, the per-frame setup program and the fetch of grid rows 0 to 2. It takes at most T_TAKE = 3,000 core cycles at the default parameters and a memory latency of up to 425 cycles.
+The take point of a frame is the start of line H of the previous frame, or the moment the previous frame has been fully produced if that is later. A skipped frame has its take point at line H, and the take there arms the frame after it. The take's work is the copy, the per-frame setup program and the fetch of grid rows 0 to 2. It takes at most T_TAKE = 3,000 core cycles at the default parameters and a memory latency of up to 425 cycles.
 
 If the previous frame is still being produced at its take point plus one line, its remaining row pairs are abandoned and their slots are filled with the background and counted as underflow.
 
@@ -456,7 +458,7 @@ A window that begins before its boundary's own line start must open before the c
 
 Each line start takes j and the offset from N_S as it stood after the start of the line two lines earlier. The window opens in the first line after the previous boundary's line whose distance in lines to its boundary is at most j, at the offset where the distance equals j and in the strobe cycle where it is less, so that exactly one window opens before each boundary. A distance below j arises only where j has grown between two line starts, as it does when N_S falls. Until the core has measured a line of the shorter length, each line of that length among the j lines moves the first cycle one cycle later.
 
-The time from the latched handshake to the first pixel slot of its slice is at most POSE_WINDOW + j plus the lead, with j = 0 for a window that begins in its boundary's own line, and does not depend on the number of layers. Software keeps that sum within 5,000 cycles, and POSE_WINDOW at most 31 N_S, so that every window begins after the boundary before it and at most 31 line starts before its own.
+The time from the latched handshake to the first pixel slot of its slice is at most POSE_WINDOW + j plus the lead, with j = 0 for a window that begins in its boundary's own line, and does not depend on the number of layers. Software keeps that sum within 5,000 cycles, and POSE_WINDOW at most 31 N_S, so that every window begins after the boundary before it and at most 31 line starts before its own. Software also keeps V_TOTAL - LEAD_LINES - H at least j + 1, so that slice 0's window begins after its frame's take point.
 
 8.4 Slice Setup
 ---------------
@@ -596,7 +598,7 @@ The n kept layers of a cell are packed into ceil(n / LANES_PER_EYE) passes. The 
 11.1 Texels
 -----------
 
-A texel is decoded to linear values in [0, 1]. RGBA8 channels are c / 255. RGBA8 with sRGB colour decodes R, G and B with the sRGB transfer function, c_lin = c / 12.92 for c <= 0.04045 and ((c + 0.055) / 1.055)^2.4 above, with c = value / 255, and alpha as c / 255. RGB10A2 channels are c / 1023 and alpha a / 3. A layer with USE_ALPHA clear has alpha 1. A layer with STRAIGHT_ALPHA set has its colour multiplied by its alpha, so every texel is premultiplied before filtering.
+A texel is decoded to linear values in [0, 1]. RGBA8 channels are c / 255. RGBA8 with sRGB colour decodes R, G and B with the sRGB transfer function, c_lin = c / 12.92 for c <= 0.04045 and ((c + 0.055) / 1.055)^2.4 above, with c = value / 255, and alpha as c / 255. RGB10A2 channels are c / 1023 and alpha a / 3. A layer with STRAIGHT_ALPHA set has its colour multiplied by its alpha, so every texel is premultiplied before filtering. A layer with USE_ALPHA clear has alpha 1 for every texel, so STRAIGHT_ALPHA leaves its colour unchanged.
 
 11.2 Filter
 -----------
@@ -682,9 +684,9 @@ After a stall that begins while the eye is in time, the flight in use is therefo
 
 A line 0 that comes while the stream is still behind in the previous frame restarts it at slot (0, 0). A beat already offered stays on the port, as AXI4-Stream requires, and goes to slot (0, 0). Otherwise slot (0, 0) receives the background at once. While a frame is in production, slot (0, 0) counts as an underflow, and the background given to it begins a run in the same way as an underflow cycle, so each following slot whose pixel is not yet there receives the background at once.
 
-While the engine produces no frame (ENABLE low, or a frame skipped after an immediate take), every slot receives the background colour and nothing is counted.
+While the engine produces no frame (ENABLE low, or a frame skipped after an immediate take), every slot receives the background colour, with TUSER and TLAST as in a produced frame, and nothing is counted.
 
-Until the first take after a core reset, the active copy holds the reset values (section 7.1). Before the first line 0 the stream then answers each TREADY with background 0 in the next cycle, without TUSER and TLAST. From that line 0 it frames the display as 256 x 256 pixels with TLAST on column 255, and every slot carries background 0. From the first line start after the take, the stream is placed by the new active copy as described above. A display of another size may raise TREADY in lines that the stream takes for blanking, and each such slot receives the background one cycle after its TREADY. A display of another width may also end an active line while the stream still offers a beat for a slot beyond it. That beat stays on the port and goes to the next slot that the display asks for. If that slot is slot (0, 0) of a produced frame, the stream restarts at line 0 as described above.
+Until the first take after a core reset, the active copy holds the reset values (section 7.1). Before the first line 0 the stream then answers each TREADY with background 0 in the next cycle, without TUSER and TLAST. From that line 0 it frames the display as 256 x 256 pixels with TLAST on column 255, and every slot carries background 0. From the first line start after the take, the stream is placed by the new active copy as described above. A display of another size may raise TREADY in lines that the stream takes for blanking, and each such slot receives the background one cycle after its TREADY and is not counted. A display of another width may also end an active line while the stream still offers a beat for a slot beyond it. That beat stays on the port and goes to the next slot that the display asks for. If that slot is slot (0, 0) of a produced frame, the stream restarts at line 0 as described above.
 
 15. Requests That Meet
 ======================
@@ -703,10 +705,10 @@ The outcome where two requests meet on one resource is given in the following ta
    * - Pose offered in the boundary cycle or later
      - Waits for the next window, and the boundary just passed uses the pose latched before
    * - ENABLE falls mid-frame
-     - The current frame completes, no further take occurs, later slots get the background uncounted
+     - The current frame completes, and so does a frame whose take has already succeeded. No further take occurs, and later slots get the background uncounted
    * - APB read of a counter during a core reset
      - Completes at once with zero; a read waiting when the core reset starts also completes with zero
-   * - Commit that changes V_TOTAL
+   * - Commit that changes V_TOTAL or the display size
      - Applies from the next line 0 after the take point
    * - APB reset during a take
      - The copy is discarded and TAKE_DISCARDED raised (section 7.3)
