@@ -21,11 +21,13 @@ module slv_cfg_counters
     input  logic                 regs_cdc_count_req,
     input  logic [          3:0] regs_cdc_count_index,
     output logic                 cdc_regs_count_ack,
-    output logic [COUNTER_W-1:0] cdc_regs_count_value
+    output logic [COUNTER_W-1:0] cdc_regs_count_value,
+    output logic                 cdc_regs_core_ready
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     READ_IDLE,
+    READ_LAUNCH,
     READ_WAIT,
     READ_ANSWER,
     READ_DRAIN
@@ -67,7 +69,9 @@ module slv_cfg_counters
       .ack_answer(1'b1)
   );
 
-  // The index is held by the requester from before the request rises
+  // The index is registered a pclk cycle before the request rises and held
+  // until the acknowledge has fallen, so the crossing data path has that
+  // cycle and the two request synchronizer stages to settle.
   always_comb begin
     core_selected = '0;
     for (int index = 0; index < COUNTERS; index++) begin
@@ -91,8 +95,10 @@ module slv_cfg_counters
   read_state_e                 state_q;
   read_state_e                 state_d;
   logic                        pclk_ack_sync;
+  logic                        pclk_core_up;
   logic                        unused_hold;
   logic                        core_down;
+  logic                        index_load;
   logic                        launch;
   logic                        answer_core;
   logic                        answer_zero;
@@ -110,11 +116,25 @@ module slv_cfg_counters
       .sync_out(pclk_ack_sync)
   );
 
-  assign unused_hold = core_hold;
-  assign core_down   = !pclk_core_alive;
+  // The core's alive level is cleared by rst_n at any time, so it is
+  // synchronized here before any pclk flop uses it. Every requester flop then
+  // sees the same core_down at each edge.
+  slv_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_core_up_sync (
+      .clk     (pclk),
+      .rst_n   (presetn),
+      .async_in(pclk_core_alive),
+      .sync_out(pclk_core_up)
+  );
+
+  assign unused_hold         = core_hold;
+  assign core_down           = !pclk_core_up;
+  assign cdc_regs_core_ready = pclk_core_up;
 
   always_comb begin
     state_d     = state_q;
+    index_load  = 1'b0;
     launch      = 1'b0;
     answer_core = 1'b0;
     answer_zero = 1'b0;
@@ -124,6 +144,15 @@ module slv_cfg_counters
         if (regs_cdc_count_req && core_down) begin
           answer_now = 1'b1;
         end else if (regs_cdc_count_req && !pclk_ack_sync) begin
+          index_load = 1'b1;
+          state_d    = READ_LAUNCH;
+        end
+      end
+      READ_LAUNCH: begin
+        if (core_down) begin
+          answer_zero = 1'b1;
+          state_d     = READ_ANSWER;
+        end else begin
           launch  = 1'b1;
           state_d = READ_WAIT;
         end
@@ -170,7 +199,7 @@ module slv_cfg_counters
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
       pclk_fetch_index_q <= '0;
-    end else if (launch) begin
+    end else if (index_load) begin
       pclk_fetch_index_q <= regs_cdc_count_index;
     end
   end

@@ -356,10 +356,14 @@ module tb_frame_ctrl;
   int unsigned timing_error_count = 0;
   int unsigned frame_event_count = 0;
   int unsigned eye_start_count = 0;
+  int unsigned window_rises = 0;
 
   always @(posedge clk) begin
     pose_ready_q <= pose_ready;
-    if (pose_ready && !pose_ready_q) window_rise = cycle;
+    if (pose_ready && !pose_ready_q) begin
+      window_rise = cycle;
+      window_rises++;
+    end
     if (!pose_ready && pose_ready_q) window_fall = cycle;
     if (pose_valid && pose_ready) begin
       handshake_cycle.push_back(cycle);
@@ -1419,9 +1423,147 @@ module tb_frame_ctrl;
              windows_unbounded);
   endtask
 
+  // A take at a running take point raises H from 32 to 96. Lines 33 to 139
+  // of the frame that is taken in are its blanking, so row 64 of a line
+  // there is no boundary, line 96 is no take point, and the new frame keeps
+  // its row pairs and takes a pose at every one of its boundaries.
+  task automatic scenario_size_taller();
+    int unsigned first;
+    int unsigned abandons;
+    int unsigned late;
+    int unsigned windows;
+    scenario             = "size_taller";
+    line_length          = 126;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    setup_slice_cycles   = 300;
+    eye_slice_cycles     = 200;
+    display_next_v_total = 140;
+    committed            = timing(32, 140, 16, 85, 1262);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 400000);
+    wait_slice(0, 400000);
+    pose_stream = 1'b1;
+    wait_line(8);
+    committed = timing(96, 140, 16, 85, 1262);
+    abandons  = abandon_count;
+    late      = late_pose_count;
+    wait_line(33);
+    if (take_count == 0) fail("no take at the take point");
+    windows = window_rises;
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    wait_slice(2, 100000);
+    check_order(first, 3);
+    check_starts(first, 140, 1'b0);
+    if (window_rises != windows + 3)
+      fail($sformatf("%0d pose windows up to slice 2, expected 3", window_rises - windows));
+    for (int unsigned n = first; n < first + 3; n++) begin
+      if (start_pose[n] !== make_pose(start_boundary[n] - 1)) begin
+        fail($sformatf(
+             "slice %0d did not take the pose of cycle %0d", start_index[n], start_boundary[n] - 1
+             ));
+      end
+    end
+    wait_line(100);
+    if (abandon_count != abandons) fail("row pairs abandoned after the taller take");
+    if (late_pose_count != late) fail("late pose after the taller take");
+    if (timing_error_count != 0) fail("timing error after the taller take");
+
+    // And the frame after it
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    wait_slice(2, 100000);
+    check_order(first, 3);
+    check_starts(first, 140, 1'b0);
+    pose_stream = 1'b0;
+    pose_valid  = 1'b0;
+    $display("tb_frame_ctrl: H raised from 32 to 96 at a running take point");
+  endtask
+
+  // After a core reset with ENABLE low, ENABLE rises 113 cycles after the
+  // first cycle of slice 0's window. Lines of 99 cycles, LEAD_CYCLES 11 and
+  // POSE_WINDOW 2,274 put that window 23 lines back, 14 cycles into line 275.
+  // The window began before the take, so that frame is skipped with the
+  // window closed, and the next one is produced from the same take.
+  task automatic scenario_reset_take_in_window();
+    int unsigned window_first;
+    int unsigned boundary;
+    int unsigned ready;
+    int unsigned starts;
+    int unsigned first;
+    int unsigned takes;
+    scenario             = "reset_take_in_window";
+    line_length          = 99;
+    line_fraction        = 0;
+    setup_frame_cycles   = 20;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 11, 2274);
+    enable               = 1'b0;
+    wait_line(0);
+    core_reset();
+    pose_stream = 1'b1;
+    wait_line(275);
+    window_first = cycle + 14;
+    boundary     = cycle + 23 * line_length + 11;
+    starts       = start_cycle.size();
+    takes        = take_count;
+    while (cycle < window_first + 113) @(negedge clk);
+    enable = 1'b1;
+    ready  = 0;
+    while (cycle < boundary + START_DELAY + 1) begin
+      @(negedge clk);
+      if (pose_ready) ready++;
+    end
+    if (take_count != takes + 1) fail($sformatf("%0d takes, expected 1", take_count - takes));
+    if (work_done_cycle >= boundary) fail("take work not done before the boundary");
+    if (ready != 0)
+      fail($sformatf("pose port ready for %0d cycles in a window begun before the take", ready));
+    if (start_cycle.size() != starts)
+      fail("slice set up in a frame whose window began before the take");
+    wait_line(10);
+    if (eye_running) fail("running in the skipped frame");
+
+    // The frame after it is produced from its own boundary
+    boundary = boundary + 300 * line_length;
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    if (start_boundary[first] != boundary)
+      fail($sformatf(
+           "slice 0 set up for boundary %0d, expected %0d", start_boundary[first], boundary));
+    if (start_pose[first] !== make_pose(boundary - 1))
+      fail($sformatf("slice 0 did not take the pose of cycle %0d", boundary - 1));
+    if (take_count != takes + 1)
+      fail($sformatf("%0d takes up to the produced frame, expected 1", take_count - takes));
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    pose_stream        = 1'b0;
+    pose_valid         = 1'b0;
+    setup_frame_cycles = 800;
+    $display("tb_frame_ctrl: ENABLE after a core reset inside slice 0's window skipped that frame");
+  endtask
+
   initial begin
+    string only;
     committed = '0;
     repeat (3) @(negedge clk);
+
+    // One of the later scenarios alone
+    if ($value$plusargs("scenario=%s", only)) begin
+      case (only)
+        "size_taller": scenario_size_taller();
+        "reset_take_in_window": scenario_reset_take_in_window();
+        default: fail($sformatf("no scenario %s", only));
+      endcase
+      if (errors == 0) $display("PASS tb_frame_ctrl");
+      else $display("FAIL tb_frame_ctrl: %0d errors", errors);
+      $finish;
+    end
+
     scenario_windows();
     scenario_v_total();
     scenario_busy_bank();
@@ -1438,6 +1580,8 @@ module tb_frame_ctrl;
     scenario_default_timing();
     scenario_placement();
     scenario_short_line();
+    scenario_size_taller();
+    scenario_reset_take_in_window();
     if (errors == 0) $display("PASS tb_frame_ctrl");
     else $display("FAIL tb_frame_ctrl: %0d errors", errors);
     $finish;
