@@ -13,10 +13,6 @@ Every failing test, missed target, open check and missing feature is listed in t
 
    * - Item
      - Reason
-   * - Wrong pixels where a quad passes across the eye (``top_geo_binner_scene``, a known failure)
-     - In the binner scene at seed 1, pixels (0, 224) onwards of the right eye in frame 1, 2,048 pixels in all, show 0x0D0921D0 where the model expects layer 4 (a quad that passes across the eye, magnified to an LOD of -12.5) at 0x0862BCAA, 409 LSB off. No other layer covers them, so the block drops the layer there, in its cell listing or its lanes. The test passed before the eye position registers replaced the eye poses, when each eye's cant moved from its transform into its grid, and it fails with that change alone (``make test-top_geo_binner_scene KNOWN_TIMEOUT=900``), with or without the binner and read master changes made at the same time. Whether the block or the model is wrong there has not been traced, so this is a possible case of wrong pixels on a layer that passes close to the eye.
-   * - The first take after reset, inside slice 0's window, produces the frame (``top_ctl_take_in_window_reset``, a known failure)
-     - After a core reset, frame control knows no V_TOTAL until the immediate take applies the new timing, so it places no boundary or window before then. A slice 0 window that by section 8.3 of the specification begins before the take is found overdue at a line start after the take, and it opens there once the take's work is done, so the frame is produced where section 8.2 skips it. At LEAD_CYCLES 900 and POSE_WINDOW 3,100, ENABLE written 49 cycles after the window's first cycle (1,127) gives a window from cycle 1,786 to the boundary at 4,236, 2,450 poses handed over in it, the frame produced and FRAMES 2 where 1 is expected. The same take after a produced frame and a stop passes (``top_ctl_take_in_window``).
    * - At CACHE_KIB 8 with four lanes the texel fetch reaches 0.25 pixels per clock (``make test-fetch_smallest`` reports it and does not check it)
      - A 16-line slice cannot hold the lines that 512 queued pixels pin, so misses serialize on memory latency. A build at 8 KiB with four lanes therefore underflows on ordinary scenes (last item). Full rate is measured at 32 and 64 KiB and with three lanes.
    * - Full load at the worst texel density underflows (``top_uc4_dense_load``, a known failure)
