@@ -315,6 +315,8 @@ package slv_tb_sb_pkg;
     // is produced if the take's work ends before its slice 0 window opens.
     // The work ends after the take and at most TAKE_CROSSING + T_TAKE cycles
     // later, so between these bounds the window itself shows the outcome.
+    // Produced or skipped, that frame's own take point at line H takes the
+    // frame after it from the committed copy of that moment.
     function void take_now();
       slv_tb_cfg cfg;
       longint    opening;
@@ -331,41 +333,41 @@ package slv_tb_sb_pkg;
       take_cycle = cycle;
       ahead = window_opening(cfg, opening, spread);
       distance = opening - cycle;
+      frame_mode.delete(display_frame + 2);
+      frame_cfg.delete(display_frame + 2);
       if (line_cycles <= 0) begin
         frame_mode[display_frame+1] = MODE_IGNORE;
-        frame_cfg[display_frame+2]  = cfg;
-        frame_mode[display_frame+2] = MODE_PRODUCED;
       end else if (ahead && distance > T_TAKE + TAKE_CROSSING + spread) begin
         frame_cfg[display_frame+1]  = cfg;
         frame_mode[display_frame+1] = MODE_PRODUCED;
       end else if (ahead && distance + spread > 0) begin
         frame_cfg[display_frame+1]  = cfg;
         frame_mode[display_frame+1] = MODE_EITHER;
-        frame_cfg[display_frame+2]  = cfg;
-        frame_mode[display_frame+2] = MODE_PRODUCED;
       end else begin
-        frame_mode[display_frame+1] = MODE_IDLE;
-        frame_cfg[display_frame+2]  = cfg;
-        frame_mode[display_frame+2] = MODE_PRODUCED;
+        skip_frame(display_frame + 1, cfg);
       end
     endfunction
 
+    // A skipped frame keeps the copy of the take that passed it over, so the
+    // take point before it takes nothing and a discard still finds the take
+    function void skip_frame(input int frame, input slv_tb_cfg cfg);
+      frame_cfg[frame]  = cfg;
+      frame_mode[frame] = MODE_IDLE;
+    endfunction
+
     // At slice 0's boundary of a frame left to its window. An open window
-    // means the frame is produced, and the next one starts from its own take
-    // point. No window means it is skipped.
+    // means the frame is produced and no window means it is skipped. Either
+    // way the next frame starts from the take at this frame's take point.
     function void settle_take(input bit opened);
       int frame;
       frame = boundary_frame;
       if (opened) begin
         frame_mode[frame] = MODE_PRODUCED;
-        frame_mode.delete(frame + 1);
-        frame_cfg.delete(frame + 1);
         settled_frame = frame;
         held_before_window = latched;
         mark("take near the window, frame produced");
       end else begin
-        frame_mode[frame] = MODE_IDLE;
-        frame_cfg.delete(frame);
+        skip_frame(frame, frame_cfg[frame]);
         mark("take near the window, frame skipped");
       end
     endfunction
@@ -413,7 +415,7 @@ package slv_tb_sb_pkg;
     // A take discarded by an APB reset: the next frame is not produced from
     // it, and with ENABLE cleared the engine stops
     function void discard_take(input int frame);
-      if (mode_of(frame) == MODE_PRODUCED) expect_frames--;
+      if (frame_cfg.exists(frame)) expect_frames--;
       frame_mode[frame] = MODE_IDLE;
       frame_cfg.delete(frame);
       running = 0;
@@ -449,6 +451,8 @@ package slv_tb_sb_pkg;
             frame_cfg[frame+1]  = cfg;
             frame_mode[frame+1] = MODE_PRODUCED;
             expect_frames++;
+            if (mode_of(frame) != MODE_PRODUCED)
+              mark("take at the take point of a frame not produced");
           end else begin
             running = 0;
           end

@@ -244,7 +244,7 @@ module tb_top_ctl_skip_pose_window #(
       end
       $display("FIGURE frame %0d produced, frame %0d skipped", produced, skipped);
     end else begin
-      if (sb.mode_of(skipped) != MODE_IDLE || sb.mode_of(produced) != MODE_PRODUCED)
+      if (sb.mode_of(skipped) != MODE_IDLE)
         sb.error($sformatf(
                  "ENABLE at line %0d does not skip frame %0d, so the test cannot run",
                  sb.display_line,
