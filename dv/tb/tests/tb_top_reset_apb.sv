@@ -22,9 +22,23 @@ module tb_top_reset_apb #(
       .WATCHDOG_CYCLES(700_000)
   ) u_env ();
 
+  // Display of the registers' reset size, V_TOTAL, LEAD_LINES, LEAD_CYCLES
+  // and POSE_WINDOW. Lines of 680 slots make the reset lead of two lines
+  // long enough for the pixel pipeline.
+  localparam int RESET_SIZE = 256;
+  localparam int RESET_V_TOTAL = 300;
+  localparam int RESET_LEAD_LINES = 2;
+  localparam int RESET_POSE_WINDOW = 400;
+  localparam int H_TOTAL = 680;
+
+  bit enable_first;
+
   task automatic configure();
     tb_layer_t layer;
-    u_env.set_display();
+    if (enable_first)
+      u_env.set_display(RESET_SIZE, RESET_SIZE, H_TOTAL, RESET_V_TOTAL, RESET_LEAD_LINES, 0,
+                        RESET_POSE_WINDOW);
+    else u_env.set_display();
     u_env.set_optics();
     u_env.set_background(30'h0765_4321);
     layer = u_env.quad(
@@ -44,8 +58,41 @@ module tb_top_reset_apb #(
     u_env.commit();
   endtask
 
+  // ENABLE written in the first pclk cycle after presetn rises, with the
+  // engine stopped. The immediate take finds the reset copy, so the first
+  // frame shows background 0 at the reset size, and the frame after it comes
+  // from the configuration that software commits during that frame.
+  task automatic run_enable_first();
+    configure();
+    u_env.u_pose.max_angle = 2.0;
+    u_env.u_pose.max_shift = 0.02;
+    u_env.u_display.start(RESET_V_TOTAL - 40);
+    u_env.u_pose.active = 1'b1;
+    u_env.wait_line(RESET_V_TOTAL - 30);
+    u_env.apb_reset(2);
+    u_env.enable(1'b1);
+    u_env.u_apb.expect_read(REG_CTRL, 32'h1);
+    $display("FIGURE ENABLE written in the first pclk cycle after the APB reset, at line %0d",
+             sb.display_line);
+
+    u_env.wait_line(0);
+    configure();
+    u_env.wait_line(0);
+    u_env.wait_line(RESET_SIZE / 2);
+    u_env.enable(1'b0);
+    u_env.wait_line(0);
+    u_env.wait_line(4);
+    u_env.check_counters();
+    u_env.expect_counter(COUNT_UNDERFLOW_LEFT, 0, 0);
+    u_env.expect_counter(COUNT_UNDERFLOW_RIGHT, 0, 0);
+    sb.check_accuracy(4 * RESET_SIZE * RESET_SIZE);
+    u_env.finish();
+  endtask
+
   initial begin
+    enable_first = $test$plusargs("enable_first");
     u_env.reset_all();
+    if (enable_first) run_enable_first();
     configure();
     u_env.u_pose.max_angle = 2.0;
     u_env.u_pose.max_shift = 0.02;
