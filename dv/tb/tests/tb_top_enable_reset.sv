@@ -171,9 +171,102 @@ module tb_top_enable_reset #(
              sb.errors - errors_before, delay);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // APB reset after the take point
+  // ---------------------------------------------------------------------------
+  // Each case starts from a core reset at line H with ENABLE high, so the
+  // take at its end gives the next frame. In that frame presetn falls the
+  // given number of core cycles after the strobe of line H, where the frame
+  // after it is taken. Software writes ENABLE again a few pclk cycles after
+  // the release without a COMMIT, so only a take that completed before the
+  // reset may give a frame. Software then commits and writes ENABLE low and
+  // high.
+  localparam int REENABLE_PCLK = 3;
+  localparam int OUTCOME_WAIT = 600;
+
+  task automatic run_take_point_case(input int delay);
+    logic [31:0] frames_before;
+    logic [31:0] frames_after;
+    logic [31:0] irq_status;
+    int          bad_before;
+    int          frame;
+    int          errors_before;
+
+    u_env.wait_line(BLANK_LINE);
+    configure();
+    u_env.enable(1'b0);
+    u_env.enable(1'b1);
+    u_env.wait_line(HEIGHT);
+    u_env.core_reset(CORE_RESET_CYCLES);
+    errors_before = sb.errors;
+    u_env.wait_line(0);
+    u_env.u_apb.write(REG_IRQ_STATUS, 32'h7FF);
+    u_env.read_counter(COUNT_FRAMES, frames_before);
+    bad_before = bad_reads;
+
+    u_env.wait_after_take_point(delay);
+    frame = u_env.line_frame + 1;
+    u_env.apb_reset(RESET_PCLK);
+    repeat (REENABLE_PCLK) @(negedge u_env.pclk);
+    u_env.enable(1'b1);
+
+    // Outcome, known before the next frame's slice 0 window opens
+    repeat (OUTCOME_WAIT) @(negedge u_env.clk);
+    u_env.read_counter(COUNT_FRAMES, frames_after);
+    u_env.u_apb.read(REG_IRQ_STATUS, irq_status);
+    u_env.u_apb.write(REG_IRQ_STATUS, irq_status);
+    $display(
+        "FIGURE presetn low %0d cycles after the take point: FRAMES %0d to %0d, IRQ_STATUS 0x%03h",
+        delay, frames_before, frames_after, irq_status);
+    if (frames_after == frames_before + 1 && !irq_status[IRQ_TAKE_DISCARDED]) begin
+      completed++;
+    end else if (frames_after == frames_before + 1) begin
+      sb.error($sformatf(
+               "reset %0d cycles after the take point: FRAMES counted a take and TAKE_DISCARDED raised",
+               delay
+               ));
+    end else if (frames_after == frames_before) begin
+      if (irq_status[IRQ_FRAME])
+        sb.error($sformatf(
+                 "reset %0d cycles after the take point: FRAME raised, FRAMES unchanged", delay));
+      if (irq_status[IRQ_TAKE_DISCARDED]) discarded++;
+      else not_taken++;
+      sb.discard_take(frame);
+    end else begin
+      sb.error($sformatf(
+               "reset %0d cycles after the take point: FRAMES %0d to %0d, IRQ_STATUS 0x%03h",
+               delay,
+               frames_before,
+               frames_after,
+               irq_status
+               ));
+    end
+
+    // Committed and enabled from low once a frame not taken has stopped the
+    // engine, and before the take point of a frame that was taken
+    u_env.wait_line(0);
+    u_env.wait_line(ENABLE_LINE);
+    configure();
+    u_env.enable(1'b0);
+    u_env.enable(1'b1);
+    u_env.wait_line(0);
+    u_env.stop();
+    u_env.check_counters();
+    if (bad_reads != bad_before)
+      sb.error($sformatf(
+               "reset %0d cycles after the take point: %0d reads outside the given areas",
+               delay,
+               bad_reads - bad_before
+               ));
+    $display("FIGURE %0d errors from the APB reset %0d cycles after the take point",
+             sb.errors - errors_before, delay);
+  endtask
+
   initial begin
     int first_delay;
     int last_delay;
+    int delay_step;
+    int cases;
 
     if (!$value$plusargs("first_delay=%d", first_delay)) first_delay = 1;
     if (!$value$plusargs("last_delay=%d", last_delay)) last_delay = 8;
@@ -200,10 +293,22 @@ module tb_top_enable_reset #(
     u_env.u_display.start(BLANK_LINE - 10);
     u_env.u_pose.active = 1'b1;
 
-    for (int delay = first_delay; delay <= last_delay; delay++) run_case(delay);
-    $display("FIGURE %0d takes discarded, %0d not begun, %0d completed before the reset",
-             discarded, not_taken, completed);
-    sb.check_accuracy(2 * (2 * (last_delay - first_delay + 1) + completed) * WIDTH * HEIGHT);
+    if ($test$plusargs("take_point")) begin
+      if (!$value$plusargs("delay_step=%d", delay_step)) delay_step = 5;
+      cases = 0;
+      for (int delay = first_delay; delay <= last_delay; delay += delay_step) begin
+        run_take_point_case(delay);
+        cases++;
+      end
+      $display("FIGURE %0d takes discarded, %0d not begun, %0d completed before the reset",
+               discarded, not_taken, completed);
+      sb.check_accuracy(2 * (2 * cases + completed) * WIDTH * HEIGHT);
+    end else begin
+      for (int delay = first_delay; delay <= last_delay; delay++) run_case(delay);
+      $display("FIGURE %0d takes discarded, %0d not begun, %0d completed before the reset",
+               discarded, not_taken, completed);
+      sb.check_accuracy(2 * (2 * (last_delay - first_delay + 1) + completed) * WIDTH * HEIGHT);
+    end
     u_env.finish();
   end
 
