@@ -703,7 +703,7 @@ The outcome where two requests meet on one resource is given in the following ta
    * - Pose offered in the boundary cycle or later
      - Waits for the next window, and the boundary just passed uses the pose latched before
    * - ENABLE falls mid-frame
-     - The current frame completes, no further take occurs, later slots get the background uncounted
+     - The current frame completes, and so does a frame whose take has already succeeded. No further take occurs, and later slots get the background uncounted. A take that frame control has decided at a take point but not yet begun is cancelled when ENABLE is seen low, so the frame after is not produced and the engine stops at the next slice 0 boundary
    * - APB read of a counter during a core reset
      - Completes at once with zero; a read waiting when the core reset starts also completes with zero
    * - Commit that changes V_TOTAL

@@ -285,6 +285,14 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, ``pclk`` at 1.02 core clock periods and a 32 x 32 display of 119 lines with 58 slots per line at one slot per core cycle. For each delay from 1 to 8 pclk cycles (12 to 18 in top_enable_reset_apb_late, where most takes end before the reset) the core is reset, takes once in blanking, produces a frame and stops. ENABLE is then written with the configuration committed and its grids at non-zero bases, ``presetn`` is asserted for 2 pclk cycles from that many cycles after the write, and accesses follow in the first cycle after the release
      - No frame from the take (FRAMES unchanged, FRAME not raised), or a take of the copy that software committed before the reset with its frame against the model. No read outside the grids and textures that software gave. After a new commit and ENABLE written 0 and then 1, the next frame is produced against the model
      - S5, R15, APB reset after ENABLE
+   * - top_enable_reset_take_point
+     - As top_enable_reset_apb, but ``pclk`` at 3.4 core clock periods. Each case starts with a core reset at line H with ENABLE high, so the next frame is produced. In that frame ``presetn`` is asserted for 2 pclk cycles from 0, 5, 10 and so on to 40 core cycles after the strobe of line H, and ENABLE is written again 3 pclk cycles after the release, without a COMMIT
+     - A take that completed before the reset gives its frame against the model and raises no TAKE_DISCARDED. Otherwise FRAMES is unchanged, FRAME is not raised and the next frame is background. No read outside the grids and textures that software gave, so no frame from the reset copy. After a new commit and ENABLE written 0 and then 1, the next frame is produced against the model
+     - S5, R15, ENABLE falling mid-frame
+   * - top_reset_apb_enable_first, top_reset_apb_enable_first_fast
+     - At 4 layers, 2 lanes, 8 KiB and 256 pixels, a display of the registers' reset size, V_TOTAL, lead and pose window (lines of 680 slots). The engine is stopped, ``presetn`` is asserted for 2 pclk cycles in blanking, and ENABLE is written in the first pclk cycle after the release, with ``pclk`` at 3.4 core clock periods (0.6 in top_reset_apb_enable_first_fast). The layers are committed during the first frame
+     - Immediate take of the reset copy, its frame background 0 with no underflow, the next frame produced from the committed layers against the model, FRAMES 2
+     - S5, first access after a reset
    * - top_enable_toggle
      - ENABLE low and high again before a take point, low just after a take point, high while the engine is stopped
      - No frame lost when ENABLE returns before the take point, the frame already taken produced in full, background uncounted while stopped, immediate take
