@@ -185,12 +185,13 @@ module tb_top_enable_reset #(
   localparam int OUTCOME_WAIT = 600;
 
   task automatic run_take_point_case(input int delay);
-    logic [31:0] frames_before;
-    logic [31:0] frames_after;
-    logic [31:0] irq_status;
-    int          bad_before;
-    int          frame;
-    int          errors_before;
+    logic   [31:0] frames_before;
+    logic   [31:0] frames_after;
+    logic   [31:0] irq_status;
+    int            bad_before;
+    int            frame;
+    int            errors_before;
+    longint        reset_cycle;
 
     u_env.wait_line(BLANK_LINE);
     configure();
@@ -206,9 +207,13 @@ module tb_top_enable_reset #(
 
     u_env.wait_after_take_point(delay);
     frame = u_env.line_frame + 1;
+    reset_cycle = sb.cycle;
     u_env.apb_reset(RESET_PCLK);
     repeat (REENABLE_PCLK) @(negedge u_env.pclk);
     u_env.enable(1'b1);
+    $display(
+        "FIGURE take point at cycle %0d, presetn low from the pclk edge after %0d, ENABLE again by %0d",
+        reset_cycle - delay, reset_cycle, sb.cycle);
 
     // Outcome, known before the next frame's slice 0 window opens
     repeat (OUTCOME_WAIT) @(negedge u_env.clk);
