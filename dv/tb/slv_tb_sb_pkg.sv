@@ -34,6 +34,7 @@ package slv_tb_sb_pkg;
     string                 test_name;
     int                    errors;
     int                    error_limit;
+    bit                    trace;
     longint                cycle;
 
     // Register images as software wrote them
@@ -135,6 +136,7 @@ package slv_tb_sb_pkg;
       max_layers = layers;
       lanes = lane_count;
       test_name = name;
+      trace = $test$plusargs("sb_trace");
       errors = 0;
       error_limit = 8;
       stray_handshakes = 0;
@@ -331,6 +333,10 @@ package slv_tb_sb_pkg;
       running = 1;
       expect_frames++;
       take_cycle = cycle;
+      if (trace)
+        $display(
+            "TRACE %0d: immediate take at line %0d of frame %0d", cycle, display_line, display_frame
+        );
       ahead = window_opening(cfg, opening, spread);
       distance = opening - cycle;
       frame_mode.delete(display_frame + 2);
@@ -346,6 +352,15 @@ package slv_tb_sb_pkg;
       end else begin
         skip_frame(display_frame + 1, cfg);
       end
+      if (trace)
+        $display(
+            "TRACE %0d: frame %0d %s after the immediate take",
+            cycle,
+            display_frame + 1,
+            mode_of(
+                display_frame + 1
+            ).name()
+        );
     endfunction
 
     // A skipped frame keeps the copy of the take that passed it over, so the
@@ -361,6 +376,8 @@ package slv_tb_sb_pkg;
     function void settle_take(input bit opened);
       int frame;
       frame = boundary_frame;
+      if (trace)
+        $display("TRACE %0d: frame %0d left to its window, opened %0d", cycle, frame, opened);
       if (opened) begin
         frame_mode[frame] = MODE_PRODUCED;
         settled_frame = frame;
@@ -451,6 +468,8 @@ package slv_tb_sb_pkg;
             frame_cfg[frame+1]  = cfg;
             frame_mode[frame+1] = MODE_PRODUCED;
             expect_frames++;
+            if (trace)
+              $display("TRACE %0d: take for frame %0d at line %0d", cycle, frame + 1, line);
             if (mode_of(frame) != MODE_PRODUCED)
               mark("take at the take point of a frame not produced");
           end else begin
