@@ -554,7 +554,8 @@ The specification leaves the following points open, and the testbench takes the 
 - Boundaries that pass while no frame is produced may or may not count as late poses, so LATE_POSES is checked as a range.
 - The lane sample's line address identifies its layer through the texture address ranges.
 - A core reset leaves the stream's position unknown until the next line 0, and no slot is checked before it.
-- The take's work after an immediate take ends after the APB write of ENABLE and at most T_TAKE plus 16 cycles later, the 16 cycles allowing for the crossing of ENABLE. Slice 0's window is expected to open within one cycle per line between the take and the boundary's line, plus the placement slack of the pose window check. The next frame is taken as produced when the window opens after that bound, and as skipped when it opens before the APB write. Between the two, the window decides. A window that opens must then be placed as in every produced frame, the frame is checked as produced, and the window of its slice 1 must open too. Where that window stays closed, an error is reported, the pose handed over in slice 0's window is not latched and the frame's pixels are not checked. No window means a skipped frame, checked as such.
+- The take's work after an immediate take ends after the APB write of ENABLE and at most T_TAKE plus 16 cycles later, the 16 cycles allowing for the crossing of ENABLE. Slice 0's window is expected to open within one cycle per line between the take and the boundary's line, plus the placement slack of the pose window check. The next frame is taken as produced when the window opens after that bound, and as skipped when it opens before the APB write. Between the two, the window decides. A window that opens must then be placed as in every produced frame, the frame is checked as produced, and the window of its slice 1 must open too. Where that window stays closed, an error is reported, the pose handed over in slice 0's window is not latched and the frame's pixels are not checked. No window means a skipped frame, checked as such. Produced or skipped, that frame has its take point at line H, and the frame after it is expected from the committed copy of that moment, with one more take counted in FRAMES. After a core reset released before the core has measured a line, the next frame is not checked and the same take is expected at its line H.
+- A take at the take point that an APB reset overtakes while ENABLE is written again a few pclk cycles later gives no frame from the reset copy. The test accepts TAKE_DISCARDED or none where FRAMES is unchanged, for the same reason as below.
 - No pose is taken in the first cycle after a core reset, because no window can be open before the core has seen a line start.
 - A take is in its handshake while STATUS reads see TAKE_BUSY. A test places a COMMIT in the middle of the span that such reads saw at the previous take point. APB resets start six cycles after the first read that saw it and come two cycles earlier at each further take, until one is discarded.
 - An APB reset a few cycles after ENABLE rises may find the take past its handshake with the copy that software committed. Such a take is valid and its frame is checked as produced. FRAMES tells it apart, because the reset may have cleared FRAME. Where FRAMES is unchanged, TAKE_DISCARDED is not required, because a take that had not begun leaves nothing to discard.
