@@ -460,6 +460,18 @@ package slv_tb_sb_pkg;
       end
 
       // Take point of the next frame
+      if (trace && line == timing.height)
+        $display(
+            "TRACE %0d: line %0d of frame %0d, running %0d, enable %0d, next frame %s",
+            cycle,
+            line,
+            frame,
+            running,
+            enable,
+            mode_of(
+                frame + 1
+            ).name()
+        );
       if (line == timing.height && running && !core_in_reset) begin
         if (mode_of(frame + 1) == MODE_IDLE && !frame_cfg.exists(frame + 1)) begin
           if (enable) begin
