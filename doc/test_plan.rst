@@ -289,6 +289,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - As top_enable_reset_apb, but ``pclk`` at 3.4 core clock periods. Each case starts with a core reset at line H with ENABLE high, so the next frame is produced. In that frame ``presetn`` is asserted for 2 pclk cycles from 0, 5, 10 and so on to 40 core cycles after the strobe of line H, and ENABLE is written again 3 pclk cycles after the release, without a COMMIT
      - A take that completed before the reset gives its frame against the model and raises no TAKE_DISCARDED. Otherwise FRAMES is unchanged, FRAME is not raised and the next frame is background. No read outside the grids and textures that software gave, so no frame from the reset copy. After a new commit and ENABLE written 0 and then 1, the next frame is produced against the model
      - S5, R15, ENABLE falling mid-frame
+   * - top_enable_reset_take_point_stall
+     - As top_enable_reset_take_point at delays of 0 to 50 core cycles in steps of 10, with AR held back for 3,000 cycles from line 95 before the frame, so that the frame is still being produced at line H and its take waits for the end of production or the next line
+     - As top_enable_reset_take_point. A take decided at line H that has not begun when ENABLE is seen low is cancelled, so FRAMES is unchanged and TAKE_DISCARDED is not required
+     - S5, R15, ENABLE falling mid-frame
    * - top_reset_apb_enable_first, top_reset_apb_enable_first_fast
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, a display of the registers' reset size, V_TOTAL, lead and pose window (lines of 680 slots). The engine is stopped, ``presetn`` is asserted for 2 pclk cycles in blanking, and ENABLE is written in the first pclk cycle after the release, with ``pclk`` at 3.4 core clock periods (0.6 in top_reset_apb_enable_first_fast). The layers are committed during the first frame
      - Immediate take of the reset copy, its frame background 0 with no underflow, the next frame produced from the committed layers against the model, FRAMES 2

@@ -184,6 +184,9 @@ module tb_top_enable_reset #(
   localparam int REENABLE_PCLK = 3;
   localparam int OUTCOME_WAIT = 600;
 
+  int stall_line = -1;
+  int stall_cycles = 0;
+
   task automatic run_take_point_case(input int delay);
     logic   [31:0] frames_before;
     logic   [31:0] frames_after;
@@ -200,6 +203,14 @@ module tb_top_enable_reset #(
     u_env.wait_line(HEIGHT);
     u_env.core_reset(CORE_RESET_CYCLES);
     errors_before = sb.errors;
+
+    // Reads held back from a line after slice 0's boundary, so the frame is
+    // still being produced at line H and its take waits for the end of
+    // production or the next line
+    if (stall_line >= 0) begin
+      u_env.wait_line(stall_line);
+      u_env.u_mem.ar_pause_until = sb.cycle + stall_cycles;
+    end
     u_env.wait_line(0);
     u_env.u_apb.write(REG_IRQ_STATUS, 32'h7FF);
     u_env.read_counter(COUNT_FRAMES, frames_before);
@@ -300,6 +311,8 @@ module tb_top_enable_reset #(
 
     if ($test$plusargs("take_point")) begin
       if (!$value$plusargs("delay_step=%d", delay_step)) delay_step = 5;
+      void'($value$plusargs("stall_line=%d", stall_line));
+      void'($value$plusargs("stall_cycles=%d", stall_cycles));
       cases = 0;
       for (int delay = first_delay; delay <= last_delay; delay += delay_step) begin
         run_take_point_case(delay);
@@ -307,7 +320,8 @@ module tb_top_enable_reset #(
       end
       $display("FIGURE %0d takes discarded, %0d not begun, %0d completed before the reset",
                discarded, not_taken, completed);
-      sb.check_accuracy(2 * (2 * cases + completed) * WIDTH * HEIGHT);
+      // The stalled frames' slots are mostly filled with the background
+      sb.check_accuracy(2 * ((stall_line >= 0 ? 1 : 2) * cases + completed) * WIDTH * HEIGHT);
     end else begin
       for (int delay = first_delay; delay <= last_delay; delay++) run_case(delay);
       $display("FIGURE %0d takes discarded, %0d not begun, %0d completed before the reset",
