@@ -64,6 +64,47 @@ module slv_axi_read
   localparam logic [REQUESTERS-1:0] USED = used_requesters();
 
   // ---------------------------------------------------------------------------
+  // Request queues
+  // ---------------------------------------------------------------------------
+  // A requester's ready is the fill state of its own queue, so neither its
+  // valid nor ARREADY reaches a ready in the same cycle. Two entries keep a
+  // requester that asks every cycle at one request per cycle.
+  localparam int unsigned QUEUE_DEPTH = 2;
+
+  logic          [REQUESTERS-1:0] queue_push;
+  logic          [REQUESTERS-1:0] queue_pop;
+  logic          [REQUESTERS-1:0] queue_full;
+  logic          [REQUESTERS-1:0] queue_empty;
+  slv_read_req_t [REQUESTERS-1:0] queue_req;
+
+  assign queue_push = unit_axi_req_valid & ~queue_full;
+
+  for (genvar unit = 0; unit < REQUESTERS; unit++) begin : g_queue
+    if (USED[unit]) begin : g_used
+      slv_fifo #(
+          .WIDTH($bits(slv_read_req_t)),
+          .DEPTH(QUEUE_DEPTH)
+      ) u_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (queue_push[unit]),
+          .push_data(unit_axi_req[unit]),
+          .pop      (queue_pop[unit]),
+          .pop_data (queue_req[unit]),
+          .full     (queue_full[unit]),
+          .empty    (queue_empty[unit]),
+          .count    ()
+      );
+    end else begin : g_unused
+      assign queue_full[unit]  = 1'b1;
+      assign queue_empty[unit] = 1'b1;
+      assign queue_req[unit]   = '0;
+    end
+  end
+
+  assign axi_unit_req_ready = ~queue_full;
+
+  // ---------------------------------------------------------------------------
   // Arbitration
   // ---------------------------------------------------------------------------
   logic [   REQUESTERS-1:0] arb_request;
@@ -75,7 +116,7 @@ module slv_axi_read
   logic                     ar_accept;
   logic                     read_done;
 
-  assign arb_request = unit_axi_req_valid & USED;
+  assign arb_request = ~queue_empty;
   assign ar_room     = (!arvalid_q || axi_arready) && (outstanding_q < OUTSTANDING_W'(READ_LIMIT));
   assign ar_load     = ar_room && (arb_request != '0);
   assign ar_accept   = arvalid_q && axi_arready;
@@ -90,7 +131,7 @@ module slv_axi_read
       .grant  (arb_grant)
   );
 
-  assign axi_unit_req_ready = ar_room ? arb_grant : '0;
+  assign queue_pop = ar_load ? arb_grant : '0;
 
   // ---------------------------------------------------------------------------
   // Address channel register
@@ -106,7 +147,7 @@ module slv_axi_read
     for (int unit = 0; unit < REQUESTERS; unit++) begin
       if (arb_grant[unit]) begin
         grant_id  = AXI_ID_W'(unit);
-        grant_req = unit_axi_req[unit];
+        grant_req = queue_req[unit];
       end
     end
   end

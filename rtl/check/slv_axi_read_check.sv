@@ -11,6 +11,8 @@ module slv_axi_read_check
     input logic                     rst_n,
     input logic [   REQUESTERS-1:0] unit_axi_req_valid,
     input logic [   REQUESTERS-1:0] axi_unit_req_ready,
+    input logic [   REQUESTERS-1:0] queue_pop,
+    input logic [   REQUESTERS-1:0] queue_empty,
     input logic [   REQUESTERS-1:0] axi_unit_beat_valid,
     input logic [     AXI_ID_W-1:0] axi_arid,
     input logic [       ADDR_W-1:0] axi_araddr,
@@ -56,13 +58,20 @@ module slv_axi_read_check
   else $error("%m: ARID %0d names no requester", axi_arid);
 
   // Requesters
-  a_ready_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(axi_unit_req_ready))
-  else $error("%m: two requesters taken at once");
+  a_pop_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_pop))
+  else $error("%m: two requests loaded at once");
 
-  a_ready_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (axi_unit_req_ready & ~unit_axi_req_valid) == '0)
-  else $error("%m: ready to an idle requester");
+  a_pop_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_pop & queue_empty) == '0)
+  else $error("%m: load from an empty request queue");
+
+  a_taken_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (unit_axi_req_valid & axi_unit_req_ready) != '0 |=> (($past(
+      unit_axi_req_valid & axi_unit_req_ready
+  ) & queue_empty) == '0))
+  else $error("%m: taken request not queued");
 
   // Read data channel
   a_rready_high :
@@ -95,6 +104,8 @@ bind slv_axi_read slv_axi_read_check #(
     .rst_n              (rst_n),
     .unit_axi_req_valid (unit_axi_req_valid),
     .axi_unit_req_ready (axi_unit_req_ready),
+    .queue_pop          (queue_pop),
+    .queue_empty        (queue_empty),
     .axi_unit_beat_valid(axi_unit_beat_valid),
     .axi_arid           (axi_arid),
     .axi_araddr         (axi_araddr),

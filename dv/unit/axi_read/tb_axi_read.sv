@@ -209,6 +209,9 @@ module tb_axi_read
   // AXI slave model
   // ---------------------------------------------------------------------------
   int arready_percent = 80;
+  bit arready_midcycle = 1'b0;
+  logic arready_edge;
+  logic arready_mid;
   int rvalid_percent = 90;
   int latency_min = 20;
   int latency_max = 200;
@@ -223,7 +226,7 @@ module tb_axi_read
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      axi_arready <= 1'b0;
+      arready_edge <= 1'b0;
       axi_rvalid  <= 1'b0;
       axi_rid     <= '0;
       axi_rdata   <= '0;
@@ -256,7 +259,7 @@ module tb_axi_read
         expect_queue[axi_arid].push_back(read);
         ar_order.push_back(int'(axi_arid));
       end
-      axi_arready <= ($urandom_range(99) < arready_percent);
+      arready_edge <= ($urandom_range(99) < arready_percent);
 
       if (axi_rvalid && axi_rready && slave_queue[axi_rid].size() != 0 && !stray_now) begin
         beat_index[axi_rid]++;
@@ -305,6 +308,52 @@ module tb_axi_read
       end
     end
   end
+
+  // ARREADY can also change at the falling edge, as a slave's combinational
+  // ready would, so that a ready that follows it within the cycle is seen
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arready_mid <= 1'b0;
+    end else begin
+      arready_mid <= ($urandom_range(99) < arready_percent);
+    end
+  end
+
+  assign axi_arready = arready_midcycle ? arready_mid : arready_edge;
+
+  // ---------------------------------------------------------------------------
+  // Ready timing
+  // ---------------------------------------------------------------------------
+  // The readies are taken just after the edge and again just before the next
+  // one, and must not differ.
+  logic [REQUESTERS-1:0] ready_after_edge;
+  int                    ready_changes = 0;
+
+  always @(posedge clk) begin
+    #0.2 ready_after_edge = axi_unit_req_ready;
+    #1.6
+    if (rst_n && axi_unit_req_ready !== ready_after_edge) begin
+      if (ready_changes == 0) begin
+        $error("requester ready changed within a cycle, from %b to %b", ready_after_edge,
+               axi_unit_req_ready);
+      end
+      ready_changes++;
+    end
+  end
+
+  // Cycles from a request's handshake to its ARVALID, on an idle channel
+  longint taken_cycle;
+  int     request_latency = -1;
+
+  task automatic measure_latency();
+    int unit;
+    unit = GRID_REQUESTER;
+    to_send[unit].push_back(longint'(unit) << 28);
+    do @(posedge clk); while (!(unit_axi_req_valid[unit] && axi_unit_req_ready[unit]));
+    taken_cycle = cycle;
+    do @(posedge clk); while (!axi_arvalid);
+    request_latency = int'(cycle - taken_cycle);
+  endtask
 
   // ---------------------------------------------------------------------------
   // Run control
@@ -427,6 +476,26 @@ module tb_axi_read
     end
     error_percent = 0;
     stray_percent = 0;
+
+    // ARREADY changing within the cycle, which no requester ready may follow
+    arready_midcycle = 1'b1;
+    arready_percent  = 50;
+    queue_reads(40);
+    wait_drained("arready within the cycle");
+    arready_midcycle = 1'b0;
+    arready_percent  = 100;
+    $display("%0d changes of a requester ready within a cycle", ready_changes);
+    if (ready_changes != 0) errors++;
+
+    // A lone request reaches the address channel two cycles after its
+    // handshake: one in its queue and one in the address register
+    measure_latency();
+    wait_drained("latency");
+    $display("request to ARVALID: %0d cycles", request_latency);
+    if (request_latency != 2) begin
+      $error("request reached ARVALID after %0d cycles, expected 2", request_latency);
+      errors++;
+    end
 
     // Reset in mid-traffic, then a request in the first cycle after it
     queue_reads(30);
