@@ -59,8 +59,8 @@ set default_share 0.25
 # its input's border for that path, so the border after such a path has the
 # larger share.
 set border_shares {
-  fetch_out_head_*           fetch_out_head_*           0.40
-  out_fetch_ready            out_fetch_ready            0.66
+  fetch_out_head_*           fetch_out_head_*           0.34
+  out_fetch_ready            out_fetch_ready            0.60
   fetch_raygen_credit        fetch_raygen_credit        0.30
   grid_raygen_corner         grid_raygen_corner         0.40
   grid_binner_corner         grid_binner_corner         0.40
