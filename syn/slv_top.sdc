@@ -11,12 +11,21 @@ set apb_period  10000
 create_clock -name clk  -period $core_period [get_ports clk]
 create_clock -name pclk -period $apb_period  [get_ports pclk]
 
-# The two domains meet only through the synchronizer wrappers and the
-# four-phase handshakes, whose data is held stable while it is sampled.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
-
 set_clock_uncertainty -setup 50 [all_clocks]
 set_clock_uncertainty -hold 20 [all_clocks]
+
+# -----------------------------------------------------------------------------
+# Clock crossing
+# -----------------------------------------------------------------------------
+# The two domains meet only through the synchronizer wrappers and the
+# four-phase handshakes. Handshake data is sampled about two core cycles
+# after its request reaches a synchronizer, so every path between the clocks
+# must settle within one core period, whatever the clock tree latency. Hold
+# is not checked across, because the clocks have no phase relation.
+set_max_delay -ignore_clock_latency -from [get_clocks clk]  -to [get_clocks pclk] $core_period
+set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk]  $core_period
+set_false_path -hold -from [get_clocks clk]  -to [get_clocks pclk]
+set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
 
 # -----------------------------------------------------------------------------
 # Core ports
@@ -50,7 +59,10 @@ set_output_delay -min [expr {0.05 * $apb_period}] -clock pclk $apb_outputs
 # -----------------------------------------------------------------------------
 # Each reset is asserted asynchronously and released synchronously to its own
 # clock by the SoC's reset controller, so its release is timed like an input.
+# It reaches the other clock's registers only through a synchronizer.
 set_input_delay -max [expr {0.30 * $core_period}] -clock clk  [get_ports rst_n]
 set_input_delay -min [expr {0.05 * $core_period}] -clock clk  [get_ports rst_n]
 set_input_delay -max [expr {0.30 * $apb_period}]  -clock pclk [get_ports presetn]
 set_input_delay -min [expr {0.05 * $apb_period}]  -clock pclk [get_ports presetn]
+set_false_path -from [get_ports presetn] -to [get_clocks clk]
+set_false_path -from [get_ports rst_n] -to [get_clocks pclk]
