@@ -72,9 +72,65 @@ Pixel buffer           5,760 x 30    2          45 x ``fakeregfile_128x64``
 3. Constraints
 ==============
 
-The block has two clocks, ``clk`` at 2,350 ps and ``pclk`` at 10,000 ps, which are asynchronous. Setup uncertainty is 50 ps and hold uncertainty 20 ps. Every port but the clocks has a maximum and a minimum input or output delay.
+The block has two clocks, ``clk`` at 2,350 ps and ``pclk`` at 10,000 ps. Setup uncertainty is 50 ps and hold uncertainty 20 ps. Every port but the clocks has a maximum and a minimum input or output delay, of 30% of the period on the block's ports.
 
-A unit built alone has the clocks of the block. Its ports sit between two units, so each input arrives at a quarter of the period and each output is due a quarter of the period before the edge, and both hold for 5% of the period. Outputs drive 1 fF. In a unit with both clocks, the ports to and from the register file and the APB reset belong to ``pclk``.
+The clocks have no phase relation, and they meet only in the synchronizer wrappers and the four-phase handshakes. Handshake data is sampled about two core cycles after its request reaches a synchronizer, so every path between ``clk`` and ``pclk``, in either direction, has a maximum delay of one core period (2,350 ps) that leaves out the clock tree latency (``set_max_delay -ignore_clock_latency``). Hold is not checked between the clocks. Each reset is released synchronously to its own clock and reaches the other clock's registers only through a synchronizer, so its paths to them are false.
+
+A unit built alone has the clocks, the crossing bound and the uncertainties of the block. A path from a register of one unit to a register of its neighbour is split at the border between them: the sender's path from its register to the port may take the border's share of the period, and the receiver's path from the port to its register the rest. The sender's output delay is therefore one minus the share, and the receiver's input delay is the share, so the two budgets of a border always add up to one period. Units register their outputs, so the default share is 25%, which leaves the receiver the 75% that the units were laid out with before. The block's own ports keep the external delay of 30% of ``syn/slv_top.sdc`` in the units that carry them. Every port holds for 5% of the period, outputs drive 1 fF, and in a unit with both clocks the ports to and from the register file and the APB reset belong to ``pclk``.
+
+A path that runs from an input port straight to an output port of a unit crosses two borders in one period, so the unit is left the share of its output's border minus the share of its input's border. The borders after such paths, and those whose sender has logic after its registers, have their own shares, as listed in the following table. A port pattern names the port in the sending and in the receiving unit. The shares were chosen from the port paths of the synthesized units, with each one's worst path into or out of the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sender port
+     - Receiver port
+     - Share
+     - Reason
+   * - ``fetch_out_head_*``
+     - ``fetch_out_head_*``
+     - 34%
+     - Latency FIFO head state after the texel fetch's registers
+   * - ``out_fetch_ready``
+     - ``out_fetch_ready``
+     - 60%
+     - The stream output's head tag to ready path (26%), and the texel fetch's pop (40%)
+   * - ``fetch_raygen_credit``
+     - ``fetch_raygen_credit``
+     - 30%
+     - Credit count after the texel fetch's registers
+   * - ``grid_raygen_corner``, ``grid_binner_corner``
+     - same
+     - 40%
+     - Grid ring read mux
+   * - ``binner_grid_*``
+     - ``binner_grid_*``
+     - 40%
+     - Grid read decision of the binner
+   * - ``raygen_grid_*``, ``raygen_binner_*``
+     - same
+     - 45%
+     - The ray generator's bank to read path (20%)
+   * - ``out_raygen_slot``
+     - ``out_raygen_slot``
+     - 45%
+     - The stream output's frame parity to slot path (20%)
+   * - ``lane_table_*``, ``binner_table_*``
+     - ``unit_table_*``
+     - 45%
+     - The lane's ray generator to table path (20%)
+   * - ``frame_cdc_take_req``
+     - ``frame_cdc_take_req``
+     - 40%
+     - Frame control's take done to take request path (15%)
+   * - ``cdc_regs_count_ack``
+     - ``cdc_regs_count_ack``
+     - 45%
+     - The crossing's count request to acknowledge path (20% of ``pclk``)
+   * - ``regs_cdc_*``
+     - ``regs_cdc_*``
+     - 5%
+     - Register file outputs that the crossing samples on ``clk``, within the crossing bound (500 ps)
 
 In layout, the port delays are counted from the clock pin of one register of the unit on the port's clock (``-reference_pin``), not from the ideal edge, because the registers of a neighbouring unit are clocked through the same balanced tree. Timed from the ideal edge, every input would need hold buffers worth the whole tree, and every output would lose the tree latency from its setup budget. The reference pin is given only when ``syn/config.mk`` sets ``PORT_REFERENCE_PIN``, because synthesis times ideal clocks. On the routed frame control, ``check_setup`` reported no unconstrained endpoint and no input without a delay.
 
