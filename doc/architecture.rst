@@ -203,7 +203,7 @@ The fill and release protocol and the tag pipeline are model-checked (``make mod
 
 The caches are invalidated at each take point once the previous frame's samples and fills have drained, so an image rewritten in memory between frames is read again.
 
-The lanes' fills and the grid fetch share one AXI4 read master and are served round robin. Both eyes' transforms are written together, so the eyes start each slice's first row pair at the same time and share the bus and the read limit evenly.
+The lanes' fills and the grid fetch share one AXI4 read master and are served round robin. Each requester is taken into a two-entry queue of its own, whose ready is the queue's fill state, so no requester valid and no ARREADY reaches a ready in the same cycle. The queue heads are arbitrated into the address register, so a request reaches ARVALID two cycles after its handshake, and a requester that asks every cycle is still taken every cycle. Both eyes' transforms are written together, so the eyes start each slice's first row pair at the same time and share the bus and the read limit evenly.
 
 8. Level Selection
 ==================

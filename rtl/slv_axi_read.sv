@@ -93,7 +93,9 @@ module slv_axi_read
           .pop_data (queue_req[unit]),
           .full     (queue_full[unit]),
           .empty    (queue_empty[unit]),
+          // verilator lint_off PINCONNECTEMPTY
           .count    ()
+          // verilator lint_on PINCONNECTEMPTY
       );
     end else begin : g_unused
       assign queue_full[unit]  = 1'b1;

@@ -66,3 +66,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_blend.sv" -match "*'layer'*"
 // frame, position and pass bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_stream_flight.sv" -match "*'raygen_flight_tag'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_stream_flight.sv" -match "*'fetch_flight_tag'*"
+
+// Requesters beyond LANES_PER_EYE have no request queue in the read master,
+// so a smaller build leaves their request and queue bits unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_axi_read.sv" -match "*'unit_axi_req'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_axi_read.sv" -match "*'queue_push'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slv_axi_read.sv" -match "*'queue_pop'*"

@@ -208,31 +208,31 @@ module tb_axi_read
   // ---------------------------------------------------------------------------
   // AXI slave model
   // ---------------------------------------------------------------------------
-  int arready_percent = 80;
-  bit arready_midcycle = 1'b0;
+  int   arready_percent = 80;
+  bit   arready_midcycle = 1'b0;
   logic arready_edge;
   logic arready_mid;
-  int rvalid_percent = 90;
-  int latency_min = 20;
-  int latency_max = 200;
-  int error_percent = 0;
-  int stray_percent = 0;
-  int outstanding = 0;
-  int outstanding_peak = 0;
-  int strays_sent = 0;
-  int beat_index           [16];
-  int ar_order             [ $];
-  bit stray_now = 1'b0;
+  int   rvalid_percent = 90;
+  int   latency_min = 20;
+  int   latency_max = 200;
+  int   error_percent = 0;
+  int   stray_percent = 0;
+  int   outstanding = 0;
+  int   outstanding_peak = 0;
+  int   strays_sent = 0;
+  int   beat_index              [16];
+  int   ar_order                [ $];
+  bit   stray_now = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arready_edge <= 1'b0;
-      axi_rvalid  <= 1'b0;
-      axi_rid     <= '0;
-      axi_rdata   <= '0;
-      axi_rresp   <= '0;
-      axi_rlast   <= 1'b0;
-      outstanding <= 0;
+      axi_rvalid   <= 1'b0;
+      axi_rid      <= '0;
+      axi_rdata    <= '0;
+      axi_rresp    <= '0;
+      axi_rlast    <= 1'b0;
+      outstanding  <= 0;
       for (int id = 0; id < 16; id++) begin
         slave_queue[id].delete();
         beat_index[id] = 0;
@@ -479,7 +479,7 @@ module tb_axi_read
 
     // ARREADY changing within the cycle, which no requester ready may follow
     arready_midcycle = 1'b1;
-    arready_percent  = 50;
+    arready_percent = 50;
     queue_reads(40);
     wait_drained("arready within the cycle");
     arready_midcycle = 1'b0;
