@@ -181,6 +181,9 @@ Some units need a larger core than their cells, for their macros with halos or f
    * - ``slv_setup``
      - Utilization 20%, pins on M4 to M7 one track apart
      - 7,310 ports, and 12 macros with their halos
+   * - ``slv_xform_table``
+     - Utilization 30%
+     - 45 macros with their halos, and a global route that overflowed at the die edge beside them at 45%
 
 5. Equivalence
 ==============

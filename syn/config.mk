@@ -73,7 +73,9 @@ export CORE_UTILIZATION    = 25
 endif
 
 # Macro-heavy units: 45 macros in the stream output, 70 in the texel fetch,
-# and 12 in the slice setup, whose cells are few
+# 45 in the transform table and 12 in the slice setup, whose cells are few.
+# At 45% the transform table's global route overflowed at the die edge beside
+# its macros.
 ifeq ($(PNR_UNIT),slv_stream_out)
 export CORE_UTILIZATION    = 15
 endif
@@ -82,4 +84,7 @@ export CORE_UTILIZATION    = 30
 endif
 ifeq ($(PNR_UNIT),slv_setup)
 export CORE_UTILIZATION    = 20
+endif
+ifeq ($(PNR_UNIT),slv_xform_table)
+export CORE_UTILIZATION    = 30
 endif
