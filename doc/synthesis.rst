@@ -253,7 +253,7 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_cfg_cdc``      77,546   0       11,092      891            37            1,395          13            b507b1b
 ``slv_grid_fetch``   116,311  0       17,123      531            69            1,221          21            b507b1b
 ``slv_texel_fetch``  217,458  70      50,881      648            30            1,246          19            41829e6
-``slv_axi_read``     2,548    0       339         664            73            902            24            b507b1b
+``slv_axi_read``     4,748    0       671         283            68            417            21            59eaa2c
 ``slv_stream_out``   8,958    45      13,907      274            64            824            19            b507b1b
 ``slv_setup``        25,134   12      6,281       322            64            1,339          10            7af8548
 ``slv_raygen``       32,002   0       4,641       323            57            944            17            b507b1b
