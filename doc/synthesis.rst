@@ -255,11 +255,11 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_texel_fetch``  217,458  70      50,881      648            30            1,246          19            41829e6
 ``slv_axi_read``     4,748    0       671         283            68            417            21            59eaa2c
 ``slv_stream_out``   8,958    45      13,907      274            64            824            19            b507b1b
-``slv_setup``        25,134   12      6,281       322            64            1,339          10            7af8548
-``slv_raygen``       32,002   0       4,641       323            57            944            17            b507b1b
+``slv_setup``        24,915   12      6,263       292            62            455            11            3d89fee
+``slv_raygen``       32,039   0       4,639       111            59            272            18            3d89fee
 ``slv_lane``         205,253  0       30,183      184            52            965            15            41829e6
-``slv_filter``       32,428   0       4,321       237            64            1,292          19            41829e6
-``slv_blend``        20,163   0       2,887       279            65            1,317          19            147ab0e
+``slv_filter``       32,621   0       4,340       253            65            463            19            3d89fee
+``slv_blend``        20,270   0       2,904       270            62            469            19            59eaa2c
 ``slv_xform_table``  17,435   45      6,571       278            47            1,260          19            480647d
 ``slv_binner``       882,927  12      111,999     224            51            989            13            c148309
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
