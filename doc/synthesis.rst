@@ -260,7 +260,7 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_lane``         205,253  0       30,183      184            52            965            15            41829e6
 ``slv_filter``       32,621   0       4,340       253            65            463            19            3d89fee
 ``slv_blend``        20,270   0       2,904       270            62            469            19            59eaa2c
-``slv_xform_table``  17,435   45      6,571       278            47            1,260          19            480647d
+``slv_xform_table``  17,896   45      6,641       54             49            213            19            3d89fee
 ``slv_binner``       882,927  12      111,999     224            51            989            13            c148309
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 
