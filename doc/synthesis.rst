@@ -261,7 +261,7 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_filter``       32,621   0       4,340       253            65            463            19            3d89fee
 ``slv_blend``        20,270   0       2,904       270            62            469            19            59eaa2c
 ``slv_xform_table``  17,896   45      6,641       54             49            213            19            3d89fee
-``slv_binner``       882,927  12      111,999     224            51            989            13            c148309
+``slv_binner``       895,789  12      113,332     191            38            272            10            964650b
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 
 The binner was laid out straight through with ``PNR_CORES=3`` in 3,352 s, with a peak of 8.1 GB in detailed routing, and the transform table with ``PNR_CORES=1``. The register file's setup slack is large because its ports are timed to ``pclk``.
