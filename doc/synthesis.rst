@@ -251,7 +251,7 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_frame_ctrl``   4,334    0       646         281            66            774            19            a00ef7e
 ``slv_regs``         56,635   0       8,828       4,659          70            4,806          21            7af8548
 ``slv_cfg_cdc``      77,546   0       11,092      891            37            1,395          13            b507b1b
-``slv_grid_fetch``   116,311  0       17,123      531            69            1,221          21            b507b1b
+``slv_grid_fetch``   117,744  0       17,257      254            69            404            21            d5d0eed
 ``slv_texel_fetch``  217,458  70      50,881      648            30            1,246          19            41829e6
 ``slv_axi_read``     4,748    0       671         283            68            417            21            59eaa2c
 ``slv_stream_out``   8,958    45      13,907      274            64            824            19            b507b1b
@@ -264,4 +264,4 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_binner``       895,789  12      113,332     191            38            272            10            964650b
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 
-The binner was laid out straight through with ``PNR_CORES=3`` in 3,352 s, with a peak of 8.1 GB in detailed routing, and the transform table with ``PNR_CORES=1``. The register file's setup slack is large because its ports are timed to ``pclk``.
+The binner was laid out with ``PNR_CORES=3`` in 752 s, and took 19 minutes with its proofs and a peak of 8.2 GB. The ray generator's least setup slack is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, within its 20% share (section 3). The register file's setup slack is large because its ports are timed to ``pclk``.
