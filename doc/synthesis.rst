@@ -257,7 +257,7 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_stream_out``   8,958    45      13,907      274            64            824            19            b507b1b
 ``slv_setup``        24,915   12      6,263       292            62            455            11            3d89fee
 ``slv_raygen``       32,039   0       4,639       111            59            272            18            3d89fee
-``slv_lane``         205,253  0       30,183      184            52            965            15            41829e6
+``slv_lane``         206,062  0       30,195      159            40            362            10            d5d0eed
 ``slv_filter``       32,621   0       4,340       253            65            463            19            3d89fee
 ``slv_blend``        20,270   0       2,904       270            62            469            19            59eaa2c
 ``slv_xform_table``  17,896   45      6,641       54             49            213            19            3d89fee
