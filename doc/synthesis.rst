@@ -252,7 +252,7 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_regs``         56,635   0       8,828       4,659          70            4,806          21            7af8548
 ``slv_cfg_cdc``      77,546   0       11,092      891            37            1,395          13            b507b1b
 ``slv_grid_fetch``   117,744  0       17,257      254            69            404            21            d5d0eed
-``slv_texel_fetch``  217,458  70      50,881      648            30            1,246          19            41829e6
+``slv_texel_fetch``  217,999  70      50,841      118            29            381            13            a624309
 ``slv_axi_read``     4,748    0       671         283            68            417            21            59eaa2c
 ``slv_stream_out``   8,958    45      13,907      274            64            824            19            b507b1b
 ``slv_setup``        24,915   12      6,263       292            62            455            11            3d89fee
@@ -264,4 +264,4 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_binner``       895,789  12      113,332     191            38            272            10            964650b
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 
-The binner was laid out with ``PNR_CORES=3`` in 752 s, and took 19 minutes with its proofs and a peak of 8.2 GB. The ray generator's least setup slack is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, within its 20% share (section 3). The register file's setup slack is large because its ports are timed to ``pclk``.
+The units at revisions 59eaa2c to a624309 were laid out with the port budgets of section 3, with ``PNR_CORES=1``, and the binner and the lane with ``PNR_CORES=3``. The binner took 752 s of layout and 19 minutes with its proofs, at a peak of 8.2 GB, and the lane 10 minutes in all. Frame control, the register file, the crossing and the stream output were laid out with the earlier budgets of a quarter period on each side of every port. The least setup slack of the ray generator is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, and that of the texel fetch is that of ``fetch_out_head_valid``, each within its share. The register file's setup slack is large because its ports are timed to ``pclk``.
