@@ -264,4 +264,4 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_binner``       895,789  12      113,332     191            38            272            10            964650b
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 
-The units at revisions 59eaa2c to a624309 were laid out with the port budgets of section 3, with ``PNR_CORES=1``, and the binner and the lane with ``PNR_CORES=3``. The binner took 752 s of layout and 19 minutes with its proofs, at a peak of 8.2 GB, and the lane 10 minutes in all. Frame control, the register file, the crossing and the stream output were laid out with the earlier budgets of a quarter period on each side of every port. The least setup slack of the ray generator is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, and that of the texel fetch is that of ``fetch_out_head_valid``, each within its share. The register file's setup slack is large because its ports are timed to ``pclk``.
+The units at revisions 964650b to a624309 were laid out with the port budgets of section 3, with ``PNR_CORES=1``, and the binner and the lane with ``PNR_CORES=3``. The binner took 752 s of layout and 19 minutes with its proofs, at a peak of 8.2 GB, and the lane 10 minutes in all. Frame control, the register file, the crossing and the stream output were laid out with the earlier budgets of a quarter period on each side of every port. The least setup slack of the ray generator is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, and that of the texel fetch is that of ``fetch_out_head_valid``, each within its share. The register file's setup slack is large because its ports are timed to ``pclk``.
