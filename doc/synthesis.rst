@@ -248,13 +248,13 @@ The routed units are listed in the following table, each measured by ``make pnr-
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Revision
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
-``slv_frame_ctrl``   4,334    0       646         281            66            774            19            a00ef7e
-``slv_regs``         56,635   0       8,828       4,659          70            4,806          21            7af8548
-``slv_cfg_cdc``      77,546   0       11,092      891            37            1,395          13            b507b1b
+``slv_frame_ctrl``   4,350    0       647         200            67            250            20            cfe4223
+``slv_regs``         56,359   0       8,819       260            73            361            22            cfe4223
+``slv_cfg_cdc``      77,414   0       11,059      347            63            447            18            cfe4223
 ``slv_grid_fetch``   117,744  0       17,257      254            69            404            21            d5d0eed
 ``slv_texel_fetch``  217,999  70      50,841      118            29            381            13            a624309
 ``slv_axi_read``     4,748    0       671         283            68            417            21            59eaa2c
-``slv_stream_out``   8,958    45      13,907      274            64            824            19            b507b1b
+``slv_stream_out``   9,183    45      13,960      94             66            323            21            cfe4223
 ``slv_setup``        24,915   12      6,263       292            62            455            11            3d89fee
 ``slv_raygen``       32,039   0       4,639       111            59            272            18            3d89fee
 ``slv_lane``         206,062  0       30,195      159            40            362            10            d5d0eed
@@ -264,4 +264,4 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_binner``       895,789  12      113,332     191            38            272            10            964650b
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 
-The units at revisions 964650b to a624309 were laid out with the port budgets of section 3, with ``PNR_CORES=1``, and the binner and the lane with ``PNR_CORES=3``. The binner took 752 s of layout and 19 minutes with its proofs, at a peak of 8.2 GB, and the lane 10 minutes in all. Frame control, the register file, the crossing and the stream output were laid out with the earlier budgets of a quarter period on each side of every port. The least setup slack of the ray generator is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, and that of the texel fetch is that of ``fetch_out_head_valid``, each within its share. The register file's setup slack is large because its ports are timed to ``pclk``.
+Every unit was laid out with the port budgets of section 3, with ``PNR_CORES=1``, except the binner and the lane with ``PNR_CORES=3`` and frame control, the register file, the crossing and the stream output with ``PNR_CORES=2``. The binner took 752 s of layout and 19 minutes with its proofs, at a peak of 8.2 GB, and the lane 10 minutes in all. The least setup slack of the ray generator is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, and that of the texel fetch is that of ``fetch_out_head_valid``, each within its share. In the routed crossing, the paths from ``pclk`` to ``clk`` have at least 1,690 ps of slack against the crossing bound and those from ``clk`` to ``pclk`` 2,165 ps, at the slow corner.
