@@ -72,9 +72,65 @@ Pixel buffer           5,760 x 30    2          45 x ``fakeregfile_128x64``
 3. Constraints
 ==============
 
-The block has two clocks, ``clk`` at 2,350 ps and ``pclk`` at 10,000 ps, which are asynchronous. Setup uncertainty is 50 ps and hold uncertainty 20 ps. Every port but the clocks has a maximum and a minimum input or output delay.
+The block has two clocks, ``clk`` at 2,350 ps and ``pclk`` at 10,000 ps. Setup uncertainty is 50 ps and hold uncertainty 20 ps. Every port but the clocks has a maximum and a minimum input or output delay, of 30% of the period on the block's ports.
 
-A unit built alone has the clocks of the block. Its ports sit between two units, so each input arrives at a quarter of the period and each output is due a quarter of the period before the edge, and both hold for 5% of the period. Outputs drive 1 fF. In a unit with both clocks, the ports to and from the register file and the APB reset belong to ``pclk``.
+The clocks have no phase relation, and they meet only in the synchronizer wrappers and the four-phase handshakes. Handshake data is sampled about two core cycles after its request reaches a synchronizer, so every path between ``clk`` and ``pclk``, in either direction, has a maximum delay of one core period (2,350 ps) that leaves out the clock tree latency (``set_max_delay -ignore_clock_latency``). Hold is not checked between the clocks. Each reset is released synchronously to its own clock and reaches the other clock's registers only through a synchronizer, so its paths to them are false.
+
+A unit built alone has the clocks, the crossing bound and the uncertainties of the block. A path from a register of one unit to a register of its neighbour is split at the border between them: the sender's path from its register to the port may take the border's share of the period, and the receiver's path from the port to its register the rest. The sender's output delay is therefore one minus the share, and the receiver's input delay is the share, so the two budgets of a border always add up to one period. Units register their outputs, so the default share is 25%, which leaves the receiver the 75% that the units were laid out with before. The block's own ports keep the external delay of 30% of ``syn/slv_top.sdc`` in the units that carry them. Every port holds for 5% of the period, outputs drive 1 fF, and in a unit with both clocks the ports to and from the register file and the APB reset belong to ``pclk``.
+
+A path that runs from an input port straight to an output port of a unit crosses two borders in one period, so the unit is left the share of its output's border minus the share of its input's border. The borders after such paths, and those whose sender has logic after its registers, have their own shares, as listed in the following table. A port pattern names the port in the sending and in the receiving unit. The shares were chosen from the port paths of the synthesized units, with each one's worst path into or out of the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sender port
+     - Receiver port
+     - Share
+     - Reason
+   * - ``fetch_out_head_*``
+     - ``fetch_out_head_*``
+     - 34%
+     - Latency FIFO head state after the texel fetch's registers
+   * - ``out_fetch_ready``
+     - ``out_fetch_ready``
+     - 60%
+     - The stream output's head tag to ready path (26%), and the texel fetch's pop (40%)
+   * - ``fetch_raygen_credit``
+     - ``fetch_raygen_credit``
+     - 30%
+     - Credit count after the texel fetch's registers
+   * - ``grid_raygen_corner``, ``grid_binner_corner``
+     - same
+     - 40%
+     - Grid ring read mux
+   * - ``binner_grid_*``
+     - ``binner_grid_*``
+     - 40%
+     - Grid read decision of the binner
+   * - ``raygen_grid_*``, ``raygen_binner_*``
+     - same
+     - 45%
+     - The ray generator's bank to read path (20%)
+   * - ``out_raygen_slot``
+     - ``out_raygen_slot``
+     - 45%
+     - The stream output's frame parity to slot path (20%)
+   * - ``lane_table_*``, ``binner_table_*``
+     - ``unit_table_*``
+     - 45%
+     - The lane's ray generator to table path (20%)
+   * - ``frame_cdc_take_req``
+     - ``frame_cdc_take_req``
+     - 40%
+     - Frame control's take done to take request path (15%)
+   * - ``cdc_regs_count_ack``
+     - ``cdc_regs_count_ack``
+     - 45%
+     - The crossing's count request to acknowledge path (20% of ``pclk``)
+   * - ``regs_cdc_*``
+     - ``regs_cdc_*``
+     - 5%
+     - Register file outputs that the crossing samples on ``clk``, within the crossing bound (500 ps)
 
 In layout, the port delays are counted from the clock pin of one register of the unit on the port's clock (``-reference_pin``), not from the ideal edge, because the registers of a neighbouring unit are clocked through the same balanced tree. Timed from the ideal edge, every input would need hold buffers worth the whole tree, and every output would lose the tree latency from its setup budget. The reference pin is given only when ``syn/config.mk`` sets ``PORT_REFERENCE_PIN``, because synthesis times ideal clocks. On the routed frame control, ``check_setup`` reported no unconstrained endpoint and no input without a delay.
 
@@ -125,6 +181,9 @@ Some units need a larger core than their cells, for their macros with halos or f
    * - ``slv_setup``
      - Utilization 20%, pins on M4 to M7 one track apart
      - 7,310 ports, and 12 macros with their halos
+   * - ``slv_xform_table``
+     - Utilization 30%
+     - 45 macros with their halos, and a global route that overflowed at the die edge beside them at 45%
 
 5. Equivalence
 ==============
@@ -189,20 +248,20 @@ The routed units are listed in the following table, each measured by ``make pnr-
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Revision
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
-``slv_frame_ctrl``   4,334    0       646         281            66            774            19            a00ef7e
-``slv_regs``         56,635   0       8,828       4,659          70            4,806          21            7af8548
-``slv_cfg_cdc``      77,546   0       11,092      891            37            1,395          13            b507b1b
-``slv_grid_fetch``   116,311  0       17,123      531            69            1,221          21            b507b1b
-``slv_texel_fetch``  217,458  70      50,881      648            30            1,246          19            41829e6
-``slv_axi_read``     2,548    0       339         664            73            902            24            b507b1b
-``slv_stream_out``   8,958    45      13,907      274            64            824            19            b507b1b
-``slv_setup``        25,134   12      6,281       322            64            1,339          10            7af8548
-``slv_raygen``       32,002   0       4,641       323            57            944            17            b507b1b
-``slv_lane``         205,253  0       30,183      184            52            965            15            41829e6
-``slv_filter``       32,428   0       4,321       237            64            1,292          19            41829e6
-``slv_blend``        20,163   0       2,887       279            65            1,317          19            147ab0e
-``slv_xform_table``  17,435   45      6,571       278            47            1,260          19            480647d
-``slv_binner``       882,927  12      111,999     224            51            989            13            c148309
+``slv_frame_ctrl``   4,350    0       647         200            67            250            20            cfe4223
+``slv_regs``         56,359   0       8,819       260            73            361            22            cfe4223
+``slv_cfg_cdc``      77,414   0       11,059      347            63            447            18            cfe4223
+``slv_grid_fetch``   117,744  0       17,257      254            69            404            21            d5d0eed
+``slv_texel_fetch``  217,999  70      50,841      118            29            381            13            a624309
+``slv_axi_read``     4,748    0       671         283            68            417            21            59eaa2c
+``slv_stream_out``   9,183    45      13,960      94             66            323            21            cfe4223
+``slv_setup``        24,915   12      6,263       292            62            455            11            3d89fee
+``slv_raygen``       32,039   0       4,639       111            59            272            18            3d89fee
+``slv_lane``         206,062  0       30,195      159            40            362            10            d5d0eed
+``slv_filter``       32,621   0       4,340       253            65            463            19            3d89fee
+``slv_blend``        20,270   0       2,904       270            62            469            19            59eaa2c
+``slv_xform_table``  17,896   45      6,641       54             49            213            19            3d89fee
+``slv_binner``       895,789  12      113,332     191            38            272            10            964650b
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 
-The binner was laid out straight through with ``PNR_CORES=3`` in 3,352 s, with a peak of 8.1 GB in detailed routing, and the transform table with ``PNR_CORES=1``. The register file's setup slack is large because its ports are timed to ``pclk``.
+Every unit was laid out with the port budgets of section 3, with ``PNR_CORES=1``, except the binner and the lane with ``PNR_CORES=3`` and frame control, the register file, the crossing and the stream output with ``PNR_CORES=2``. The binner took 752 s of layout and 19 minutes with its proofs, at a peak of 8.2 GB, and the lane 10 minutes in all. The least setup slack of the ray generator is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, and that of the texel fetch is that of ``fetch_out_head_valid``, each within its share. In the routed crossing, the paths from ``pclk`` to ``clk`` have at least 1,690 ps of slack against the crossing bound and those from ``clk`` to ``pclk`` 2,165 ps, at the slow corner.
