@@ -80,8 +80,12 @@ set border_shares {
 set block_share 0.30
 set block_ports {^(rst_n|presetn|pose_(valid|ready|data)|disp_line_(start|index)|axi_(ar(id|addr|len|size|burst|lock|cache|prot|qos|valid|ready)|r(id|data|resp|last|valid|ready))|axis_t(data|valid|user|last|ready)|apb_p[a-z]+|irq)$}
 
-# Both edges of a port change no earlier than 5% of the period after the edge.
-set hold_share 0.05
+# Hold is met on each side of a border alone. A sender guarantees no more
+# than its own register (output minimum delay 0) and a receiver assumes no
+# more (input minimum delay 0), so a border holds whatever its neighbour is.
+# The block's own ports keep the minimum delays of slv_top.sdc.
+set border_hold_share 0.0
+set block_hold_share  0.05
 
 # In a unit with both clocks, the ports to and from the register file and the
 # APB reset belong to pclk.
@@ -116,13 +120,17 @@ foreach port [concat [all_inputs] [all_outputs]] {
   set direction [get_property $port direction]
   if {[regexp $block_ports $base]} {
     set external $block_share
+    set hold $block_hold_share
   } elseif {$direction eq "input"} {
     set external [border_share $base input]
+    set hold $border_hold_share
   } else {
     set external [expr {1.0 - [border_share $base output]}]
+    set hold $border_hold_share
   }
   set delay [format %.1f [expr {$external * $period}]]
-  dict lappend groups [list $clock $direction $delay] $port
+  set minimum [format %.1f [expr {$hold * $period}]]
+  dict lappend groups [list $clock $direction $delay $minimum] $port
 }
 
 # A neighbour's registers hang on the same clock tree as the unit's own, so
@@ -144,16 +152,14 @@ if {$port_reference} {
 }
 
 dict for {key ports} $groups {
-  lassign $key clock direction delay
-  set period [expr {$clock eq "clk" ? $core_period : $apb_period}]
-  set hold [expr {$hold_share * $period}]
+  lassign $key clock direction delay minimum
   set options [concat [list -clock $clock] [dict get $reference $clock]]
   if {$direction eq "input"} {
     set_input_delay -max $delay {*}$options $ports
-    set_input_delay -min $hold {*}$options $ports
+    set_input_delay -min $minimum {*}$options $ports
   } else {
     set_load 1.0 $ports
     set_output_delay -max $delay {*}$options $ports
-    set_output_delay -min $hold {*}$options $ports
+    set_output_delay -min $minimum {*}$options $ports
   }
 }
