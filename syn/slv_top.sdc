@@ -15,6 +15,17 @@ set_clock_uncertainty -setup 50 [all_clocks]
 set_clock_uncertainty -hold 20 [all_clocks]
 
 # -----------------------------------------------------------------------------
+# External delays
+# -----------------------------------------------------------------------------
+# The SoC's logic on each side of a port may take 30% of the period. For
+# hold, the SoC's path from its register to an input takes at least 5% of the
+# period, and its path from an output to its register is at least 5% of the
+# period longer than that register's hold time. The block's registers meet
+# hold with that and nothing more, and the SoC must meet both figures.
+set external_share 0.30
+set external_hold  0.05
+
+# -----------------------------------------------------------------------------
 # Clock crossing
 # -----------------------------------------------------------------------------
 # The two domains meet only through the synchronizer wrappers and the
@@ -38,10 +49,10 @@ set core_outputs [get_ports {pose_ready axi_arid* axi_araddr* axi_arlen* axi_ars
                              left_tdata* left_tvalid left_tuser left_tlast \
                              right_tdata* right_tvalid right_tuser right_tlast}]
 
-set_input_delay  -max [expr {0.30 * $core_period}] -clock clk $core_inputs
-set_input_delay  -min [expr {0.05 * $core_period}] -clock clk $core_inputs
-set_output_delay -max [expr {0.30 * $core_period}] -clock clk $core_outputs
-set_output_delay -min [expr {0.05 * $core_period}] -clock clk $core_outputs
+set_input_delay  -max [expr {$external_share * $core_period}] -clock clk $core_inputs
+set_input_delay  -min [expr {$external_hold * $core_period}] -clock clk $core_inputs
+set_output_delay -max [expr {$external_share * $core_period}] -clock clk $core_outputs
+set_output_delay -min [expr {$external_hold * $core_period}] -clock clk $core_outputs
 
 # -----------------------------------------------------------------------------
 # APB ports
@@ -49,10 +60,10 @@ set_output_delay -min [expr {0.05 * $core_period}] -clock clk $core_outputs
 set apb_inputs  [get_ports {apb_paddr* apb_psel apb_penable apb_pwrite apb_pwdata* apb_pstrb* apb_pprot*}]
 set apb_outputs [get_ports {apb_prdata* apb_pready apb_pslverr irq}]
 
-set_input_delay  -max [expr {0.30 * $apb_period}] -clock pclk $apb_inputs
-set_input_delay  -min [expr {0.05 * $apb_period}] -clock pclk $apb_inputs
-set_output_delay -max [expr {0.30 * $apb_period}] -clock pclk $apb_outputs
-set_output_delay -min [expr {0.05 * $apb_period}] -clock pclk $apb_outputs
+set_input_delay  -max [expr {$external_share * $apb_period}] -clock pclk $apb_inputs
+set_input_delay  -min [expr {$external_hold * $apb_period}] -clock pclk $apb_inputs
+set_output_delay -max [expr {$external_share * $apb_period}] -clock pclk $apb_outputs
+set_output_delay -min [expr {$external_hold * $apb_period}] -clock pclk $apb_outputs
 
 # -----------------------------------------------------------------------------
 # Resets
@@ -60,9 +71,9 @@ set_output_delay -min [expr {0.05 * $apb_period}] -clock pclk $apb_outputs
 # Each reset is asserted asynchronously and released synchronously to its own
 # clock by the SoC's reset controller, so its release is timed like an input.
 # It reaches the other clock's registers only through a synchronizer.
-set_input_delay -max [expr {0.30 * $core_period}] -clock clk  [get_ports rst_n]
-set_input_delay -min [expr {0.05 * $core_period}] -clock clk  [get_ports rst_n]
-set_input_delay -max [expr {0.30 * $apb_period}]  -clock pclk [get_ports presetn]
-set_input_delay -min [expr {0.05 * $apb_period}]  -clock pclk [get_ports presetn]
+set_input_delay -max [expr {$external_share * $core_period}] -clock clk  [get_ports rst_n]
+set_input_delay -min [expr {$external_hold * $core_period}] -clock clk  [get_ports rst_n]
+set_input_delay -max [expr {$external_share * $apb_period}]  -clock pclk [get_ports presetn]
+set_input_delay -min [expr {$external_hold * $apb_period}]  -clock pclk [get_ports presetn]
 set_false_path -from [get_ports presetn] -to [get_clocks clk]
 set_false_path -from [get_ports rst_n] -to [get_clocks pclk]
