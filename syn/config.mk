@@ -88,10 +88,3 @@ endif
 ifeq ($(PNR_UNIT),slv_xform_table)
 export CORE_UTILIZATION    = 30
 endif
-
-# The binner's delay lines have register-to-register paths with no logic,
-# which lose up to 20 ps of hold between placement and routing, so its hold
-# is repaired with a 40 ps margin.
-ifeq ($(PNR_UNIT),slv_binner)
-export HOLD_SLACK_MARGIN   = 40
-endif
