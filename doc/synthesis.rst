@@ -249,18 +249,18 @@ The routed units are listed in the following table, each measured by ``make pnr-
 Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Revision
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 ``slv_frame_ctrl``   4,350    0       647         200            67            250            20            cfe4223
-``slv_regs``         56,359   0       8,819       260            73            361            22            cfe4223
-``slv_cfg_cdc``      77,414   0       11,059      347            63            447            18            cfe4223
-``slv_grid_fetch``   117,744  0       17,257      254            69            404            21            d5d0eed
-``slv_texel_fetch``  217,999  70      50,841      118            29            381            13            a624309
-``slv_axi_read``     4,748    0       671         283            68            417            21            59eaa2c
+``slv_regs``         56,859   0       8,835       261            66            365            21            6ea8ede
+``slv_cfg_cdc``      77,696   0       11,107      335            54            442            18            6ea8ede
+``slv_grid_fetch``   119,127  0       17,368      249            57            402            17            6ea8ede
+``slv_texel_fetch``  222,182  70      51,141      112            35            379            18            6ea8ede
+``slv_axi_read``     5,596    0       739         284            67            418            19            6ea8ede
 ``slv_stream_out``   9,183    45      13,960      94             66            323            21            cfe4223
-``slv_setup``        24,915   12      6,263       292            62            455            11            3d89fee
-``slv_raygen``       32,039   0       4,639       111            59            272            18            3d89fee
-``slv_lane``         206,062  0       30,195      159            40            362            10            d5d0eed
-``slv_filter``       32,621   0       4,340       253            65            463            19            3d89fee
-``slv_blend``        20,270   0       2,904       270            62            469            19            59eaa2c
-``slv_xform_table``  17,896   45      6,641       54             49            213            19            3d89fee
+``slv_setup``        25,987   12      6,357       290            51            460            15            6ea8ede
+``slv_raygen``       32,783   0       4,700       112            51            272            15            6ea8ede
+``slv_lane``         208,182  0       30,400      165            41            311            13            6ea8ede
+``slv_filter``       33,148   0       4,384       246            65            463            19            6ea8ede
+``slv_blend``        21,248   0       2,985       271            62            469            18            6ea8ede
+``slv_xform_table``  19,599   45      6,800       14             66            257            9             6ea8ede
 ``slv_binner``       895,789  12      113,332     191            38            272            10            964650b
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========
 
