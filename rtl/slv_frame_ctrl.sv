@@ -544,13 +544,10 @@ module slv_frame_ctrl
 
   // A line start that was not predicted, as before V_TOTAL is known after a
   // core reset, can hide the line in which slice 0's window began. A window
-  // then found overdue began before frame control could place it. A taken
-  // frame passes over that frame as over one whose boundary has gone, and the
-  // window of the frame after it decides.
+  // then found overdue began before frame control could place it, so a taken
+  // frame declines that frame as if the take had come after the window began.
   logic line_blind_q;
   logic first_window_late;
-  logic first_window_passed_q;
-  logic taken_decide;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -564,18 +561,6 @@ module slv_frame_ctrl
 
   assign first_window_late = line_blind_q && strobe_window && !next_window_exact_q &&
       (next_window_slice_q == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_window_passed_q <= 1'b0;
-    end else if (first_boundary_now) begin
-      first_window_passed_q <= 1'b0;
-    end else if (frame_taken && first_window_late) begin
-      first_window_passed_q <= 1'b1;
-    end
-  end
-
-  assign taken_decide = frame_decide && !first_window_late && !first_window_passed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -621,8 +606,8 @@ module slv_frame_ctrl
       FRAME_TAKEN: begin
         if (take_discarded) begin
           frame_state_next = FRAME_STOPPED;
-        end else if (taken_decide) begin
-          frame_state_next = work_done_q ? FRAME_ARMED : FRAME_DECLINED;
+        end else if (frame_decide) begin
+          frame_state_next = (work_done_q && !first_window_late) ? FRAME_ARMED : FRAME_DECLINED;
         end
       end
       FRAME_DECLINED: begin
@@ -899,7 +884,7 @@ module slv_frame_ctrl
   // first cycle if its work is done. A window whose take is discarded closes at
   // once, because its frame will not be produced.
   assign window_engaged = (window_begins_slice == '0) ?
-      (frame_armed || (frame_taken && work_done_q && !first_window_late && !first_window_passed_q)) :
+      (frame_armed || (frame_taken && work_done_q && !first_window_late)) :
       engine_running;
   assign window_live = window_first_q ? frame_armed : engine_running;
 

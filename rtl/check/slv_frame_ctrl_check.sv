@@ -28,7 +28,6 @@ module slv_frame_ctrl_check
     input logic               frame_eye_running,
     input logic               boundary_first,
     input logic               frame_taken,
-    input logic               first_window_passed_q,
     input logic               frame_event_late_slice,
     input logic               frame_event_timing_error
 );
@@ -94,11 +93,8 @@ module slv_frame_ctrl_check
   ) |-> frame_eye_running)
   else $error("%m: pose window of slice 0 open for a frame not produced");
 
-  // Only a frame whose window began before it could be placed is passed over
   a_frame_decided :
-  assert property (@(posedge clk) disable iff (!rst_n) boundary_first |-> !frame_taken || $past(
-      first_window_passed_q
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_first |-> !frame_taken)
   else $error("%m: immediately taken frame undecided at slice 0's boundary");
 
   a_setup_idle :
@@ -182,7 +178,6 @@ bind slv_frame_ctrl slv_frame_ctrl_check u_frame_ctrl_check (
     .frame_eye_running       (frame_eye_running),
     .boundary_first          (boundary_first),
     .frame_taken             (frame_taken),
-    .first_window_passed_q   (first_window_passed_q),
     .frame_event_late_slice  (frame_event_late_slice),
     .frame_event_timing_error(frame_event_timing_error)
 );

@@ -1487,7 +1487,8 @@ module tb_frame_ctrl;
   // first cycle of slice 0's window. Lines of 99 cycles, LEAD_CYCLES 11 and
   // POSE_WINDOW 2,274 put that window 23 lines back, 14 cycles into line 275.
   // The window began before the take, so that frame is skipped with the
-  // window closed, and the next one is produced from the same take.
+  // window closed. It takes again at its own take point, and the next frame
+  // is produced from that take.
   task automatic scenario_reset_take_in_window();
     int unsigned window_first;
     int unsigned boundary;
@@ -1495,6 +1496,7 @@ module tb_frame_ctrl;
     int unsigned starts;
     int unsigned first;
     int unsigned takes;
+    int unsigned frames;
     scenario             = "reset_take_in_window";
     line_length          = 99;
     line_fraction        = 0;
@@ -1511,6 +1513,7 @@ module tb_frame_ctrl;
     boundary     = cycle + 23 * line_length + 11;
     starts       = start_cycle.size();
     takes        = take_count;
+    frames       = frame_event_count;
     while (cycle < window_first + 113) @(negedge clk);
     enable = 1'b1;
     ready  = 0;
@@ -1527,6 +1530,14 @@ module tb_frame_ctrl;
     wait_line(10);
     if (eye_running) fail("running in the skipped frame");
 
+    // The skipped frame takes at line H, and that take arms the next frame
+    wait_line(256);
+    if (take_count != takes + 1)
+      fail($sformatf(
+           "%0d takes before the skipped frame's take point, expected 1", take_count - takes));
+    wait_line(257);
+    if (take_count != takes + 2) fail("no take at the skipped frame's take point");
+
     // The frame after it is produced from its own boundary
     boundary = boundary + 300 * line_length;
     wait_slice(0, 100000);
@@ -1536,8 +1547,11 @@ module tb_frame_ctrl;
            "slice 0 set up for boundary %0d, expected %0d", start_boundary[first], boundary));
     if (start_pose[first] !== make_pose(boundary - 1))
       fail($sformatf("slice 0 did not take the pose of cycle %0d", boundary - 1));
-    if (take_count != takes + 1)
-      fail($sformatf("%0d takes up to the produced frame, expected 1", take_count - takes));
+    if (take_count != takes + 2)
+      fail($sformatf("%0d takes up to the produced frame, expected 2", take_count - takes));
+    if (frame_event_count != frames + 2)
+      fail($sformatf(
+           "%0d frame events up to the produced frame, expected 2", frame_event_count - frames));
     wait_slice(7, 100000);
     check_order(first, 8);
     check_starts(first, 300, 1'b0);
