@@ -93,6 +93,10 @@ module slv_frame_ctrl
   logic               take_apply_later;
   logic               size_hold_start;
   logic               immediate_take;
+  logic               size_hold_q;
+  logic               line_zero;
+
+  assign line_zero = disp_line_start && (disp_line_index == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,7 +116,9 @@ module slv_frame_ctrl
     end
   end
 
-  // A running engine keeps the old V_TOTAL, whose lines last until line 0
+  // A running engine keeps the old V_TOTAL, whose lines last until line 0.
+  // The held display height marks a take point whose line 0 is still to come.
+  // A frame start after that line 0, or in its strobe cycle, loads at once.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v_total_q         <= '0;
@@ -120,9 +126,9 @@ module slv_frame_ctrl
     end else if (take_apply_now) begin
       v_total_q         <= cdc_frame_global.v_total;
       v_total_pending_q <= 1'b0;
-    end else if (take_apply_later) begin
+    end else if (take_apply_later && size_hold_q && !line_zero) begin
       v_total_pending_q <= 1'b1;
-    end else if (disp_line_start && (disp_line_index == '0) && v_total_pending_q) begin
+    end else if (take_apply_later || (line_zero && v_total_pending_q)) begin
       v_total_q         <= cdc_frame_global.v_total;
       v_total_pending_q <= 1'b0;
     end
@@ -134,11 +140,7 @@ module slv_frame_ctrl
   // A take at the take point holds the old height until line 0, because the
   // blanking lines before it still belong to the old frame. The hold starts
   // at the take point, before the take can replace the active copy.
-  logic               size_hold_q;
   logic [COORD_W-1:0] line_height_q;
-  logic               line_zero;
-
-  assign line_zero = disp_line_start && (disp_line_index == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -788,6 +790,7 @@ module slv_frame_ctrl
   logic                        setup_ready;
   logic                        dispatch;
   logic                        boundary_in_frame;
+  logic                        late_frame_start;
 
   // Bank k mod 2 is free once both eyes have finished slice k - 2
   always_comb begin
@@ -803,6 +806,10 @@ module slv_frame_ctrl
       ((next_setup_q != '0) || work_done_q);
   assign dispatch = dispatch_open_q && (next_setup_q < slices_due_q) && setup_ready &&
       !frame_setup_slice_start;
+
+  // A take whose copy completes after slice 0's boundary starts a frame that
+  // is already produced. Its slice count then comes from the new copy.
+  assign late_frame_start = frame_start && (frame_state_q == FRAME_PRODUCED);
 
   // Later boundaries of a produced frame, slice 0 counted by boundary_produce
   assign boundary_in_frame = boundary_q && engine_running && dispatch_open_q &&
@@ -827,6 +834,9 @@ module slv_frame_ctrl
         end
         if (dispatch) begin
           next_setup_q <= next_setup_q + 1'b1;
+        end
+        if (late_frame_start) begin
+          frame_slices_q <= (SLICE_W + 1)'(frame_slices);
         end
         if (abandon || (boundary_first && !boundary_produce)) begin
           dispatch_open_q <= 1'b0;

@@ -193,7 +193,12 @@ module tb_frame_ctrl;
   int unsigned take_cycles = TAKE_CYCLES;
   int unsigned take_busy = 0;
   int unsigned take_request_cycle = 0;
+  int          take_done_cycle = 0;
   bit          discard_next = 1'b0;
+
+  always @(posedge clk) begin
+    if (take_done) take_done_cycle = int'(cycle);
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1561,6 +1566,106 @@ module tb_frame_ctrl;
     $display("tb_frame_ctrl: ENABLE after a core reset inside slice 0's window skipped that frame");
   endtask
 
+  // A take at the take point changes V_TOTAL from 300 (to 280 unless given)
+  // and can change H. Its copy outlasts the blanking, which raises
+  // TIMING_ERROR, and completes copy_offset cycles from the strobe of the next
+  // line 0. That line 0 has passed, so the new timing applies at once to every
+  // frame after the take, and H sets the slices of the frame already produced.
+  task automatic scenario_late_copy();
+    int unsigned offset_value;
+    int          copy_offset;
+    int unsigned height;
+    int unsigned v_total;
+    int unsigned slices;
+    int unsigned request_delay;
+    int unsigned take_line;
+    int unsigned line_zero;
+    int unsigned errors_before;
+    int unsigned first;
+    int unsigned take_first;
+    int unsigned boundary;
+    scenario             = "late_copy";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    copy_offset          = 0;
+    height               = 256;
+    v_total              = 280;
+    if ($value$plusargs("copy_offset=%d", offset_value)) copy_offset = int'(offset_value);
+    void'($value$plusargs("height=%d", height));
+    void'($value$plusargs("v_total=%d", v_total));
+    slices = height / SLICE_ROWS;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    wait_slice(0, 200000);
+
+    // Delay from the take point to the request, from a frame on the old timing
+    wait_line(256);
+    wait_line(258);
+    request_delay = take_request_cycle - line_start_cycle[256];
+
+    // The next frame is taken with the new timing
+    wait_line(8);
+    committed = timing(height, v_total, 2, 10, 150);
+    display_next_v_total = v_total;
+    wait_line(255);
+    @(negedge clk);
+    take_line = line_start_cycle[255] + line_length;
+    line_zero = take_line + (300 - 256) * line_length;
+    take_cycles = int'(line_zero) + copy_offset - int'(take_line + request_delay) - 1;
+    errors_before = timing_error_count;
+    wait_line(10);
+    if (line_start_cycle[0] != line_zero) fail("line 0 not where the take was timed");
+    if (take_done_cycle != int'(line_zero) + copy_offset)
+      fail($sformatf(
+           "take done at %0d, %0d cycles from line 0, not the case intended",
+           take_done_cycle,
+           take_done_cycle - int'(line_zero)
+           ));
+    take_cycles = TAKE_CYCLES;
+
+    // The frame after the take starts slice 0 when its work is done
+    wait_slice(slices - 1, 100000);
+    first = start_cycle.size() - slices;
+    take_first = first;
+    check_order(first, slices);
+    if (start_cycle[first] != work_done_cycle + START_DELAY)
+      fail("slice 0 did not start when the work was done");
+    check_starts(first + 1, v_total, 1'b0);
+
+    // The two frames after it, with slice 0 at line 278 of the frame before
+    for (int unsigned frame = 1; frame <= 2; frame++) begin
+      boundary = line_zero + (frame * v_total - 2) * line_length + 10;
+      wait_slice(slices - 1, 100000);
+      first = start_cycle.size() - slices;
+      if (first != take_first + frame * slices)
+        fail($sformatf(
+             "%0d slice starts before frame %0d after the take, expected %0d",
+             first - take_first,
+             frame,
+             frame * slices
+             ));
+      check_order(first, slices);
+      if (start_boundary[first] != boundary)
+        fail($sformatf(
+             "frame %0d after the take: slice 0 set up for boundary %0d, expected %0d",
+             frame,
+             start_boundary[first],
+             boundary
+             ));
+      check_starts(first, v_total, 1'b0);
+    end
+    if (timing_error_count != errors_before + 1)
+      fail($sformatf("%0d timing errors, expected 1", timing_error_count - errors_before));
+    $display("tb_frame_ctrl: copy done %0d cycles from line 0, V_TOTAL %0d and H %0d at once",
+             copy_offset, v_total, height);
+  endtask
+
   initial begin
     string only;
     committed = '0;
@@ -1571,6 +1676,7 @@ module tb_frame_ctrl;
       case (only)
         "size_taller": scenario_size_taller();
         "reset_take_in_window": scenario_reset_take_in_window();
+        "late_copy": scenario_late_copy();
         default: fail($sformatf("no scenario %s", only));
       endcase
       if (errors == 0) $display("PASS tb_frame_ctrl");
@@ -1596,6 +1702,7 @@ module tb_frame_ctrl;
     scenario_short_line();
     scenario_size_taller();
     scenario_reset_take_in_window();
+    scenario_late_copy();
     if (errors == 0) $display("PASS tb_frame_ctrl");
     else $display("FAIL tb_frame_ctrl: %0d errors", errors);
     $finish;
