@@ -512,6 +512,8 @@ module slv_frame_ctrl
   logic                    frame_start;
   logic                    take_done_ok;
   logic                    take_discarded;
+  logic                    take_cancel;
+  logic                    take_ask;
   logic                    boundary_first;
   logic                    boundary_produce;
   logic                    boundary_skip;
@@ -608,6 +610,8 @@ module slv_frame_ctrl
       FRAME_TAKEN: begin
         if (take_discarded) begin
           frame_state_next = FRAME_STOPPED;
+        end else if (take_cancel) begin
+          frame_state_next = FRAME_STOPPED;
         end else if (frame_decide) begin
           frame_state_next = (work_done_q && !first_window_late) ? FRAME_ARMED : FRAME_DECLINED;
         end
@@ -615,7 +619,7 @@ module slv_frame_ctrl
       FRAME_DECLINED: begin
         if (boundary_skip) begin
           frame_state_next = FRAME_SKIPPED;
-        end else if (take_discarded) begin
+        end else if (take_discarded || take_cancel) begin
           frame_state_next = FRAME_STOPPED;
         end
       end
@@ -636,7 +640,7 @@ module slv_frame_ctrl
       FRAME_ARMED, FRAME_PRODUCED_ARMED: begin
         if (boundary_produce) begin
           frame_state_next = FRAME_PRODUCED;
-        end else if (take_discarded) begin
+        end else if (take_discarded || take_cancel) begin
           frame_state_next = engine_running ? FRAME_PRODUCED : FRAME_STOPPED;
         end
       end
@@ -652,6 +656,12 @@ module slv_frame_ctrl
     end
   end
 
+  // A take that waits for the frame in production is asked for only with
+  // ENABLE still high. ENABLE seen low before then cancels it, so an APB reset
+  // cannot let it complete later from the reset copy.
+  assign take_cancel = take_wanted_q && (take_state_q == TAKE_IDLE) && !enable_q;
+  assign take_ask    = take_wanted_q && (take_state_q == TAKE_IDLE) && !producing_q && enable_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_immediate_q <= 1'b0;
@@ -659,7 +669,7 @@ module slv_frame_ctrl
     end else if (immediate_take || (take_point && enable_q)) begin
       armed_immediate_q <= immediate_take;
       take_wanted_q     <= 1'b1;
-    end else if ((take_state_q == TAKE_IDLE) && !producing_q) begin
+    end else if (take_ask || take_cancel) begin
       take_wanted_q <= 1'b0;
     end
   end
@@ -679,7 +689,7 @@ module slv_frame_ctrl
           if (immediate_take) begin
             work_done_q <= 1'b0;
           end
-          if (take_wanted_q && !producing_q) begin
+          if (take_ask) begin
             take_state_q <= TAKE_REQUEST;
             work_done_q  <= 1'b0;
           end

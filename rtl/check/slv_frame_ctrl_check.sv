@@ -28,6 +28,7 @@ module slv_frame_ctrl_check
     input logic               frame_eye_running,
     input logic               boundary_first,
     input logic               frame_taken,
+    input logic               enable_q,
     input logic               frame_event_late_slice,
     input logic               frame_event_timing_error
 );
@@ -96,6 +97,15 @@ module slv_frame_ctrl_check
   a_frame_decided :
   assert property (@(posedge clk) disable iff (!rst_n) boundary_first |-> !frame_taken)
   else $error("%m: immediately taken frame undecided at slice 0's boundary");
+
+  // A take is asked for only with ENABLE seen high
+  a_take_asked_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      frame_cdc_take_req
+  ) |-> $past(
+      enable_q
+  ))
+  else $error("%m: take asked for with ENABLE low");
 
   a_setup_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -178,6 +188,7 @@ bind slv_frame_ctrl slv_frame_ctrl_check u_frame_ctrl_check (
     .frame_eye_running       (frame_eye_running),
     .boundary_first          (boundary_first),
     .frame_taken             (frame_taken),
+    .enable_q                (enable_q),
     .frame_event_late_slice  (frame_event_late_slice),
     .frame_event_timing_error(frame_event_timing_error)
 );

@@ -1666,6 +1666,65 @@ module tb_frame_ctrl;
              copy_offset, v_total, height);
   endtask
 
+  // ENABLE falls after the take point, while the take waits for a frame
+  // still in production. The take is not asked for, the armed frame is not
+  // produced, and the engine stops at the next slice 0 boundary.
+  task automatic scenario_enable_cancel();
+    int unsigned takes;
+    int unsigned starts;
+    int unsigned frames;
+    int unsigned setups;
+    int unsigned ready;
+    scenario             = "enable_cancel";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    wait_slice(0, 200000);
+
+    // Slice 7 held in the eyes until the abandon at line H + 1
+    eye_stall_slice  = 7;
+    eye_stall_cycles = 1000000;
+    wait_line(256);
+    repeat (10) @(negedge clk);
+    if (take_req || (take_busy != 0)) fail("take asked for while the frame is in production");
+    takes  = take_count;
+    starts = eye_start_count;
+    frames = frame_event_count;
+    setups = start_cycle.size();
+    enable = 1'b0;
+    wait_line(257);
+    repeat (2) @(negedge clk);
+    if (abandon_count != 1) fail("no abandon one line after the take point");
+    eye_stall_slice = -1;
+    pose_stream     = 1'b1;
+
+    // The frame after the take point is neither taken nor produced
+    wait_line(0);
+    ready_cycles_until(250, ready);
+    if (take_count != takes) fail("take after ENABLE fell before the request");
+    if (eye_start_count != starts) fail("frame started after ENABLE fell before the request");
+    if (frame_event_count != frames) fail("frame event after ENABLE fell before the request");
+    if (start_cycle.size() != setups) fail("slice set up in a frame whose take was cancelled");
+    if (eye_running) fail("running in a frame whose take was cancelled");
+    if (ready != 0)
+      fail($sformatf("pose port ready for %0d cycles in a frame not produced", ready));
+    pose_stream = 1'b0;
+    pose_valid = 1'b0;
+
+    // ENABLE high again takes at once
+    enable = 1'b1;
+    wait_slice(7, 200000);
+    if (eye_start_count != starts + 1) fail("no take after ENABLE rose again");
+    $display("tb_frame_ctrl: ENABLE low before the request cancelled the take");
+  endtask
+
   initial begin
     string only;
     committed = '0;
@@ -1677,6 +1736,7 @@ module tb_frame_ctrl;
         "size_taller": scenario_size_taller();
         "reset_take_in_window": scenario_reset_take_in_window();
         "late_copy": scenario_late_copy();
+        "enable_cancel": scenario_enable_cancel();
         default: fail($sformatf("no scenario %s", only));
       endcase
       if (errors == 0) $display("PASS tb_frame_ctrl");
@@ -1703,6 +1763,7 @@ module tb_frame_ctrl;
     scenario_size_taller();
     scenario_reset_take_in_window();
     scenario_late_copy();
+    scenario_enable_cancel();
     if (errors == 0) $display("PASS tb_frame_ctrl");
     else $display("FAIL tb_frame_ctrl: %0d errors", errors);
     $finish;
