@@ -117,8 +117,8 @@ module slv_frame_ctrl
   end
 
   // A running engine keeps the old V_TOTAL, whose lines last until line 0.
-  // The held display height marks a take point whose line 0 is still to come.
-  // A frame start after that line 0, or in its strobe cycle, loads at once.
+  // A take loads it when its copy completes, unless the held display height
+  // shows that the line 0 after the take point is still to come.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v_total_q         <= '0;
@@ -126,9 +126,9 @@ module slv_frame_ctrl
     end else if (take_apply_now) begin
       v_total_q         <= cdc_frame_global.v_total;
       v_total_pending_q <= 1'b0;
-    end else if (take_apply_later && size_hold_q && !line_zero) begin
+    end else if (take_apply_later) begin
       v_total_pending_q <= 1'b1;
-    end else if (take_apply_later || (line_zero && v_total_pending_q)) begin
+    end else if (line_zero && v_total_pending_q) begin
       v_total_q         <= cdc_frame_global.v_total;
       v_total_pending_q <= 1'b0;
     end
@@ -721,8 +721,8 @@ module slv_frame_ctrl
   // drops in the cycle that reports the take done.
   assign frame_cdc_take_req = (take_state_q == TAKE_REQUEST) && !cdc_frame_take_done;
 
-  assign take_apply_now = frame_start && armed_immediate_q;
-  assign take_apply_later = frame_start && !armed_immediate_q;
+  assign take_apply_later = take_done_ok && !armed_immediate_q && size_hold_q && !line_zero;
+  assign take_apply_now = take_done_ok && !take_apply_later;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
