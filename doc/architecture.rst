@@ -107,7 +107,7 @@ After a core reset frame control knows no V_TOTAL until the immediate take, so i
 
 A take at the take point replaces the active copy while the blanking lines of the old frame are still to come. Frame control therefore holds the old display height from the take point until the next line 0, and uses it for the take point, the abandon one line later and the decode of boundary rows of the old frame, while rows after the next line 0 are decoded with the active copy. The hold goes to both eyes (``frame_eye_size_hold``), and the stream output places lines by the same held height, so the blanking lines below a taller new height leave a finished stream armed for line 0. An immediate take applies the display size at once.
 
-A take at the take point applies its V_TOTAL from the next line 0. Its copy can complete at or after that line 0 only in a frame that raises TIMING_ERROR. The held display height then has already ended, so the new V_TOTAL applies at once at the frame start, and a frame start in the strobe cycle of line 0 does the same. The frame after the take is then produced from its slice 0 boundary with the old copy's slice count, which the frame start replaces with the new one.
+A take at the take point applies its V_TOTAL from the next line 0. Its copy can complete at or after that line 0 only in a frame that raises TIMING_ERROR. The held display height has then already ended, so the new V_TOTAL is loaded in the cycle in which the copy completes, and a copy that completes in the strobe cycle of line 0 is treated the same way. The frame after the take is then produced from its slice 0 boundary with the old copy's slice count, which the frame start replaces with the new one.
 
 A take decided at the take point waits for the frame in production before it asks the crossing for the copy. ENABLE seen low during that wait cancels it, so the armed frame is not produced and the engine stops at the next slice 0 boundary. A take already asked for is left to the crossing, which discards it after an APB reset.
 
