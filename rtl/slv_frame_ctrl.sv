@@ -566,6 +566,35 @@ module slv_frame_ctrl
   assign first_window_late = line_blind_q && strobe_window && !next_window_exact_q &&
       (next_window_slice_q == '0);
 
+  // An immediate take after slice 0's boundary in the blanking finds the frame
+  // of that boundary skipped, so it takes again at that frame's take point.
+  // After a core reset that boundary can pass unseen, and a taken frame that
+  // reaches line 0 with no slice 0 boundary seen or counting is skipped too.
+  logic line_blank_q;
+  logic first_boundary_passed_q;
+  logic first_boundary_unseen;
+
+  assign first_boundary_unseen = line_zero && line_blind_q &&
+      !(boundary_armed_q && (boundary_slice_q == '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_blank_q <= 1'b0;
+    end else if (disp_line_start) begin
+      line_blank_q <= (disp_line_index >= line_height_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_boundary_passed_q <= 1'b0;
+    end else if (line_zero) begin
+      first_boundary_passed_q <= 1'b0;
+    end else if (first_boundary_now && line_blank_q) begin
+      first_boundary_passed_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_window_seen_q <= 1'b0;
@@ -603,7 +632,9 @@ module slv_frame_ctrl
     frame_state_next = frame_state_q;
     unique case (frame_state_q)
       FRAME_STOPPED: begin
-        if (immediate_take) begin
+        if (immediate_take && first_boundary_passed_q) begin
+          frame_state_next = FRAME_SKIPPED;
+        end else if (immediate_take) begin
           frame_state_next = first_window_begun ? FRAME_DECLINED : FRAME_TAKEN;
         end
       end
@@ -612,6 +643,8 @@ module slv_frame_ctrl
           frame_state_next = FRAME_STOPPED;
         end else if (take_cancel) begin
           frame_state_next = FRAME_STOPPED;
+        end else if (first_boundary_unseen) begin
+          frame_state_next = FRAME_SKIPPED;
         end else if (frame_decide) begin
           frame_state_next = (work_done_q && !first_window_late) ? FRAME_ARMED : FRAME_DECLINED;
         end
@@ -626,7 +659,7 @@ module slv_frame_ctrl
       FRAME_SKIPPED: begin
         if (take_point) begin
           frame_state_next = enable_q ? FRAME_ARMED : FRAME_STOPPED;
-        end else if (boundary_first) begin
+        end else if (boundary_first || take_discarded || take_cancel) begin
           frame_state_next = FRAME_STOPPED;
         end
       end
@@ -754,7 +787,7 @@ module slv_frame_ctrl
     end else if (frame_start) begin
       producing_q <= !(frame_declined || (frame_state_q == FRAME_SKIPPED));
       eye_done_q  <= '0;
-    end else if (boundary_skip) begin
+    end else if (boundary_skip || (frame_taken && first_boundary_unseen)) begin
       producing_q <= 1'b0;
     end else begin
       eye_done_q <= eye_done_q | eye_frame_frame_done;

@@ -974,12 +974,15 @@ module tb_frame_ctrl;
     $display("tb_frame_ctrl: late immediate take skipped one frame");
   endtask
 
-  // ENABLE rising just after slice 0's boundary: the frame that follows is not
-  // produced and opens no window, while poses are offered in every cycle
+  // ENABLE rising just after slice 0's boundary after a core reset, before
+  // frame control knows V_TOTAL: the frame that follows is skipped and opens
+  // no window, while poses are offered in every cycle
   task automatic scenario_stopped_windows();
     int unsigned first;
     int unsigned late;
     int unsigned ready;
+    int unsigned takes;
+    int unsigned frames;
     scenario             = "stopped_windows";
     line_length          = 100;
     setup_frame_cycles   = 800;
@@ -990,6 +993,8 @@ module tb_frame_ctrl;
     core_reset();
     wait_line(300 - 2 + 1);
     pose_stream = 1'b1;
+    takes       = take_count;
+    frames      = frame_event_count;
     enable      = 1'b1;
     late        = late_pose_count;
 
@@ -1001,9 +1006,15 @@ module tb_frame_ctrl;
     if (eye_running) fail("running in a frame not produced");
     if (late_pose_count != late) fail("late pose counted in a frame not produced");
 
-    // The next frame takes the newest pose at every boundary
+    // The skipped frame takes again at line H, and the next frame takes the
+    // newest pose at every boundary
+    wait_line(257);
+    if (take_count != takes + 2) fail("no take at the skipped frame's take point");
     wait_slice(0, 100000);
     first = start_cycle.size() - 1;
+    if (frame_event_count != frames + 2)
+      fail($sformatf(
+           "%0d frame events up to the produced frame, expected 2", frame_event_count - frames));
     wait_slice(7, 100000);
     check_order(first, 8);
     check_starts(first, 300, 1'b0);
@@ -1725,6 +1736,55 @@ module tb_frame_ctrl;
     $display("tb_frame_ctrl: ENABLE low before the request cancelled the take");
   endtask
 
+  // ENABLE rising after slice 0's boundary while stopped. The frame of that
+  // boundary is skipped, takes again at its own take point, and the frame
+  // after it is produced from that take.
+  task automatic scenario_enable_after_boundary();
+    int unsigned first;
+    int unsigned takes;
+    int unsigned frames;
+    int unsigned boundary;
+    scenario             = "enable_after_boundary";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    enable = 1'b0;
+    wait_line(0);
+    wait_line(0);
+    if (eye_running) fail("engine not stopped");
+    wait_line(300 - 2 + 1);
+    takes  = take_count;
+    frames = frame_event_count;
+    enable = 1'b1;
+    wait_line(0);
+    if (take_count != takes + 1) fail("no immediate take");
+    @(negedge clk);
+    boundary = line_start_cycle[0] + 298 * line_length + active.lead_cycles;
+    wait_line(250);
+    if (eye_running) fail("running in the skipped frame");
+    wait_line(257);
+    if (take_count != takes + 2) fail("no take at the skipped frame's take point");
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    if (start_boundary[first] != boundary)
+      fail($sformatf(
+           "slice 0 set up for boundary %0d, expected %0d", start_boundary[first], boundary));
+    if (frame_event_count != frames + 2)
+      fail($sformatf(
+           "%0d frame events up to the produced frame, expected 2", frame_event_count - frames));
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    $display("tb_frame_ctrl: ENABLE after slice 0's boundary took again at the skipped frame");
+  endtask
+
   initial begin
     string only;
     committed = '0;
@@ -1737,6 +1797,8 @@ module tb_frame_ctrl;
         "reset_take_in_window": scenario_reset_take_in_window();
         "late_copy": scenario_late_copy();
         "enable_cancel": scenario_enable_cancel();
+        "enable_after_boundary": scenario_enable_after_boundary();
+        "stopped_windows": scenario_stopped_windows();
         default: fail($sformatf("no scenario %s", only));
       endcase
       if (errors == 0) $display("PASS tb_frame_ctrl");
@@ -1764,6 +1826,7 @@ module tb_frame_ctrl;
     scenario_reset_take_in_window();
     scenario_late_copy();
     scenario_enable_cancel();
+    scenario_enable_after_boundary();
     if (errors == 0) $display("PASS tb_frame_ctrl");
     else $display("FAIL tb_frame_ctrl: %0d errors", errors);
     $finish;
