@@ -93,6 +93,10 @@ module slv_frame_ctrl
   logic               take_apply_later;
   logic               size_hold_start;
   logic               immediate_take;
+  logic               size_hold_q;
+  logic               line_zero;
+
+  assign line_zero = disp_line_start && (disp_line_index == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,7 +116,9 @@ module slv_frame_ctrl
     end
   end
 
-  // A running engine keeps the old V_TOTAL, whose lines last until line 0
+  // A running engine keeps the old V_TOTAL, whose lines last until line 0.
+  // A take loads it when its copy completes, unless the held display height
+  // shows that the line 0 after the take point is still to come.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v_total_q         <= '0;
@@ -122,7 +128,7 @@ module slv_frame_ctrl
       v_total_pending_q <= 1'b0;
     end else if (take_apply_later) begin
       v_total_pending_q <= 1'b1;
-    end else if (disp_line_start && (disp_line_index == '0) && v_total_pending_q) begin
+    end else if (line_zero && v_total_pending_q) begin
       v_total_q         <= cdc_frame_global.v_total;
       v_total_pending_q <= 1'b0;
     end
@@ -134,11 +140,7 @@ module slv_frame_ctrl
   // A take at the take point holds the old height until line 0, because the
   // blanking lines before it still belong to the old frame. The hold starts
   // at the take point, before the take can replace the active copy.
-  logic               size_hold_q;
   logic [COORD_W-1:0] line_height_q;
-  logic               line_zero;
-
-  assign line_zero = disp_line_start && (disp_line_index == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -510,6 +512,8 @@ module slv_frame_ctrl
   logic                    frame_start;
   logic                    take_done_ok;
   logic                    take_discarded;
+  logic                    take_cancel;
+  logic                    take_ask;
   logic                    boundary_first;
   logic                    boundary_produce;
   logic                    boundary_skip;
@@ -544,13 +548,10 @@ module slv_frame_ctrl
 
   // A line start that was not predicted, as before V_TOTAL is known after a
   // core reset, can hide the line in which slice 0's window began. A window
-  // then found overdue began before frame control could place it. A taken
-  // frame passes over that frame as over one whose boundary has gone, and the
-  // window of the frame after it decides.
+  // then found overdue began before frame control could place it, so a taken
+  // frame declines that frame as if the take had come after the window began.
   logic line_blind_q;
   logic first_window_late;
-  logic first_window_passed_q;
-  logic taken_decide;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -565,17 +566,34 @@ module slv_frame_ctrl
   assign first_window_late = line_blind_q && strobe_window && !next_window_exact_q &&
       (next_window_slice_q == '0);
 
+  // An immediate take after slice 0's boundary in the blanking finds the frame
+  // of that boundary skipped, so it takes again at that frame's take point.
+  // After a core reset that boundary can pass unseen, and a taken frame that
+  // reaches line 0 with no slice 0 boundary seen or counting is skipped too.
+  logic line_blank_q;
+  logic first_boundary_passed_q;
+  logic first_boundary_unseen;
+
+  assign first_boundary_unseen = line_zero && line_blind_q &&
+      !(boundary_armed_q && (boundary_slice_q == '0));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_window_passed_q <= 1'b0;
-    end else if (first_boundary_now) begin
-      first_window_passed_q <= 1'b0;
-    end else if (frame_taken && first_window_late) begin
-      first_window_passed_q <= 1'b1;
+      line_blank_q <= 1'b0;
+    end else if (disp_line_start) begin
+      line_blank_q <= (disp_line_index >= line_height_q);
     end
   end
 
-  assign taken_decide = frame_decide && !first_window_late && !first_window_passed_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_boundary_passed_q <= 1'b0;
+    end else if (line_zero) begin
+      first_boundary_passed_q <= 1'b0;
+    end else if (first_boundary_now && line_blank_q) begin
+      first_boundary_passed_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -614,28 +632,34 @@ module slv_frame_ctrl
     frame_state_next = frame_state_q;
     unique case (frame_state_q)
       FRAME_STOPPED: begin
-        if (immediate_take) begin
+        if (immediate_take && first_boundary_passed_q) begin
+          frame_state_next = FRAME_SKIPPED;
+        end else if (immediate_take) begin
           frame_state_next = first_window_begun ? FRAME_DECLINED : FRAME_TAKEN;
         end
       end
       FRAME_TAKEN: begin
         if (take_discarded) begin
           frame_state_next = FRAME_STOPPED;
-        end else if (taken_decide) begin
-          frame_state_next = work_done_q ? FRAME_ARMED : FRAME_DECLINED;
+        end else if (take_cancel) begin
+          frame_state_next = FRAME_STOPPED;
+        end else if (first_boundary_unseen) begin
+          frame_state_next = FRAME_SKIPPED;
+        end else if (frame_decide) begin
+          frame_state_next = (work_done_q && !first_window_late) ? FRAME_ARMED : FRAME_DECLINED;
         end
       end
       FRAME_DECLINED: begin
         if (boundary_skip) begin
           frame_state_next = FRAME_SKIPPED;
-        end else if (take_discarded) begin
+        end else if (take_discarded || take_cancel) begin
           frame_state_next = FRAME_STOPPED;
         end
       end
       FRAME_SKIPPED: begin
         if (take_point) begin
           frame_state_next = enable_q ? FRAME_ARMED : FRAME_STOPPED;
-        end else if (boundary_first) begin
+        end else if (boundary_first || take_discarded || take_cancel) begin
           frame_state_next = FRAME_STOPPED;
         end
       end
@@ -649,7 +673,7 @@ module slv_frame_ctrl
       FRAME_ARMED, FRAME_PRODUCED_ARMED: begin
         if (boundary_produce) begin
           frame_state_next = FRAME_PRODUCED;
-        end else if (take_discarded) begin
+        end else if (take_discarded || take_cancel) begin
           frame_state_next = engine_running ? FRAME_PRODUCED : FRAME_STOPPED;
         end
       end
@@ -665,6 +689,12 @@ module slv_frame_ctrl
     end
   end
 
+  // A take that waits for the frame in production is asked for only with
+  // ENABLE still high. ENABLE seen low before then cancels it, so an APB reset
+  // cannot let it complete later from the reset copy.
+  assign take_cancel = take_wanted_q && (take_state_q == TAKE_IDLE) && !enable_q;
+  assign take_ask    = take_wanted_q && (take_state_q == TAKE_IDLE) && !producing_q && enable_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_immediate_q <= 1'b0;
@@ -672,7 +702,7 @@ module slv_frame_ctrl
     end else if (immediate_take || (take_point && enable_q)) begin
       armed_immediate_q <= immediate_take;
       take_wanted_q     <= 1'b1;
-    end else if ((take_state_q == TAKE_IDLE) && !producing_q) begin
+    end else if (take_ask || take_cancel) begin
       take_wanted_q <= 1'b0;
     end
   end
@@ -692,7 +722,7 @@ module slv_frame_ctrl
           if (immediate_take) begin
             work_done_q <= 1'b0;
           end
-          if (take_wanted_q && !producing_q) begin
+          if (take_ask) begin
             take_state_q <= TAKE_REQUEST;
             work_done_q  <= 1'b0;
           end
@@ -724,8 +754,8 @@ module slv_frame_ctrl
   // drops in the cycle that reports the take done.
   assign frame_cdc_take_req = (take_state_q == TAKE_REQUEST) && !cdc_frame_take_done;
 
-  assign take_apply_now = frame_start && armed_immediate_q;
-  assign take_apply_later = frame_start && !armed_immediate_q;
+  assign take_apply_later = take_done_ok && !armed_immediate_q && size_hold_q && !line_zero;
+  assign take_apply_now = take_done_ok && !take_apply_later;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -757,7 +787,7 @@ module slv_frame_ctrl
     end else if (frame_start) begin
       producing_q <= !(frame_declined || (frame_state_q == FRAME_SKIPPED));
       eye_done_q  <= '0;
-    end else if (boundary_skip) begin
+    end else if (boundary_skip || (frame_taken && first_boundary_unseen)) begin
       producing_q <= 1'b0;
     end else begin
       eye_done_q <= eye_done_q | eye_frame_frame_done;
@@ -803,6 +833,7 @@ module slv_frame_ctrl
   logic                        setup_ready;
   logic                        dispatch;
   logic                        boundary_in_frame;
+  logic                        late_frame_start;
 
   // Bank k mod 2 is free once both eyes have finished slice k - 2
   always_comb begin
@@ -818,6 +849,10 @@ module slv_frame_ctrl
       ((next_setup_q != '0) || work_done_q);
   assign dispatch = dispatch_open_q && (next_setup_q < slices_due_q) && setup_ready &&
       !frame_setup_slice_start;
+
+  // A take whose copy completes after slice 0's boundary starts a frame that
+  // is already produced. Its slice count then comes from the new copy.
+  assign late_frame_start = frame_start && (frame_state_q == FRAME_PRODUCED);
 
   // Later boundaries of a produced frame, slice 0 counted by boundary_produce
   assign boundary_in_frame = boundary_q && engine_running && dispatch_open_q &&
@@ -842,6 +877,9 @@ module slv_frame_ctrl
         end
         if (dispatch) begin
           next_setup_q <= next_setup_q + 1'b1;
+        end
+        if (late_frame_start) begin
+          frame_slices_q <= (SLICE_W + 1)'(frame_slices);
         end
         if (abandon || (boundary_first && !boundary_produce)) begin
           dispatch_open_q <= 1'b0;
@@ -899,7 +937,7 @@ module slv_frame_ctrl
   // first cycle if its work is done. A window whose take is discarded closes at
   // once, because its frame will not be produced.
   assign window_engaged = (window_begins_slice == '0) ?
-      (frame_armed || (frame_taken && work_done_q && !first_window_late && !first_window_passed_q)) :
+      (frame_armed || (frame_taken && work_done_q && !first_window_late)) :
       engine_running;
   assign window_live = window_first_q ? frame_armed : engine_running;
 
