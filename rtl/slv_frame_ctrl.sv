@@ -546,10 +546,10 @@ module slv_frame_ctrl
   assign frame_decide = first_window_begins || first_boundary_now;
   assign first_window_begun = first_window_seen_q || frame_decide;
 
-  // A line start that was not predicted, as before V_TOTAL is known after a
-  // core reset, can hide the line in which slice 0's window began. A window
-  // then found overdue began before frame control could place it, so a taken
-  // frame declines that frame as if the take had come after the window began.
+  // Slice 0's window found overdue began before frame control could place it,
+  // as after a take that raised POSE_WINDOW or a line start that was not
+  // predicted. A taken frame declines that frame as if the take had come after
+  // the window began.
   logic line_blind_q;
   logic first_window_late;
 
@@ -563,8 +563,7 @@ module slv_frame_ctrl
     end
   end
 
-  assign first_window_late = line_blind_q && strobe_window && !next_window_exact_q &&
-      (next_window_slice_q == '0);
+  assign first_window_late = strobe_window && !next_window_exact_q && (next_window_slice_q == '0);
 
   // An immediate take after slice 0's boundary in the blanking finds the frame
   // of that boundary skipped, so it takes again at that frame's take point.
