@@ -612,14 +612,15 @@ module slv_frame_ctrl
     end
   end
 
-  // An immediate take needs ENABLE seen low since the last discarded take, so an
-  // APB reset during a take does not start a frame from the reset copy.
+  // After a discarded or cancelled take an immediate take needs ENABLE seen low
+  // with the engine stopped. ENABLE written again after an APB reset while the
+  // engine still runs then starts no frame from the reset copy.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       immediate_allowed_q <= 1'b1;
-    end else if (take_discarded) begin
+    end else if (take_discarded || take_cancel) begin
       immediate_allowed_q <= 1'b0;
-    end else if (!enable_q) begin
+    end else if (!enable_q && stopped) begin
       immediate_allowed_q <= 1'b1;
     end
   end
