@@ -1785,6 +1785,147 @@ module tb_frame_ctrl;
     $display("tb_frame_ctrl: ENABLE after slice 0's boundary took again at the skipped frame");
   endtask
 
+  // The engine stops on an active copy with POSE_WINDOW 150, and a commit
+  // raises it to 3,000, which puts slice 0's window 30 lines back, 10 cycles
+  // into line 268. ENABLE rises at line 270, after that first cycle, and the
+  // take's work is done long before the window that the old copy placed. The
+  // new copy finds the window overdue, so that frame is skipped with the
+  // window closed, and the frame after it is produced from the take at the
+  // skipped frame's take point.
+  task automatic scenario_copy_window();
+    int unsigned first;
+    int unsigned takes;
+    int unsigned frames;
+    int unsigned starts;
+    int unsigned ready;
+    int unsigned boundary;
+    scenario             = "copy_window";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 20;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    enable = 1'b0;
+    wait_line(0);
+    wait_line(0);
+    if (eye_running) fail("engine not stopped");
+    committed = timing(256, 300, 2, 10, 3000);
+    wait_line(270);
+    pose_stream = 1'b1;
+    takes       = take_count;
+    frames      = frame_event_count;
+    starts      = start_cycle.size();
+    enable      = 1'b1;
+    boundary    = cycle + 28 * line_length + 10;
+    ready       = 0;
+    while (cycle < boundary + START_DELAY + 1) begin
+      @(negedge clk);
+      if (pose_ready) ready++;
+    end
+    if (take_count != takes + 1) fail($sformatf("%0d takes, expected 1", take_count - takes));
+    if (active.pose_window != 3000) fail("take did not load the new copy");
+    if (ready != 0)
+      fail($sformatf("pose port ready for %0d cycles in a window begun before the take", ready));
+    if (start_cycle.size() != starts)
+      fail("slice set up in a frame whose window began before the take");
+    wait_line(10);
+    if (eye_running) fail("running in the skipped frame");
+
+    // The skipped frame takes at line H, and that take arms the next frame
+    wait_line(257);
+    if (take_count != takes + 2) fail("no take at the skipped frame's take point");
+    boundary = boundary + 300 * line_length;
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    if (start_boundary[first] != boundary)
+      fail($sformatf(
+           "slice 0 set up for boundary %0d, expected %0d", start_boundary[first], boundary));
+    if (start_pose[first] !== make_pose(boundary - 1))
+      fail($sformatf("slice 0 did not take the pose of cycle %0d", boundary - 1));
+    if (frame_event_count != frames + 2)
+      fail($sformatf(
+           "%0d frame events up to the produced frame, expected 2", frame_event_count - frames));
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    pose_stream        = 1'b0;
+    pose_valid         = 1'b0;
+    setup_frame_cycles = 800;
+    $display("tb_frame_ctrl: a window overdue with the new copy skipped the taken frame");
+  endtask
+
+  // ENABLE falls for a few cycles after the take point and rises again while
+  // the engine still runs. The take in flight is discarded before the rise,
+  // or cancelled before its request where the frame is still in production. ENABLE never
+  // rose while the engine was stopped, so nothing is taken until it is
+  // written low and high again.
+  task automatic scenario_enable_blip();
+    int unsigned takes;
+    int unsigned starts;
+    int unsigned frames;
+    bit          cancel;
+    scenario             = "enable_blip";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    cancel               = $test$plusargs("cancel");
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    wait_slice(0, 200000);
+    if (cancel) begin
+      eye_stall_slice  = 7;
+      eye_stall_cycles = 1000000;
+    end else begin
+      take_cycles  = 500;
+      discard_next = 1'b1;
+    end
+    wait_line(256);
+    repeat (20) @(negedge clk);
+    if (cancel && (take_req || (take_busy != 0)))
+      fail("take asked for while the frame is in production");
+    if (!cancel && (take_busy == 0)) fail("take not in flight, not the case intended");
+    takes  = take_count;
+    starts = eye_start_count;
+    frames = frame_event_count;
+    enable = 1'b0;
+    repeat (5) @(negedge clk);
+    while (take_busy != 0) @(negedge clk);
+    repeat (3) @(negedge clk);
+    enable = 1'b1;
+    wait_line(257);
+    eye_stall_slice = -1;
+    take_cycles     = TAKE_CYCLES;
+
+    // Two frames pass with ENABLE high and the engine stopped
+    wait_line(0);
+    wait_line(0);
+    wait_line(0);
+    if (take_count != takes) fail($sformatf("%0d takes after ENABLE rose while running",
+                                            take_count - takes));
+    if (eye_start_count != starts) fail("frame started after ENABLE rose while running");
+    if (frame_event_count != frames) fail("frame event after ENABLE rose while running");
+    if (eye_running) fail("running after ENABLE rose while running");
+
+    // ENABLE low and high with the engine stopped takes at once
+    enable = 1'b0;
+    repeat (10) @(negedge clk);
+    enable = 1'b1;
+    wait_slice(7, 200000);
+    if (eye_start_count != starts + 1) fail("no take after ENABLE rose with the engine stopped");
+    $display("tb_frame_ctrl: ENABLE low and high while running took nothing (%s)",
+             cancel ? "cancelled" : "discarded");
+  endtask
+
   initial begin
     string only;
     committed = '0;
@@ -1799,6 +1940,8 @@ module tb_frame_ctrl;
         "enable_cancel": scenario_enable_cancel();
         "enable_after_boundary": scenario_enable_after_boundary();
         "stopped_windows": scenario_stopped_windows();
+        "copy_window": scenario_copy_window();
+        "enable_blip": scenario_enable_blip();
         default: fail($sformatf("no scenario %s", only));
       endcase
       if (errors == 0) $display("PASS tb_frame_ctrl");
