@@ -594,6 +594,38 @@ module slv_frame_ctrl
     end
   end
 
+  // The take at once after a core reset counts from the release, but ENABLE
+  // reaches enable_q only in the fourth cycle. A line 0 strobe seen before
+  // then came after the take, and its frame lost slice 0's boundary in the
+  // reset, so the take skips that frame.
+  localparam int unsigned RESET_TAKE_CYCLES = 4;
+
+  logic [2:0] reset_cycles_q;
+  logic       reset_settling;
+  logic       reset_line_zero_q;
+  logic       reset_frame_lost;
+
+  assign reset_settling   = (reset_cycles_q != 3'(RESET_TAKE_CYCLES));
+  assign reset_frame_lost = reset_settling && (reset_line_zero_q || line_zero);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_cycles_q <= '0;
+    end else if (reset_settling) begin
+      reset_cycles_q <= reset_cycles_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_line_zero_q <= 1'b0;
+    end else if (!reset_settling) begin
+      reset_line_zero_q <= 1'b0;
+    end else if (line_zero) begin
+      reset_line_zero_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_window_seen_q <= 1'b0;
@@ -632,7 +664,7 @@ module slv_frame_ctrl
     frame_state_next = frame_state_q;
     unique case (frame_state_q)
       FRAME_STOPPED: begin
-        if (immediate_take && first_boundary_passed_q) begin
+        if (immediate_take && (first_boundary_passed_q || reset_frame_lost)) begin
           frame_state_next = FRAME_SKIPPED;
         end else if (immediate_take) begin
           frame_state_next = first_window_begun ? FRAME_DECLINED : FRAME_TAKEN;
