@@ -321,6 +321,41 @@ module slv_frame_ctrl
   assign line_predicted = disp_line_start && next_valid_q && (disp_line_index == next_line_q);
 
   // ---------------------------------------------------------------------------
+  // Slice 0 from a line start that was not predicted
+  // ---------------------------------------------------------------------------
+  // A strobe that was not predicted, as in the first lines after a core reset,
+  // is decoded one cycle late. Where it starts slice 0's boundary line, the
+  // boundary and a window that begins in the same line are still counted from
+  // it. A window that begins earlier cannot be placed, so neither is armed
+  // and a taken frame is skipped at line 0.
+  localparam int unsigned BLIND_DELAY = 1;
+
+  logic               blind_decode_q;
+  logic [  SUM_W-1:0] blind_sum_q;
+  logic               blind_first;
+  logic               blind_window_fits;
+  logic [CYCLE_W-1:0] blind_window_offset;
+  logic               blind_arm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blind_decode_q <= 1'b0;
+      blind_sum_q    <= '0;
+    end else begin
+      blind_decode_q <= disp_line_start && !line_predicted;
+      if (disp_line_start) begin
+        blind_sum_q <= SUM_W'(disp_line_index) + SUM_W'(cdc_frame_global.lead_lines);
+      end
+    end
+  end
+
+  assign blind_first = blind_decode_q && (v_total_q != '0) && (blind_sum_q == SUM_W'(v_total_q));
+  assign blind_window_offset = cdc_frame_global.lead_cycles - cdc_frame_global.pose_window;
+  assign blind_window_fits = (cdc_frame_global.pose_window <= cdc_frame_global.lead_cycles) &&
+      (blind_window_offset > CYCLE_W'(BLIND_DELAY));
+  assign blind_arm = blind_first && blind_window_fits;
+
+  // ---------------------------------------------------------------------------
   // Boundary and window timers
   // ---------------------------------------------------------------------------
   logic               boundary_armed_q;
@@ -356,6 +391,8 @@ module slv_frame_ctrl
       window_placed_q <= 1'b0;
     end else if (line_predicted) begin
       window_placed_q <= !next_boundary_q && (window_placed_q || strobe_window);
+    end else if (blind_arm) begin
+      window_placed_q <= 1'b0;
     end
   end
 
@@ -379,6 +416,10 @@ module slv_frame_ctrl
       boundary_armed_q <= 1'b1;
       boundary_count_q <= cdc_frame_global.lead_cycles - 1'b1;
       boundary_slice_q <= next_boundary_slice_q;
+    end else if (blind_arm) begin
+      boundary_armed_q <= 1'b1;
+      boundary_count_q <= cdc_frame_global.lead_cycles - CYCLE_W'(BLIND_DELAY + 1);
+      boundary_slice_q <= '0;
     end else if (boundary_armed_q) begin
       boundary_armed_q <= (boundary_count_q != '0);
       boundary_count_q <= boundary_count_q - 1'b1;
@@ -406,6 +447,10 @@ module slv_frame_ctrl
       window_armed_q <= 1'b1;
       window_count_q <= window_start_offset - 1'b1;
       window_slice_q <= next_window_slice_q;
+    end else if (blind_arm) begin
+      window_armed_q <= 1'b1;
+      window_count_q <= blind_window_offset - CYCLE_W'(BLIND_DELAY + 1);
+      window_slice_q <= '0;
     end else if (window_armed_q) begin
       window_armed_q <= (window_count_q != '0);
       window_count_q <= window_count_q - 1'b1;
@@ -553,6 +598,7 @@ module slv_frame_ctrl
   logic line_blind_q;
   logic first_window_late;
 
+  // A line start not predicted since slice 0's last boundary
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_blind_q <= 1'b1;
