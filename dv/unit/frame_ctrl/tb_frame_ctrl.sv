@@ -1926,6 +1926,110 @@ module tb_frame_ctrl;
              cancel ? "cancelled" : "discarded");
   endtask
 
+  // A core reset released with ENABLE high just before line 0's strobe, which
+  // frame control sees in its first cycle out of reset. The take at the
+  // release comes before that line 0, whose frame lost slice 0's boundary in
+  // the reset, so that frame is skipped. It takes again at its own take
+  // point, and the frame after it is produced.
+  task automatic scenario_reset_line_zero();
+    int unsigned release_cycle;
+    int          line_offset;
+    int unsigned takes;
+    int unsigned first;
+    int unsigned boundary;
+    scenario             = "reset_line_zero";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_line(299);
+    repeat (96) @(negedge clk);
+    takes = take_count;
+    core_reset();
+    release_cycle = cycle;
+    wait_line(1);
+    line_offset = int'(line_start_cycle[0]) - int'(release_cycle);
+    if (line_offset != 0)
+      fail($sformatf("line 0 %0d cycles after the release, not the case intended", line_offset));
+    if (take_count != takes + 1)
+      fail($sformatf("%0d takes at the release, expected 1", take_count - takes));
+    wait_line(100);
+    if (eye_running) fail("running in the frame that began at the release");
+    if (start_cycle.size() != 0) fail("slice set up in the frame that began at the release");
+    wait_line(257);
+    if (take_count != takes + 2) fail("no take at the skipped frame's take point");
+    boundary = line_start_cycle[0] + 298 * line_length + 10;
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    if (start_boundary[first] != boundary)
+      fail($sformatf(
+           "slice 0 set up for boundary %0d, expected %0d", start_boundary[first], boundary));
+    if (frame_event_count != 2)
+      fail($sformatf("%0d frame events up to the produced frame, expected 2", frame_event_count));
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    $display("tb_frame_ctrl: line 0 in the first cycle after a core reset skipped its frame");
+  endtask
+
+  // Slice 0's boundary 2,500 cycles after the start of line 298, in line 23
+  // of the next frame. A core reset is released in line 297 with ENABLE high,
+  // and V_TOTAL arrives with the take before line 298, whose strobe is still
+  // not predicted. The take's work is done long before the window, which
+  // begins 150 cycles before the boundary, so that frame is produced.
+  task automatic scenario_blind_boundary();
+    int unsigned first;
+    int unsigned boundary;
+    int unsigned ready;
+    int unsigned takes;
+    scenario             = "blind_boundary";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 2500, 150);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_line(297);
+    repeat (40) @(negedge clk);
+    takes = take_count;
+    core_reset();
+    pose_stream = 1'b1;
+    wait_line(298);
+    boundary = cycle + 2500;
+    if (take_count != takes + 1)
+      fail("take not done before the boundary's line, not the case intended");
+    ready_cycles_until(10, ready);
+    if (take_count != takes + 1) fail($sformatf("%0d takes, expected 1", take_count - takes));
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    if (start_boundary[first] != boundary)
+      fail($sformatf(
+           "slice 0 set up for boundary %0d, expected %0d", start_boundary[first], boundary));
+    if (start_cycle[first] != boundary + START_DELAY)
+      fail($sformatf("slice 0 started at %0d, boundary at %0d", start_cycle[first], boundary));
+    if (start_pose[first] !== make_pose(boundary - 1))
+      fail($sformatf("slice 0 did not take the pose of cycle %0d", boundary - 1));
+    if (window_rise != boundary - 150)
+      fail($sformatf("window opened at %0d, expected %0d", window_rise, boundary - 150));
+    if (frame_event_count != 1)
+      fail($sformatf("%0d frame events up to the produced frame, expected 1", frame_event_count));
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    if (late_pose_count != 0) fail($sformatf("%0d late poses", late_pose_count));
+    pose_stream = 1'b0;
+    pose_valid  = 1'b0;
+    $display("tb_frame_ctrl: slice 0's boundary after line 0 counted from a strobe not predicted");
+  endtask
+
   initial begin
     string only;
     committed = '0;
@@ -1942,6 +2046,8 @@ module tb_frame_ctrl;
         "stopped_windows": scenario_stopped_windows();
         "copy_window": scenario_copy_window();
         "enable_blip": scenario_enable_blip();
+        "reset_line_zero": scenario_reset_line_zero();
+        "blind_boundary": scenario_blind_boundary();
         default: fail($sformatf("no scenario %s", only));
       endcase
       if (errors == 0) $display("PASS tb_frame_ctrl");
