@@ -103,13 +103,13 @@ The pose-to-pixel budget at MAX_LAYERS 16 is 1,045 cycles of setup as measured (
 
 Frame control keeps one frame state, which records whether the frame of the last slice 0 boundary is produced, skipped or not produced, and whether a take has armed the frame after it. Slice 0's pose window opens only while a frame is armed and the windows of later slices only while the frame is produced, so a stopped or skipped frame takes no pose and counts no late pose. After an immediate take the next frame is held as taken until the first cycle of its slice 0 window, or its slice 0 boundary where POSE_WINDOW is 0. It is armed there if the take's work is done and declined otherwise, and a take that comes after the window has begun declines it at once. The window therefore opens only for a frame that is produced, and a declined frame is skipped at its boundary.
 
-After a core reset frame control knows no V_TOTAL until the immediate take, so it predicts no line start before then and places no window. A line start that was not predicted is remembered until the next slice 0 boundary. A slice 0 window found overdue after such a line began before frame control could place it, so a taken frame declines that frame as if the take had come after the window began. The window stays closed, the frame is skipped at its boundary, and it takes again at its own take point, which arms the frame after it. An immediate take that comes after slice 0's boundary in the blanking skips the frame of that boundary in the same way. After a core reset that boundary can pass before frame control knows V_TOTAL, so a taken frame that reaches line 0 with no slice 0 boundary seen or counting down is skipped as well.
+After a core reset frame control knows no V_TOTAL until the immediate take, so it predicts no line start before then and places no window. A line start that was not predicted is decoded one cycle late. Where it starts slice 0's boundary line, the boundary and a window that begins in that line are still counted from it, and a window that begins in an earlier line is not armed. A line start that was not predicted is also remembered until the next slice 0 boundary. A slice 0 window found overdue began before frame control could place it, as after such a line start or a take that raised POSE_WINDOW, so a taken frame declines that frame as if the take had come after the window began. The window stays closed, the frame is skipped at its boundary, and it takes again at its own take point, which arms the frame after it. An immediate take that comes after slice 0's boundary in the blanking skips the frame of that boundary in the same way. After a core reset that boundary can pass before frame control knows V_TOTAL, so a taken frame that reaches line 0 with no slice 0 boundary seen or counting down is skipped as well. The take at once after a core reset counts from the release, but ENABLE reaches frame control only in the fourth cycle after it. A line 0 in those cycles therefore comes after the take, and its frame is skipped.
 
 A take at the take point replaces the active copy while the blanking lines of the old frame are still to come. Frame control therefore holds the old display height from the take point until the next line 0, and uses it for the take point, the abandon one line later and the decode of boundary rows of the old frame, while rows after the next line 0 are decoded with the active copy. The hold goes to both eyes (``frame_eye_size_hold``), and the stream output places lines by the same held height, so the blanking lines below a taller new height leave a finished stream armed for line 0. An immediate take applies the display size at once.
 
 A take at the take point applies its V_TOTAL from the next line 0. Its copy can complete at or after that line 0 only in a frame that raises TIMING_ERROR. The held display height has then already ended, so the new V_TOTAL is loaded in the cycle in which the copy completes, and a copy that completes in the strobe cycle of line 0 is treated the same way. The frame after the take is then produced from its slice 0 boundary with the old copy's slice count, which the frame start replaces with the new one.
 
-A take decided at the take point waits for the frame in production before it asks the crossing for the copy. ENABLE seen low during that wait cancels it, so the armed frame is not produced and the engine stops at the next slice 0 boundary. A take already asked for is left to the crossing, which discards it after an APB reset.
+A take decided at the take point waits for the frame in production before it asks the crossing for the copy. ENABLE seen low during that wait cancels it, so the armed frame is not produced and the engine stops at the next slice 0 boundary. A take already asked for is left to the crossing, which discards it after an APB reset. After a discarded or cancelled take, an immediate take needs ENABLE seen low while the engine is stopped. ENABLE written again after an APB reset while the engine still runs therefore takes nothing, and the engine stops at the next slice 0 boundary.
 
 4. Slice Setup
 ==============
