@@ -321,6 +321,41 @@ module slv_frame_ctrl
   assign line_predicted = disp_line_start && next_valid_q && (disp_line_index == next_line_q);
 
   // ---------------------------------------------------------------------------
+  // Slice 0 from a line start that was not predicted
+  // ---------------------------------------------------------------------------
+  // A strobe that was not predicted, as in the first lines after a core reset,
+  // is decoded one cycle late. Where it starts slice 0's boundary line, the
+  // boundary and a window that begins in the same line are still counted from
+  // it. A window that begins earlier cannot be placed, so neither is armed
+  // and a taken frame is skipped at line 0.
+  localparam int unsigned BLIND_DELAY = 1;
+
+  logic               blind_decode_q;
+  logic [  SUM_W-1:0] blind_sum_q;
+  logic               blind_first;
+  logic               blind_window_fits;
+  logic [CYCLE_W-1:0] blind_window_offset;
+  logic               blind_arm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blind_decode_q <= 1'b0;
+      blind_sum_q    <= '0;
+    end else begin
+      blind_decode_q <= disp_line_start && !line_predicted;
+      if (disp_line_start) begin
+        blind_sum_q <= SUM_W'(disp_line_index) + SUM_W'(cdc_frame_global.lead_lines);
+      end
+    end
+  end
+
+  assign blind_first = blind_decode_q && (v_total_q != '0) && (blind_sum_q == SUM_W'(v_total_q));
+  assign blind_window_offset = cdc_frame_global.lead_cycles - cdc_frame_global.pose_window;
+  assign blind_window_fits = (cdc_frame_global.pose_window <= cdc_frame_global.lead_cycles) &&
+      (blind_window_offset > CYCLE_W'(BLIND_DELAY));
+  assign blind_arm = blind_first && blind_window_fits;
+
+  // ---------------------------------------------------------------------------
   // Boundary and window timers
   // ---------------------------------------------------------------------------
   logic               boundary_armed_q;
@@ -356,6 +391,8 @@ module slv_frame_ctrl
       window_placed_q <= 1'b0;
     end else if (line_predicted) begin
       window_placed_q <= !next_boundary_q && (window_placed_q || strobe_window);
+    end else if (blind_arm) begin
+      window_placed_q <= 1'b0;
     end
   end
 
@@ -379,6 +416,10 @@ module slv_frame_ctrl
       boundary_armed_q <= 1'b1;
       boundary_count_q <= cdc_frame_global.lead_cycles - 1'b1;
       boundary_slice_q <= next_boundary_slice_q;
+    end else if (blind_arm) begin
+      boundary_armed_q <= 1'b1;
+      boundary_count_q <= cdc_frame_global.lead_cycles - CYCLE_W'(BLIND_DELAY + 1);
+      boundary_slice_q <= '0;
     end else if (boundary_armed_q) begin
       boundary_armed_q <= (boundary_count_q != '0);
       boundary_count_q <= boundary_count_q - 1'b1;
@@ -406,6 +447,10 @@ module slv_frame_ctrl
       window_armed_q <= 1'b1;
       window_count_q <= window_start_offset - 1'b1;
       window_slice_q <= next_window_slice_q;
+    end else if (blind_arm) begin
+      window_armed_q <= 1'b1;
+      window_count_q <= blind_window_offset - CYCLE_W'(BLIND_DELAY + 1);
+      window_slice_q <= '0;
     end else if (window_armed_q) begin
       window_armed_q <= (window_count_q != '0);
       window_count_q <= window_count_q - 1'b1;
@@ -546,13 +591,14 @@ module slv_frame_ctrl
   assign frame_decide = first_window_begins || first_boundary_now;
   assign first_window_begun = first_window_seen_q || frame_decide;
 
-  // A line start that was not predicted, as before V_TOTAL is known after a
-  // core reset, can hide the line in which slice 0's window began. A window
-  // then found overdue began before frame control could place it, so a taken
-  // frame declines that frame as if the take had come after the window began.
+  // Slice 0's window found overdue began before frame control could place it,
+  // as after a take that raised POSE_WINDOW or a line start that was not
+  // predicted. A taken frame declines that frame as if the take had come after
+  // the window began.
   logic line_blind_q;
   logic first_window_late;
 
+  // A line start not predicted since slice 0's last boundary
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_blind_q <= 1'b1;
@@ -563,8 +609,7 @@ module slv_frame_ctrl
     end
   end
 
-  assign first_window_late = line_blind_q && strobe_window && !next_window_exact_q &&
-      (next_window_slice_q == '0);
+  assign first_window_late = strobe_window && !next_window_exact_q && (next_window_slice_q == '0);
 
   // An immediate take after slice 0's boundary in the blanking finds the frame
   // of that boundary skipped, so it takes again at that frame's take point.
@@ -595,6 +640,38 @@ module slv_frame_ctrl
     end
   end
 
+  // The take at once after a core reset counts from the release, but ENABLE
+  // reaches enable_q only in the fourth cycle. A line 0 strobe seen before
+  // then came after the take, and its frame lost slice 0's boundary in the
+  // reset, so the take skips that frame.
+  localparam int unsigned RESET_TAKE_CYCLES = 4;
+
+  logic [2:0] reset_cycles_q;
+  logic       reset_settling;
+  logic       reset_line_zero_q;
+  logic       reset_frame_lost;
+
+  assign reset_settling   = (reset_cycles_q != 3'(RESET_TAKE_CYCLES));
+  assign reset_frame_lost = reset_settling && (reset_line_zero_q || line_zero);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_cycles_q <= '0;
+    end else if (reset_settling) begin
+      reset_cycles_q <= reset_cycles_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_line_zero_q <= 1'b0;
+    end else if (!reset_settling) begin
+      reset_line_zero_q <= 1'b0;
+    end else if (line_zero) begin
+      reset_line_zero_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_window_seen_q <= 1'b0;
@@ -613,14 +690,15 @@ module slv_frame_ctrl
     end
   end
 
-  // An immediate take needs ENABLE seen low since the last discarded take, so an
-  // APB reset during a take does not start a frame from the reset copy.
+  // After a discarded or cancelled take an immediate take needs ENABLE seen low
+  // with the engine stopped. ENABLE written again after an APB reset while the
+  // engine still runs then starts no frame from the reset copy.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       immediate_allowed_q <= 1'b1;
-    end else if (take_discarded) begin
+    end else if (take_discarded || take_cancel) begin
       immediate_allowed_q <= 1'b0;
-    end else if (!enable_q) begin
+    end else if (!enable_q && stopped) begin
       immediate_allowed_q <= 1'b1;
     end
   end
@@ -632,7 +710,7 @@ module slv_frame_ctrl
     frame_state_next = frame_state_q;
     unique case (frame_state_q)
       FRAME_STOPPED: begin
-        if (immediate_take && first_boundary_passed_q) begin
+        if (immediate_take && (first_boundary_passed_q || reset_frame_lost)) begin
           frame_state_next = FRAME_SKIPPED;
         end else if (immediate_take) begin
           frame_state_next = first_window_begun ? FRAME_DECLINED : FRAME_TAKEN;
