@@ -72,11 +72,11 @@ Pixel buffer           5,760 x 30    2          45 x ``fakeregfile_128x64``
 3. Constraints
 ==============
 
-The block has two clocks, ``clk`` at 2,350 ps and ``pclk`` at 10,000 ps. Setup uncertainty is 50 ps and hold uncertainty 20 ps. Every port but the clocks has a maximum and a minimum input or output delay, of 30% of the period on the block's ports.
+The block has two clocks, ``clk`` at 2,350 ps and ``pclk`` at 10,000 ps. Setup uncertainty is 50 ps and hold uncertainty 20 ps. Every port but the clocks has a maximum and a minimum input or output delay. On the block's ports they are 30% and 5% of the period, and the comments of ``syn/slv_top.sdc`` state what the minimum delays ask of the SoC.
 
 The clocks have no phase relation, and they meet only in the synchronizer wrappers and the four-phase handshakes. Handshake data is sampled about two core cycles after its request reaches a synchronizer, so every path between ``clk`` and ``pclk``, in either direction, has a maximum delay of one core period (2,350 ps) that leaves out the clock tree latency (``set_max_delay -ignore_clock_latency``). Hold is not checked between the clocks. Each reset is released synchronously to its own clock and reaches the other clock's registers only through a synchronizer, so its paths to them are false.
 
-A unit built alone has the clocks, the crossing bound and the uncertainties of the block. A path from a register of one unit to a register of its neighbour is split at the border between them: the sender's path from its register to the port may take the border's share of the period, and the receiver's path from the port to its register the rest. The sender's output delay is therefore one minus the share, and the receiver's input delay is the share, so the two budgets of a border always add up to one period. Units register their outputs, so the default share is 25%, which leaves the receiver the 75% that the units were laid out with before. The block's own ports keep the external delay of 30% of ``syn/slv_top.sdc`` in the units that carry them. Every port holds for 5% of the period, outputs drive 1 fF, and in a unit with both clocks the ports to and from the register file and the APB reset belong to ``pclk``.
+A unit built alone has the clocks, the crossing bound and the uncertainties of the block. A path from a register of one unit to a register of its neighbour is split at the border between them: the sender's path from its register to the port may take the border's share of the period, and the receiver's path from the port to its register the rest. The sender's output delay is therefore one minus the share, and the receiver's input delay is the share, so the two budgets of a border always add up to one period. Units register their outputs, so the default share is 25%, which leaves the receiver the 75% that the units were laid out with before. The block's own ports keep the external delays of ``syn/slv_top.sdc`` in the units that carry them, 30% of the period for setup and 5% for hold. At a border between units, each side meets hold alone. The sender's output minimum delay is 0, so it guarantees nothing beyond its own register, and the receiver's input minimum delay is 0, so it assumes nothing of the sender. The two sides therefore compose whichever units meet at the border. Outputs drive 1 fF, and in a unit with both clocks the ports to and from the register file and the APB reset belong to ``pclk``.
 
 A path that runs from an input port straight to an output port of a unit crosses two borders in one period, so the unit is left the share of its output's border minus the share of its input's border. The borders after such paths, and those whose sender has logic after its registers, have their own shares, as listed in the following table. A port pattern names the port in the sending and in the receiving unit. The shares were chosen from the port paths of the synthesized units, with each one's worst path into or out of the port.
 
@@ -243,25 +243,27 @@ The block holds 843,749 registers and 356 macros (244 ``fakeregfile_128x64`` and
 6.2 Layout and Proofs
 ---------------------
 
-The routed units are listed in the following table, each measured by ``make pnr-<unit>`` at the revision given, with ``PNR_CORES=2`` unless stated. Cells are the standard cells after layout without taps and fill, so they include the buffers, tie cells and clock tree that layout adds, and the area is that of the cells and macros. Slack is the worst over all paths at each corner, with the extracted parasitics. Every unit listed has every net routed and no router DRC violation, and its routed netlist was proved equal to its RTL by both proofs of section 5 at that revision.
+The routed units are listed in the following table, each measured by ``make pnr-<unit>`` at the revision given, with ``PNR_CORES=2`` unless stated. Cells are the standard cells after layout without taps and fill, so they include the buffers, tie cells and clock tree that layout adds, and the area is that of the cells and macros. Slack is the worst over all paths at each corner, with the extracted parasitics. Every unit listed has every net routed and no router DRC violation, and its routed netlist was proved equal to its RTL by both proofs of section 5 at that revision. A unit passes when it has no negative slack at either corner.
 
-===================  =======  ======  ==========  =============  ============  =============  ============  ========
-Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Revision
-===================  =======  ======  ==========  =============  ============  =============  ============  ========
-``slv_frame_ctrl``   4,350    0       647         200            67            250            20            cfe4223
-``slv_regs``         56,359   0       8,819       260            73            361            22            cfe4223
-``slv_cfg_cdc``      77,414   0       11,059      347            63            447            18            cfe4223
-``slv_grid_fetch``   117,744  0       17,257      254            69            404            21            d5d0eed
-``slv_texel_fetch``  217,999  70      50,841      118            29            381            13            a624309
-``slv_axi_read``     4,748    0       671         283            68            417            21            59eaa2c
-``slv_stream_out``   9,183    45      13,960      94             66            323            21            cfe4223
-``slv_setup``        24,915   12      6,263       292            62            455            11            3d89fee
-``slv_raygen``       32,039   0       4,639       111            59            272            18            3d89fee
-``slv_lane``         206,062  0       30,195      159            40            362            10            d5d0eed
-``slv_filter``       32,621   0       4,340       253            65            463            19            3d89fee
-``slv_blend``        20,270   0       2,904       270            62            469            19            59eaa2c
-``slv_xform_table``  17,896   45      6,641       54             49            213            19            3d89fee
-``slv_binner``       895,789  12      113,332     191            38            272            10            964650b
-===================  =======  ======  ==========  =============  ============  =============  ============  ========
+===================  =======  ======  ==========  =============  ============  =============  ============  ========  ===========
+Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Revision  Result
+===================  =======  ======  ==========  =============  ============  =============  ============  ========  ===========
+``slv_frame_ctrl``   4,711    0       689         133            62            221            18            0dacaca   Pass
+``slv_regs``         56,859   0       8,835       261            66            365            21            6ea8ede   Pass
+``slv_cfg_cdc``      77,696   0       11,107      335            54            442            18            6ea8ede   Pass
+``slv_grid_fetch``   119,127  0       17,368      249            57            402            17            6ea8ede   Pass
+``slv_texel_fetch``  222,182  70      51,141      112            35            379            18            6ea8ede   Pass
+``slv_axi_read``     5,596    0       739         284            67            418            19            6ea8ede   Pass
+``slv_stream_out``   9,469    45      13,966      46             61            297            20            0dacaca   Pass
+``slv_setup``        25,987   12      6,357       290            51            460            15            6ea8ede   Pass
+``slv_raygen``       32,783   0       4,700       112            51            272            15            6ea8ede   Pass
+``slv_lane``         208,182  0       30,400      165            41            311            13            6ea8ede   Pass
+``slv_filter``       33,148   0       4,384       246            65            463            19            6ea8ede   Pass
+``slv_blend``        21,248   0       2,985       271            62            469            18            6ea8ede   Pass
+``slv_xform_table``  19,599   45      6,800       14             66            257            9             6ea8ede   Pass
+``slv_binner``       892,772  12      113,076     98             -17           281            -10           6ea8ede   Hold missed
+===================  =======  ======  ==========  =============  ============  =============  ============  ========  ===========
 
-Every unit was laid out with the port budgets of section 3, with ``PNR_CORES=1``, except the binner and the lane with ``PNR_CORES=3`` and frame control, the register file, the crossing and the stream output with ``PNR_CORES=2``. The binner took 752 s of layout and 19 minutes with its proofs, at a peak of 8.2 GB, and the lane 10 minutes in all. The least setup slack of the ray generator is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, and that of the texel fetch is that of ``fetch_out_head_valid``, each within its share. In the routed crossing, the paths from ``pclk`` to ``clk`` have at least 1,690 ps of slack against the crossing bound and those from ``clk`` to ``pclk`` 2,165 ps, at the slow corner.
+Every unit was laid out with the port budgets and the border minimum delays of section 3, the binner and the lane with ``PNR_CORES=3``. The binner's layout target took 18 minutes with the proofs of its parts, 867 s of it in layout, at a peak of 8.1 GB, and its equivalence target 3 minutes. The lane took 6 minutes in all. The least setup slack of the ray generator is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, that of frame control is that of ``cdc_frame_take_done`` to ``frame_cdc_take_req``, and that of the stream output is that of ``fetch_out_head_tag`` to ``out_fetch_ready`` (46 ps), each within its share. That of the transform table is that of ``table_unit_entry``, which leaves the read row mux of its register file macros within the default share. In the routed crossing, the paths from ``pclk`` to ``clk`` have at least 1,651 ps of slack against the crossing bound and those from ``clk`` to ``pclk`` 2,169 ps, at the slow corner.
+
+The binner misses hold on the paths from ``table_binner_entry`` straight into the first stage of the cylinder test's direction delay line. The worst, from ``table_binner_entry[437]`` to ``u_cylinder/u_arc_upper.u_direction_delay.g_stages.data_q[85]``, has -16.8 ps at WC and -10.3 ps at BC, through one input buffer. The hold repair at the clock tree and after global routing left no endpoint short of its 20 ps margin, so these paths lost at least 37 ps of hold in detailed routing. With a repair margin of 40 ps the worst was still -3.2 ps at WC, and the repair stopped at its buffer limit with 100,000 more cells, so the default margin is kept.
