@@ -192,7 +192,7 @@ The quad listing is conservative up to the specified size of 2^20 m as far as th
 
 The take of the configuration, the counter reads and the events cross between ``pclk`` and ``clk`` through four-phase request and acknowledge handshakes. Multi-bit data is held stable by its sender while the other side samples it once. The committed copy and a counter's value are held from before the request until the acknowledge, and the counter index is registered at least one ``pclk`` cycle before the request rises and held until the acknowledge falls. Every data path between the two clocks has a maximum delay of about one core period in the constraints.
 
-Each side sees the other side's reset as an alive level, which reaches it only through a synchronizer on the receiving clock that the other reset does not clear. Anything that gates a load or ``apb_pready`` is derived from state that changes only on its own clock's edge. Both halves of an event pair are held in reset while either reset is asserted. In the take and counter pairs the acknowledging half is held in reset by either reset, so that it cannot answer a request that a reset has withdrawn, which the requester would take as the answer to its next request. The requester withdraws its request when it sees the other side in reset. Events cross with a handshake rather than a toggle, because a toggle left at one by a reset of one side alone would raise a false event.
+Each side sees the other side's reset as an alive level, which reaches it only through a synchronizer on the receiving clock that the other reset does not clear. Anything that gates a load or ``apb_pready`` is derived from state that changes only on its own clock's edge. The requesting half of an event pair is reset by ``rst_n`` and, from about three core cycles after ``presetn`` falls, by the synchronized APB reset, and it launches nothing while the APB side is down. Its acknowledging half delivers each event through a synchronizer that ``presetn`` alone resets. In every pair the acknowledging half is held in reset by either reset, so that it cannot answer a request that a reset has withdrawn, which the requester would take as the answer to its next request. The requester withdraws its request when it sees the other side in reset. Events cross with a handshake rather than a toggle, because a toggle left at one by a reset of one side alone would raise a false event.
 
 A take is accepted only if the acknowledge stays high for four core cycles after the capture. An APB reset during the capture therefore discards the copy instead of displaying a configuration whose fields were partly reset. An APB reset seen while the request still waits for its acknowledge discards the take as well, because the register side answers the standing request once its reset ends, with the committed copy at its reset values.
 

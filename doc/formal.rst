@@ -342,7 +342,7 @@ The proofs leave out what the following table lists.
 6. Findings and Checker Coverage
 ================================
 
-Without the cross reset of section 3.3, a reset of the requesting half alone breaks the four-phase order. The acknowledging half can answer the withdrawn request before it sees the request fall, and the requester, already idle, can raise a new request while that stale acknowledge is still high, and then take it as its own. The proof finds this in a trace of 47 steps. The configuration crossing avoids it by holding both halves in reset while either domain reset is asserted, so every instance of the pair must keep that structure.
+Without the cross reset of section 3.3, a reset of the requesting half alone breaks the four-phase order. The acknowledging half can answer the withdrawn request before it sees the request fall, and the requester, already idle, can raise a new request while that stale acknowledge is still high, and then take it as its own. The proof finds this in a trace of 47 steps. The configuration crossing avoids it by holding the acknowledging half in reset while either domain reset is asserted, so every instance of the pair must keep that structure.
 
 The concurrent assertion that holds each proof property in simulation is listed in the following table. The checkers are bound through ``rtl/slv_check.f``, which every unit test of these units and every top-level test compiles, so each assertion runs in the unit tests named in the table and in all top-level tests.
 

@@ -308,7 +308,7 @@ FORMAT is 0 for RGBA8, 1 for RGBA8 with sRGB-encoded colour, 2 for RGB10A2, and 
 5.3 Interrupts
 --------------
 
-The IRQ_STATUS bits are set by the events in the following table and cleared by writing one. An event sets its bit at most 10 clk cycles plus 13 pclk cycles after the core cycle in which it occurs, or 2 clk cycles plus 4 pclk cycles when no earlier event of the same bit is still crossing. An event that sets its bit in the pclk cycle of the clearing write keeps the bit set. ``irq`` is registered and is high, one pclk cycle later, while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+The IRQ_STATUS bits are set by the events in the following table and cleared by writing one. An event sets its bit at most 10 clk cycles plus 15 pclk cycles after the core cycle in which it occurs, or 2 clk cycles plus 6 pclk cycles when no earlier event of the same bit is still crossing. An event that sets its bit in the pclk cycle of the clearing write keeps the bit set. ``irq`` is registered and is high, one pclk cycle later, while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 
 .. list-table::
    :header-rows: 1
@@ -417,7 +417,7 @@ While a take is reading the committed copy (STATUS.TAKE_BUSY), a write to COMMIT
 7.3 Take
 --------
 
-A take requests the committed copy through the four-phase handshake, captures it, and keeps the request up until the acknowledge has been seen high for four further core cycles. If the acknowledge falls before that, because the APB side was reset, the captured copy is discarded, TAKE_DISCARDED is raised, and no frame starts from it. A take that succeeds replaces the active copy, raises FRAME and increments FRAMES.
+A take requests the committed copy through the four-phase handshake, captures it, and keeps the request up until the acknowledge has been seen high for seven further core cycles. An APB reset that falls before the capture or within the first five of those cycles discards the captured copy, raises TAKE_DISCARDED, and no frame starts from it. A later APB reset lets the take complete with the copy captured before it. A take that succeeds replaces the active copy, raises FRAME and increments FRAMES.
 
 Takes occur at these times:
 
