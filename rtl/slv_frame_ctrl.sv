@@ -93,6 +93,10 @@ module slv_frame_ctrl
   logic               take_apply_later;
   logic               size_hold_start;
   logic               immediate_take;
+  logic               size_hold_q;
+  logic               line_zero;
+
+  assign line_zero = disp_line_start && (disp_line_index == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,7 +116,9 @@ module slv_frame_ctrl
     end
   end
 
-  // A running engine keeps the old V_TOTAL, whose lines last until line 0
+  // A running engine keeps the old V_TOTAL, whose lines last until line 0.
+  // A take loads it when its copy completes, unless the held display height
+  // shows that the line 0 after the take point is still to come.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v_total_q         <= '0;
@@ -122,7 +128,7 @@ module slv_frame_ctrl
       v_total_pending_q <= 1'b0;
     end else if (take_apply_later) begin
       v_total_pending_q <= 1'b1;
-    end else if (disp_line_start && (disp_line_index == '0) && v_total_pending_q) begin
+    end else if (line_zero && v_total_pending_q) begin
       v_total_q         <= cdc_frame_global.v_total;
       v_total_pending_q <= 1'b0;
     end
@@ -134,11 +140,7 @@ module slv_frame_ctrl
   // A take at the take point holds the old height until line 0, because the
   // blanking lines before it still belong to the old frame. The hold starts
   // at the take point, before the take can replace the active copy.
-  logic               size_hold_q;
   logic [COORD_W-1:0] line_height_q;
-  logic               line_zero;
-
-  assign line_zero = disp_line_start && (disp_line_index == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,6 +321,41 @@ module slv_frame_ctrl
   assign line_predicted = disp_line_start && next_valid_q && (disp_line_index == next_line_q);
 
   // ---------------------------------------------------------------------------
+  // Slice 0 from a line start that was not predicted
+  // ---------------------------------------------------------------------------
+  // A strobe that was not predicted, as in the first lines after a core reset,
+  // is decoded one cycle late. Where it starts slice 0's boundary line, the
+  // boundary and a window that begins in the same line are still counted from
+  // it. A window that begins earlier cannot be placed, so neither is armed
+  // and a taken frame is skipped at line 0.
+  localparam int unsigned BLIND_DELAY = 1;
+
+  logic               blind_decode_q;
+  logic [  SUM_W-1:0] blind_sum_q;
+  logic               blind_first;
+  logic               blind_window_fits;
+  logic [CYCLE_W-1:0] blind_window_offset;
+  logic               blind_arm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blind_decode_q <= 1'b0;
+      blind_sum_q    <= '0;
+    end else begin
+      blind_decode_q <= disp_line_start && !line_predicted;
+      if (disp_line_start) begin
+        blind_sum_q <= SUM_W'(disp_line_index) + SUM_W'(cdc_frame_global.lead_lines);
+      end
+    end
+  end
+
+  assign blind_first = blind_decode_q && (v_total_q != '0) && (blind_sum_q == SUM_W'(v_total_q));
+  assign blind_window_offset = cdc_frame_global.lead_cycles - cdc_frame_global.pose_window;
+  assign blind_window_fits = (cdc_frame_global.pose_window <= cdc_frame_global.lead_cycles) &&
+      (blind_window_offset > CYCLE_W'(BLIND_DELAY));
+  assign blind_arm = blind_first && blind_window_fits;
+
+  // ---------------------------------------------------------------------------
   // Boundary and window timers
   // ---------------------------------------------------------------------------
   logic               boundary_armed_q;
@@ -354,6 +391,8 @@ module slv_frame_ctrl
       window_placed_q <= 1'b0;
     end else if (line_predicted) begin
       window_placed_q <= !next_boundary_q && (window_placed_q || strobe_window);
+    end else if (blind_arm) begin
+      window_placed_q <= 1'b0;
     end
   end
 
@@ -377,6 +416,10 @@ module slv_frame_ctrl
       boundary_armed_q <= 1'b1;
       boundary_count_q <= cdc_frame_global.lead_cycles - 1'b1;
       boundary_slice_q <= next_boundary_slice_q;
+    end else if (blind_arm) begin
+      boundary_armed_q <= 1'b1;
+      boundary_count_q <= cdc_frame_global.lead_cycles - CYCLE_W'(BLIND_DELAY + 1);
+      boundary_slice_q <= '0;
     end else if (boundary_armed_q) begin
       boundary_armed_q <= (boundary_count_q != '0);
       boundary_count_q <= boundary_count_q - 1'b1;
@@ -404,6 +447,10 @@ module slv_frame_ctrl
       window_armed_q <= 1'b1;
       window_count_q <= window_start_offset - 1'b1;
       window_slice_q <= next_window_slice_q;
+    end else if (blind_arm) begin
+      window_armed_q <= 1'b1;
+      window_count_q <= blind_window_offset - CYCLE_W'(BLIND_DELAY + 1);
+      window_slice_q <= '0;
     end else if (window_armed_q) begin
       window_armed_q <= (window_count_q != '0);
       window_count_q <= window_count_q - 1'b1;
@@ -510,6 +557,8 @@ module slv_frame_ctrl
   logic                    frame_start;
   logic                    take_done_ok;
   logic                    take_discarded;
+  logic                    take_cancel;
+  logic                    take_ask;
   logic                    boundary_first;
   logic                    boundary_produce;
   logic                    boundary_skip;
@@ -542,16 +591,14 @@ module slv_frame_ctrl
   assign frame_decide = first_window_begins || first_boundary_now;
   assign first_window_begun = first_window_seen_q || frame_decide;
 
-  // A line start that was not predicted, as before V_TOTAL is known after a
-  // core reset, can hide the line in which slice 0's window began. A window
-  // then found overdue began before frame control could place it. A taken
-  // frame passes over that frame as over one whose boundary has gone, and the
-  // window of the frame after it decides.
+  // Slice 0's window found overdue began before frame control could place it,
+  // as after a take that raised POSE_WINDOW or a line start that was not
+  // predicted. A taken frame declines that frame as if the take had come after
+  // the window began.
   logic line_blind_q;
   logic first_window_late;
-  logic first_window_passed_q;
-  logic taken_decide;
 
+  // A line start not predicted since slice 0's last boundary
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_blind_q <= 1'b1;
@@ -562,20 +609,68 @@ module slv_frame_ctrl
     end
   end
 
-  assign first_window_late = line_blind_q && strobe_window && !next_window_exact_q &&
-      (next_window_slice_q == '0);
+  assign first_window_late = strobe_window && !next_window_exact_q && (next_window_slice_q == '0);
+
+  // An immediate take after slice 0's boundary in the blanking finds the frame
+  // of that boundary skipped, so it takes again at that frame's take point.
+  // After a core reset that boundary can pass unseen, and a taken frame that
+  // reaches line 0 with no slice 0 boundary seen or counting is skipped too.
+  logic line_blank_q;
+  logic first_boundary_passed_q;
+  logic first_boundary_unseen;
+
+  assign first_boundary_unseen = line_zero && line_blind_q &&
+      !(boundary_armed_q && (boundary_slice_q == '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_window_passed_q <= 1'b0;
-    end else if (first_boundary_now) begin
-      first_window_passed_q <= 1'b0;
-    end else if (frame_taken && first_window_late) begin
-      first_window_passed_q <= 1'b1;
+      line_blank_q <= 1'b0;
+    end else if (disp_line_start) begin
+      line_blank_q <= (disp_line_index >= line_height_q);
     end
   end
 
-  assign taken_decide = frame_decide && !first_window_late && !first_window_passed_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_boundary_passed_q <= 1'b0;
+    end else if (line_zero) begin
+      first_boundary_passed_q <= 1'b0;
+    end else if (first_boundary_now && line_blank_q) begin
+      first_boundary_passed_q <= 1'b1;
+    end
+  end
+
+  // The take at once after a core reset counts from the release, but ENABLE
+  // reaches enable_q only in the fourth cycle. A line 0 strobe seen before
+  // then came after the take, and its frame lost slice 0's boundary in the
+  // reset, so the take skips that frame.
+  localparam int unsigned RESET_TAKE_CYCLES = 4;
+
+  logic [2:0] reset_cycles_q;
+  logic       reset_settling;
+  logic       reset_line_zero_q;
+  logic       reset_frame_lost;
+
+  assign reset_settling   = (reset_cycles_q != 3'(RESET_TAKE_CYCLES));
+  assign reset_frame_lost = reset_settling && (reset_line_zero_q || line_zero);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_cycles_q <= '0;
+    end else if (reset_settling) begin
+      reset_cycles_q <= reset_cycles_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_line_zero_q <= 1'b0;
+    end else if (!reset_settling) begin
+      reset_line_zero_q <= 1'b0;
+    end else if (line_zero) begin
+      reset_line_zero_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -595,14 +690,15 @@ module slv_frame_ctrl
     end
   end
 
-  // An immediate take needs ENABLE seen low since the last discarded take, so an
-  // APB reset during a take does not start a frame from the reset copy.
+  // After a discarded or cancelled take an immediate take needs ENABLE seen low
+  // with the engine stopped. ENABLE written again after an APB reset while the
+  // engine still runs then starts no frame from the reset copy.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       immediate_allowed_q <= 1'b1;
-    end else if (take_discarded) begin
+    end else if (take_discarded || take_cancel) begin
       immediate_allowed_q <= 1'b0;
-    end else if (!enable_q) begin
+    end else if (!enable_q && stopped) begin
       immediate_allowed_q <= 1'b1;
     end
   end
@@ -614,28 +710,34 @@ module slv_frame_ctrl
     frame_state_next = frame_state_q;
     unique case (frame_state_q)
       FRAME_STOPPED: begin
-        if (immediate_take) begin
+        if (immediate_take && (first_boundary_passed_q || reset_frame_lost)) begin
+          frame_state_next = FRAME_SKIPPED;
+        end else if (immediate_take) begin
           frame_state_next = first_window_begun ? FRAME_DECLINED : FRAME_TAKEN;
         end
       end
       FRAME_TAKEN: begin
         if (take_discarded) begin
           frame_state_next = FRAME_STOPPED;
-        end else if (taken_decide) begin
-          frame_state_next = work_done_q ? FRAME_ARMED : FRAME_DECLINED;
+        end else if (take_cancel) begin
+          frame_state_next = FRAME_STOPPED;
+        end else if (first_boundary_unseen) begin
+          frame_state_next = FRAME_SKIPPED;
+        end else if (frame_decide) begin
+          frame_state_next = (work_done_q && !first_window_late) ? FRAME_ARMED : FRAME_DECLINED;
         end
       end
       FRAME_DECLINED: begin
         if (boundary_skip) begin
           frame_state_next = FRAME_SKIPPED;
-        end else if (take_discarded) begin
+        end else if (take_discarded || take_cancel) begin
           frame_state_next = FRAME_STOPPED;
         end
       end
       FRAME_SKIPPED: begin
         if (take_point) begin
           frame_state_next = enable_q ? FRAME_ARMED : FRAME_STOPPED;
-        end else if (boundary_first) begin
+        end else if (boundary_first || take_discarded || take_cancel) begin
           frame_state_next = FRAME_STOPPED;
         end
       end
@@ -649,7 +751,7 @@ module slv_frame_ctrl
       FRAME_ARMED, FRAME_PRODUCED_ARMED: begin
         if (boundary_produce) begin
           frame_state_next = FRAME_PRODUCED;
-        end else if (take_discarded) begin
+        end else if (take_discarded || take_cancel) begin
           frame_state_next = engine_running ? FRAME_PRODUCED : FRAME_STOPPED;
         end
       end
@@ -665,6 +767,12 @@ module slv_frame_ctrl
     end
   end
 
+  // A take that waits for the frame in production is asked for only with
+  // ENABLE still high. ENABLE seen low before then cancels it, so an APB reset
+  // cannot let it complete later from the reset copy.
+  assign take_cancel = take_wanted_q && (take_state_q == TAKE_IDLE) && !enable_q;
+  assign take_ask    = take_wanted_q && (take_state_q == TAKE_IDLE) && !producing_q && enable_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_immediate_q <= 1'b0;
@@ -672,7 +780,7 @@ module slv_frame_ctrl
     end else if (immediate_take || (take_point && enable_q)) begin
       armed_immediate_q <= immediate_take;
       take_wanted_q     <= 1'b1;
-    end else if ((take_state_q == TAKE_IDLE) && !producing_q) begin
+    end else if (take_ask || take_cancel) begin
       take_wanted_q <= 1'b0;
     end
   end
@@ -692,7 +800,7 @@ module slv_frame_ctrl
           if (immediate_take) begin
             work_done_q <= 1'b0;
           end
-          if (take_wanted_q && !producing_q) begin
+          if (take_ask) begin
             take_state_q <= TAKE_REQUEST;
             work_done_q  <= 1'b0;
           end
@@ -724,8 +832,8 @@ module slv_frame_ctrl
   // drops in the cycle that reports the take done.
   assign frame_cdc_take_req = (take_state_q == TAKE_REQUEST) && !cdc_frame_take_done;
 
-  assign take_apply_now = frame_start && armed_immediate_q;
-  assign take_apply_later = frame_start && !armed_immediate_q;
+  assign take_apply_later = take_done_ok && !armed_immediate_q && size_hold_q && !line_zero;
+  assign take_apply_now = take_done_ok && !take_apply_later;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -757,7 +865,7 @@ module slv_frame_ctrl
     end else if (frame_start) begin
       producing_q <= !(frame_declined || (frame_state_q == FRAME_SKIPPED));
       eye_done_q  <= '0;
-    end else if (boundary_skip) begin
+    end else if (boundary_skip || (frame_taken && first_boundary_unseen)) begin
       producing_q <= 1'b0;
     end else begin
       eye_done_q <= eye_done_q | eye_frame_frame_done;
@@ -803,6 +911,7 @@ module slv_frame_ctrl
   logic                        setup_ready;
   logic                        dispatch;
   logic                        boundary_in_frame;
+  logic                        late_frame_start;
 
   // Bank k mod 2 is free once both eyes have finished slice k - 2
   always_comb begin
@@ -818,6 +927,10 @@ module slv_frame_ctrl
       ((next_setup_q != '0) || work_done_q);
   assign dispatch = dispatch_open_q && (next_setup_q < slices_due_q) && setup_ready &&
       !frame_setup_slice_start;
+
+  // A take whose copy completes after slice 0's boundary starts a frame that
+  // is already produced. Its slice count then comes from the new copy.
+  assign late_frame_start = frame_start && (frame_state_q == FRAME_PRODUCED);
 
   // Later boundaries of a produced frame, slice 0 counted by boundary_produce
   assign boundary_in_frame = boundary_q && engine_running && dispatch_open_q &&
@@ -842,6 +955,9 @@ module slv_frame_ctrl
         end
         if (dispatch) begin
           next_setup_q <= next_setup_q + 1'b1;
+        end
+        if (late_frame_start) begin
+          frame_slices_q <= (SLICE_W + 1)'(frame_slices);
         end
         if (abandon || (boundary_first && !boundary_produce)) begin
           dispatch_open_q <= 1'b0;
@@ -899,7 +1015,7 @@ module slv_frame_ctrl
   // first cycle if its work is done. A window whose take is discarded closes at
   // once, because its frame will not be produced.
   assign window_engaged = (window_begins_slice == '0) ?
-      (frame_armed || (frame_taken && work_done_q && !first_window_late && !first_window_passed_q)) :
+      (frame_armed || (frame_taken && work_done_q && !first_window_late)) :
       engine_running;
   assign window_live = window_first_q ? frame_armed : engine_running;
 

@@ -193,7 +193,12 @@ module tb_frame_ctrl;
   int unsigned take_cycles = TAKE_CYCLES;
   int unsigned take_busy = 0;
   int unsigned take_request_cycle = 0;
+  int          take_done_cycle = 0;
   bit          discard_next = 1'b0;
+
+  always @(posedge clk) begin
+    if (take_done) take_done_cycle = int'(cycle);
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -969,12 +974,15 @@ module tb_frame_ctrl;
     $display("tb_frame_ctrl: late immediate take skipped one frame");
   endtask
 
-  // ENABLE rising just after slice 0's boundary: the frame that follows is not
-  // produced and opens no window, while poses are offered in every cycle
+  // ENABLE rising just after slice 0's boundary after a core reset, before
+  // frame control knows V_TOTAL: the frame that follows is skipped and opens
+  // no window, while poses are offered in every cycle
   task automatic scenario_stopped_windows();
     int unsigned first;
     int unsigned late;
     int unsigned ready;
+    int unsigned takes;
+    int unsigned frames;
     scenario             = "stopped_windows";
     line_length          = 100;
     setup_frame_cycles   = 800;
@@ -985,6 +993,8 @@ module tb_frame_ctrl;
     core_reset();
     wait_line(300 - 2 + 1);
     pose_stream = 1'b1;
+    takes       = take_count;
+    frames      = frame_event_count;
     enable      = 1'b1;
     late        = late_pose_count;
 
@@ -996,9 +1006,15 @@ module tb_frame_ctrl;
     if (eye_running) fail("running in a frame not produced");
     if (late_pose_count != late) fail("late pose counted in a frame not produced");
 
-    // The next frame takes the newest pose at every boundary
+    // The skipped frame takes again at line H, and the next frame takes the
+    // newest pose at every boundary
+    wait_line(257);
+    if (take_count != takes + 2) fail("no take at the skipped frame's take point");
     wait_slice(0, 100000);
     first = start_cycle.size() - 1;
+    if (frame_event_count != frames + 2)
+      fail($sformatf(
+           "%0d frame events up to the produced frame, expected 2", frame_event_count - frames));
     wait_slice(7, 100000);
     check_order(first, 8);
     check_starts(first, 300, 1'b0);
@@ -1487,7 +1503,8 @@ module tb_frame_ctrl;
   // first cycle of slice 0's window. Lines of 99 cycles, LEAD_CYCLES 11 and
   // POSE_WINDOW 2,274 put that window 23 lines back, 14 cycles into line 275.
   // The window began before the take, so that frame is skipped with the
-  // window closed, and the next one is produced from the same take.
+  // window closed. It takes again at its own take point, and the next frame
+  // is produced from that take.
   task automatic scenario_reset_take_in_window();
     int unsigned window_first;
     int unsigned boundary;
@@ -1495,6 +1512,7 @@ module tb_frame_ctrl;
     int unsigned starts;
     int unsigned first;
     int unsigned takes;
+    int unsigned frames;
     scenario             = "reset_take_in_window";
     line_length          = 99;
     line_fraction        = 0;
@@ -1511,6 +1529,7 @@ module tb_frame_ctrl;
     boundary     = cycle + 23 * line_length + 11;
     starts       = start_cycle.size();
     takes        = take_count;
+    frames       = frame_event_count;
     while (cycle < window_first + 113) @(negedge clk);
     enable = 1'b1;
     ready  = 0;
@@ -1527,6 +1546,14 @@ module tb_frame_ctrl;
     wait_line(10);
     if (eye_running) fail("running in the skipped frame");
 
+    // The skipped frame takes at line H, and that take arms the next frame
+    wait_line(256);
+    if (take_count != takes + 1)
+      fail($sformatf(
+           "%0d takes before the skipped frame's take point, expected 1", take_count - takes));
+    wait_line(257);
+    if (take_count != takes + 2) fail("no take at the skipped frame's take point");
+
     // The frame after it is produced from its own boundary
     boundary = boundary + 300 * line_length;
     wait_slice(0, 100000);
@@ -1536,8 +1563,11 @@ module tb_frame_ctrl;
            "slice 0 set up for boundary %0d, expected %0d", start_boundary[first], boundary));
     if (start_pose[first] !== make_pose(boundary - 1))
       fail($sformatf("slice 0 did not take the pose of cycle %0d", boundary - 1));
-    if (take_count != takes + 1)
-      fail($sformatf("%0d takes up to the produced frame, expected 1", take_count - takes));
+    if (take_count != takes + 2)
+      fail($sformatf("%0d takes up to the produced frame, expected 2", take_count - takes));
+    if (frame_event_count != frames + 2)
+      fail($sformatf(
+           "%0d frame events up to the produced frame, expected 2", frame_event_count - frames));
     wait_slice(7, 100000);
     check_order(first, 8);
     check_starts(first, 300, 1'b0);
@@ -1545,6 +1575,459 @@ module tb_frame_ctrl;
     pose_valid         = 1'b0;
     setup_frame_cycles = 800;
     $display("tb_frame_ctrl: ENABLE after a core reset inside slice 0's window skipped that frame");
+  endtask
+
+  // A take at the take point changes V_TOTAL from 300 (to 280 unless given)
+  // and can change H. Its copy outlasts the blanking, which raises
+  // TIMING_ERROR, and completes copy_offset cycles from the strobe of the next
+  // line 0. That line 0 has passed, so the new timing applies at once to every
+  // frame after the take, and H sets the slices of the frame already produced.
+  task automatic scenario_late_copy();
+    int unsigned offset_value;
+    int          copy_offset;
+    int unsigned height;
+    int unsigned v_total;
+    int unsigned slices;
+    int unsigned request_delay;
+    int unsigned take_line;
+    int unsigned line_zero;
+    int unsigned errors_before;
+    int unsigned first;
+    int unsigned take_first;
+    int unsigned boundary;
+    scenario             = "late_copy";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    copy_offset          = 0;
+    height               = 256;
+    v_total              = 280;
+    if ($value$plusargs("copy_offset=%d", offset_value)) copy_offset = int'(offset_value);
+    void'($value$plusargs("height=%d", height));
+    void'($value$plusargs("v_total=%d", v_total));
+    slices = height / SLICE_ROWS;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    wait_slice(0, 200000);
+
+    // Delay from the take point to the request, from a frame on the old timing
+    wait_line(256);
+    wait_line(258);
+    request_delay = take_request_cycle - line_start_cycle[256];
+
+    // The next frame is taken with the new timing
+    wait_line(8);
+    committed = timing(height, v_total, 2, 10, 150);
+    display_next_v_total = v_total;
+    wait_line(255);
+    @(negedge clk);
+    take_line = line_start_cycle[255] + line_length;
+    line_zero = take_line + (300 - 256) * line_length;
+    take_cycles = int'(line_zero) + copy_offset - int'(take_line + request_delay) - 1;
+    errors_before = timing_error_count;
+    wait_line(10);
+    if (line_start_cycle[0] != line_zero) fail("line 0 not where the take was timed");
+    if (take_done_cycle != int'(line_zero) + copy_offset)
+      fail($sformatf(
+           "take done at %0d, %0d cycles from line 0, not the case intended",
+           take_done_cycle,
+           take_done_cycle - int'(line_zero)
+           ));
+    take_cycles = TAKE_CYCLES;
+
+    // The frame after the take starts slice 0 when its work is done
+    wait_slice(slices - 1, 100000);
+    first = start_cycle.size() - slices;
+    take_first = first;
+    check_order(first, slices);
+    if (start_cycle[first] != work_done_cycle + START_DELAY)
+      fail("slice 0 did not start when the work was done");
+    check_starts(first + 1, v_total, 1'b0);
+
+    // The two frames after it, with slice 0 at line 278 of the frame before
+    for (int unsigned frame = 1; frame <= 2; frame++) begin
+      boundary = line_zero + (frame * v_total - 2) * line_length + 10;
+      wait_slice(slices - 1, 100000);
+      first = start_cycle.size() - slices;
+      if (first != take_first + frame * slices)
+        fail($sformatf(
+             "%0d slice starts before frame %0d after the take, expected %0d",
+             first - take_first,
+             frame,
+             frame * slices
+             ));
+      check_order(first, slices);
+      if (start_boundary[first] != boundary)
+        fail($sformatf(
+             "frame %0d after the take: slice 0 set up for boundary %0d, expected %0d",
+             frame,
+             start_boundary[first],
+             boundary
+             ));
+      check_starts(first, v_total, 1'b0);
+    end
+    if (timing_error_count != errors_before + 1)
+      fail($sformatf("%0d timing errors, expected 1", timing_error_count - errors_before));
+    $display("tb_frame_ctrl: copy done %0d cycles from line 0, V_TOTAL %0d and H %0d at once",
+             copy_offset, v_total, height);
+  endtask
+
+  // ENABLE falls after the take point, while the take waits for a frame
+  // still in production. The take is not asked for, the armed frame is not
+  // produced, and the engine stops at the next slice 0 boundary.
+  task automatic scenario_enable_cancel();
+    int unsigned takes;
+    int unsigned starts;
+    int unsigned frames;
+    int unsigned setups;
+    int unsigned ready;
+    scenario             = "enable_cancel";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    wait_slice(0, 200000);
+
+    // Slice 7 held in the eyes until the abandon at line H + 1
+    eye_stall_slice  = 7;
+    eye_stall_cycles = 1000000;
+    wait_line(256);
+    repeat (10) @(negedge clk);
+    if (take_req || (take_busy != 0)) fail("take asked for while the frame is in production");
+    takes  = take_count;
+    starts = eye_start_count;
+    frames = frame_event_count;
+    setups = start_cycle.size();
+    enable = 1'b0;
+    wait_line(257);
+    repeat (2) @(negedge clk);
+    if (abandon_count != 1) fail("no abandon one line after the take point");
+    eye_stall_slice = -1;
+    pose_stream     = 1'b1;
+
+    // The frame after the take point is neither taken nor produced
+    wait_line(0);
+    ready_cycles_until(250, ready);
+    if (take_count != takes) fail("take after ENABLE fell before the request");
+    if (eye_start_count != starts) fail("frame started after ENABLE fell before the request");
+    if (frame_event_count != frames) fail("frame event after ENABLE fell before the request");
+    if (start_cycle.size() != setups) fail("slice set up in a frame whose take was cancelled");
+    if (eye_running) fail("running in a frame whose take was cancelled");
+    if (ready != 0)
+      fail($sformatf("pose port ready for %0d cycles in a frame not produced", ready));
+    pose_stream = 1'b0;
+    pose_valid = 1'b0;
+
+    // ENABLE high again takes at once
+    enable = 1'b1;
+    wait_slice(7, 200000);
+    if (eye_start_count != starts + 1) fail("no take after ENABLE rose again");
+    $display("tb_frame_ctrl: ENABLE low before the request cancelled the take");
+  endtask
+
+  // ENABLE rising after slice 0's boundary while stopped. The frame of that
+  // boundary is skipped, takes again at its own take point, and the frame
+  // after it is produced from that take.
+  task automatic scenario_enable_after_boundary();
+    int unsigned first;
+    int unsigned takes;
+    int unsigned frames;
+    int unsigned boundary;
+    scenario             = "enable_after_boundary";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    enable = 1'b0;
+    wait_line(0);
+    wait_line(0);
+    if (eye_running) fail("engine not stopped");
+    wait_line(300 - 2 + 1);
+    takes  = take_count;
+    frames = frame_event_count;
+    enable = 1'b1;
+    wait_line(0);
+    if (take_count != takes + 1) fail("no immediate take");
+    @(negedge clk);
+    boundary = line_start_cycle[0] + 298 * line_length + active.lead_cycles;
+    wait_line(250);
+    if (eye_running) fail("running in the skipped frame");
+    wait_line(257);
+    if (take_count != takes + 2) fail("no take at the skipped frame's take point");
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    if (start_boundary[first] != boundary)
+      fail($sformatf(
+           "slice 0 set up for boundary %0d, expected %0d", start_boundary[first], boundary));
+    if (frame_event_count != frames + 2)
+      fail($sformatf(
+           "%0d frame events up to the produced frame, expected 2", frame_event_count - frames));
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    $display("tb_frame_ctrl: ENABLE after slice 0's boundary took again at the skipped frame");
+  endtask
+
+  // The engine stops on an active copy with POSE_WINDOW 150, and a commit
+  // raises it to 3,000, which puts slice 0's window 30 lines back, 10 cycles
+  // into line 268. ENABLE rises at line 270, after that first cycle, and the
+  // take's work is done long before the window that the old copy placed. The
+  // new copy finds the window overdue, so that frame is skipped with the
+  // window closed, and the frame after it is produced from the take at the
+  // skipped frame's take point.
+  task automatic scenario_copy_window();
+    int unsigned first;
+    int unsigned takes;
+    int unsigned frames;
+    int unsigned starts;
+    int unsigned ready;
+    int unsigned boundary;
+    scenario             = "copy_window";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 20;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    enable = 1'b0;
+    wait_line(0);
+    wait_line(0);
+    if (eye_running) fail("engine not stopped");
+    committed = timing(256, 300, 2, 10, 3000);
+    wait_line(270);
+    pose_stream = 1'b1;
+    takes       = take_count;
+    frames      = frame_event_count;
+    starts      = start_cycle.size();
+    enable      = 1'b1;
+    boundary    = cycle + 28 * line_length + 10;
+    ready       = 0;
+    while (cycle < boundary + START_DELAY + 1) begin
+      @(negedge clk);
+      if (pose_ready) ready++;
+    end
+    if (take_count != takes + 1) fail($sformatf("%0d takes, expected 1", take_count - takes));
+    if (active.pose_window != 3000) fail("take did not load the new copy");
+    if (ready != 0)
+      fail($sformatf("pose port ready for %0d cycles in a window begun before the take", ready));
+    if (start_cycle.size() != starts)
+      fail("slice set up in a frame whose window began before the take");
+    wait_line(10);
+    if (eye_running) fail("running in the skipped frame");
+
+    // The skipped frame takes at line H, and that take arms the next frame
+    wait_line(257);
+    if (take_count != takes + 2) fail("no take at the skipped frame's take point");
+    boundary = boundary + 300 * line_length;
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    if (start_boundary[first] != boundary)
+      fail($sformatf(
+           "slice 0 set up for boundary %0d, expected %0d", start_boundary[first], boundary));
+    if (start_pose[first] !== make_pose(boundary - 1))
+      fail($sformatf("slice 0 did not take the pose of cycle %0d", boundary - 1));
+    if (frame_event_count != frames + 2)
+      fail($sformatf(
+           "%0d frame events up to the produced frame, expected 2", frame_event_count - frames));
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    pose_stream        = 1'b0;
+    pose_valid         = 1'b0;
+    setup_frame_cycles = 800;
+    $display("tb_frame_ctrl: a window overdue with the new copy skipped the taken frame");
+  endtask
+
+  // ENABLE falls for a few cycles after the take point and rises again while
+  // the engine still runs. The take in flight is discarded before the rise,
+  // or cancelled before its request where the frame is still in production. ENABLE never
+  // rose while the engine was stopped, so nothing is taken until it is
+  // written low and high again.
+  task automatic scenario_enable_blip();
+    int unsigned takes;
+    int unsigned starts;
+    int unsigned frames;
+    bit          cancel;
+    scenario             = "enable_blip";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    cancel               = $test$plusargs("cancel");
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    wait_slice(0, 200000);
+    if (cancel) begin
+      eye_stall_slice  = 7;
+      eye_stall_cycles = 1000000;
+    end else begin
+      take_cycles  = 500;
+      discard_next = 1'b1;
+    end
+    wait_line(256);
+    repeat (20) @(negedge clk);
+    if (cancel && (take_req || (take_busy != 0)))
+      fail("take asked for while the frame is in production");
+    if (!cancel && (take_busy == 0)) fail("take not in flight, not the case intended");
+    takes  = take_count;
+    starts = eye_start_count;
+    frames = frame_event_count;
+    enable = 1'b0;
+    repeat (5) @(negedge clk);
+    while (take_busy != 0) @(negedge clk);
+    repeat (3) @(negedge clk);
+    enable = 1'b1;
+    wait_line(257);
+    eye_stall_slice = -1;
+    take_cycles     = TAKE_CYCLES;
+
+    // Two frames pass with ENABLE high and the engine stopped
+    wait_line(0);
+    wait_line(0);
+    wait_line(0);
+    if (take_count != takes) fail($sformatf("%0d takes after ENABLE rose while running",
+                                            take_count - takes));
+    if (eye_start_count != starts) fail("frame started after ENABLE rose while running");
+    if (frame_event_count != frames) fail("frame event after ENABLE rose while running");
+    if (eye_running) fail("running after ENABLE rose while running");
+
+    // ENABLE low and high with the engine stopped takes at once
+    enable = 1'b0;
+    repeat (10) @(negedge clk);
+    enable = 1'b1;
+    wait_slice(7, 200000);
+    if (eye_start_count != starts + 1) fail("no take after ENABLE rose with the engine stopped");
+    $display("tb_frame_ctrl: ENABLE low and high while running took nothing (%s)",
+             cancel ? "cancelled" : "discarded");
+  endtask
+
+  // A core reset released with ENABLE high just before line 0's strobe, which
+  // frame control sees in its first cycle out of reset. The take at the
+  // release comes before that line 0, whose frame lost slice 0's boundary in
+  // the reset, so that frame is skipped. It takes again at its own take
+  // point, and the frame after it is produced.
+  task automatic scenario_reset_line_zero();
+    int unsigned release_cycle;
+    int          line_offset;
+    int unsigned takes;
+    int unsigned first;
+    int unsigned boundary;
+    scenario             = "reset_line_zero";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 10, 150);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_line(299);
+    repeat (96) @(negedge clk);
+    takes = take_count;
+    core_reset();
+    release_cycle = cycle;
+    wait_line(1);
+    line_offset = int'(line_start_cycle[0]) - int'(release_cycle);
+    if (line_offset != 0)
+      fail($sformatf("line 0 %0d cycles after the release, not the case intended", line_offset));
+    if (take_count != takes + 1)
+      fail($sformatf("%0d takes at the release, expected 1", take_count - takes));
+    wait_line(100);
+    if (eye_running) fail("running in the frame that began at the release");
+    if (start_cycle.size() != 0) fail("slice set up in the frame that began at the release");
+    wait_line(257);
+    if (take_count != takes + 2) fail("no take at the skipped frame's take point");
+    boundary = line_start_cycle[0] + 298 * line_length + 10;
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    if (start_boundary[first] != boundary)
+      fail($sformatf(
+           "slice 0 set up for boundary %0d, expected %0d", start_boundary[first], boundary));
+    if (frame_event_count != 2)
+      fail($sformatf("%0d frame events up to the produced frame, expected 2", frame_event_count));
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    $display("tb_frame_ctrl: line 0 in the first cycle after a core reset skipped its frame");
+  endtask
+
+  // Slice 0's boundary 2,500 cycles after the start of line 298, in line 23
+  // of the next frame. A core reset is released in line 297 with ENABLE high,
+  // and V_TOTAL arrives with the take before line 298, whose strobe is still
+  // not predicted. The take's work is done long before the window, which
+  // begins 150 cycles before the boundary, so that frame is produced.
+  task automatic scenario_blind_boundary();
+    int unsigned first;
+    int unsigned boundary;
+    int unsigned ready;
+    int unsigned takes;
+    scenario             = "blind_boundary";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 300;
+    committed            = timing(256, 300, 2, 2500, 150);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_line(297);
+    repeat (40) @(negedge clk);
+    takes = take_count;
+    core_reset();
+    pose_stream = 1'b1;
+    wait_line(298);
+    boundary = cycle + 2500;
+    if (take_count != takes + 1)
+      fail("take not done before the boundary's line, not the case intended");
+    ready_cycles_until(10, ready);
+    if (take_count != takes + 1) fail($sformatf("%0d takes, expected 1", take_count - takes));
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    if (start_boundary[first] != boundary)
+      fail($sformatf(
+           "slice 0 set up for boundary %0d, expected %0d", start_boundary[first], boundary));
+    if (start_cycle[first] != boundary + START_DELAY)
+      fail($sformatf("slice 0 started at %0d, boundary at %0d", start_cycle[first], boundary));
+    if (start_pose[first] !== make_pose(boundary - 1))
+      fail($sformatf("slice 0 did not take the pose of cycle %0d", boundary - 1));
+    if (window_rise != boundary - 150)
+      fail($sformatf("window opened at %0d, expected %0d", window_rise, boundary - 150));
+    if (frame_event_count != 1)
+      fail($sformatf("%0d frame events up to the produced frame, expected 1", frame_event_count));
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    check_starts(first, 300, 1'b0);
+    if (late_pose_count != 0) fail($sformatf("%0d late poses", late_pose_count));
+    pose_stream = 1'b0;
+    pose_valid  = 1'b0;
+    $display("tb_frame_ctrl: slice 0's boundary after line 0 counted from a strobe not predicted");
   endtask
 
   initial begin
@@ -1557,6 +2040,14 @@ module tb_frame_ctrl;
       case (only)
         "size_taller": scenario_size_taller();
         "reset_take_in_window": scenario_reset_take_in_window();
+        "late_copy": scenario_late_copy();
+        "enable_cancel": scenario_enable_cancel();
+        "enable_after_boundary": scenario_enable_after_boundary();
+        "stopped_windows": scenario_stopped_windows();
+        "copy_window": scenario_copy_window();
+        "enable_blip": scenario_enable_blip();
+        "reset_line_zero": scenario_reset_line_zero();
+        "blind_boundary": scenario_blind_boundary();
         default: fail($sformatf("no scenario %s", only));
       endcase
       if (errors == 0) $display("PASS tb_frame_ctrl");
@@ -1582,6 +2073,9 @@ module tb_frame_ctrl;
     scenario_short_line();
     scenario_size_taller();
     scenario_reset_take_in_window();
+    scenario_late_copy();
+    scenario_enable_cancel();
+    scenario_enable_after_boundary();
     if (errors == 0) $display("PASS tb_frame_ctrl");
     else $display("FAIL tb_frame_ctrl: %0d errors", errors);
     $finish;
