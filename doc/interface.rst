@@ -422,11 +422,11 @@ A take requests the committed copy through the four-phase handshake, captures it
 Takes occur at these times:
 
 - At the take point of every frame while ENABLE is high (section 8.2).
-- At once when the core leaves reset with ENABLE high, and at once when ENABLE rises while the engine is stopped. After a discarded take, ENABLE must be seen low before another immediate take.
+- At once when the core leaves reset with ENABLE high, and at once when the engine is stopped with ENABLE high. After a discarded or cancelled take, ENABLE must be seen low while the engine is stopped before another immediate take.
 
 The engine is stopped after a core reset, after a take that is discarded while no frame is in production, from the take point of a skipped frame at which ENABLE is low, and from slice 0's boundary of a frame that no take armed.
 
-At an immediate take, the display size and V_TOTAL apply at once. At the take point of a running engine, a new display size and V_TOTAL apply from the next line 0, because the lines before it still belong to the old frame.
+At an immediate take, the display size and V_TOTAL apply at once. At the take point of a running engine, a new display size and V_TOTAL apply from the next line 0, because the lines before it still belong to the old frame. If the take's copy completes at or after that line 0, which happens only in a frame that raises TIMING_ERROR, they apply when the copy completes.
 
 8. Frame Timing
 ===============
@@ -447,7 +447,7 @@ If the previous frame is still being produced at its take point plus one line, i
 
 If slice 0's boundary comes before the take's work is done, TIMING_ERROR is raised and counted, and slice 0's setup starts when the work is done. Software avoids this with (V_TOTAL - LEAD_LINES - H) N_L + LEAD_CYCLES >= T_TAKE.
 
-After an immediate take (section 7.3), the engine produces the frame that begins at the next line 0 if the take's work is done before the first cycle of that frame's slice 0 pose window (section 8.3), or before slice 0's boundary where POSE_WINDOW is 0, and otherwise the frame after it. The decision is therefore made before the window opens, so that the window opens only for a frame that is produced. Slots of frames that the engine does not produce are filled with the background and are not counted as underflow.
+After an immediate take (section 7.3), the engine produces the frame that begins at the next line 0 if the take's work is done before the first cycle of that frame's slice 0 pose window (section 8.3), or before slice 0's boundary where POSE_WINDOW is 0, and otherwise the frame after it. The window is placed with the POSE_WINDOW of the take's own copy, so a take that raises POSE_WINDOW can find that window already begun. The take after a core reset counts from the release of the reset, so a line 0 that the core sees within its first four cycles after the release comes after the take, and its frame is skipped. The decision is therefore made before the window opens, so that the window opens only for a frame that is produced. Slots of frames that the engine does not produce are filled with the background and are not counted as underflow.
 
 8.3 Pose Window
 ---------------
@@ -456,7 +456,7 @@ After an immediate take (section 7.3), the engine produces the frame that begins
 
 A window that begins before its boundary's own line start must open before the core has seen the line starts that fix cycle b. Its first cycle is therefore placed from the line lengths already measured, and cannot be exact when line lengths differ. Every line must last N_S or N_S + 1 core cycles, as it does when the pixel clock is not a divisor of the core clock and the strobe reaches the core after a fixed number of cycles. The core takes N_S as the shortest line it has measured since its reset, and a line more than one cycle longer than N_S is taken as new display timing, so its length becomes N_S. The window is counted from the start of the line in which it begins, j line starts before the boundary, where j is the smallest number for which j N_S is at least POSE_WINDOW - LEAD_CYCLES. It opens LEAD_CYCLES - POSE_WINDOW + j N_S cycles after that line start. Each of the j lines that lasts N_S + 1 cycles moves the first cycle one cycle earlier, so the window lasts POSE_WINDOW to POSE_WINDOW + j cycles. A window of one cycle at LEAD_CYCLES 0, for example, is high in the last cycle or the last two cycles of the line before its boundary.
 
-Each line start takes j and the offset from N_S as it stood after the start of the line two lines earlier. The window opens in the first line after the previous boundary's line whose distance in lines to its boundary is at most j, at the offset where the distance equals j and in the strobe cycle where it is less, so that exactly one window opens before each boundary. A distance below j arises only where j has grown between two line starts, as it does when N_S falls. Until the core has measured a line of the shorter length, each line of that length among the j lines moves the first cycle one cycle later.
+Each line start takes j and the offset from N_S as it stood after the start of the line two lines earlier. The window opens in the first line after the previous boundary's line whose distance in lines to its boundary is at most j, at the offset where the distance equals j and in the strobe cycle where it is less, so that exactly one window opens before each boundary. A distance below j arises only where j has grown between two line starts, as it does when N_S falls. Until the core has measured a line of the shorter length, each line of that length among the j lines moves the first cycle one cycle later. Where the strobe of slice 0's boundary line was not predicted, as after a core reset, the boundary is still counted from it, and a window that begins in that line is placed from it. A window that begins earlier is then not known, and that frame is skipped.
 
 The time from the latched handshake to the first pixel slot of its slice is at most POSE_WINDOW + j plus the lead, with j = 0 for a window that begins in its boundary's own line, and does not depend on the number of layers. Software keeps that sum within 5,000 cycles, and POSE_WINDOW at most 31 N_S, so that every window begins after the boundary before it and at most 31 line starts before its own. Software also keeps V_TOTAL - LEAD_LINES - H at least j + 1, so that slice 0's window begins after its frame's take point.
 
@@ -709,7 +709,7 @@ The outcome where two requests meet on one resource is given in the following ta
    * - APB read of a counter during a core reset
      - Completes at once with zero; a read waiting when the core reset starts also completes with zero
    * - Commit that changes V_TOTAL or the display size
-     - Applies from the next line 0 after the take point
+     - Applies from the next line 0 after the take point, or when the take's copy completes if that is later
    * - APB reset during a take
      - The copy is discarded and TAKE_DISCARDED raised (section 7.3)
    * - Two requesters ready in one cycle on AXI
