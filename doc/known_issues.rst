@@ -46,7 +46,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
      - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because a top-level build under coverage takes about 7 minutes of processor time. ``make coverage-full`` runs the whole suite and has not been run. The figures of the CI set are given in ``doc/test_plan.rst``.
    * - One mutant is waived (``make mutants``)
-     - Row 27 (the pending V_TOTAL flag set at reset) is waived, held equivalent by reasoning and not proved (``dv/mutants_known.tsv``). Row 21 is proved equivalent at four lanes by the equivalence check.
+     - Row 27 (``rtl/slv_frame_ctrl.sv`` line 128, the pending V_TOTAL flag left set after a take loads V_TOTAL at once) survives its test and is waived. It is equal to the design at the block's outputs, because the crossing changes the active copy only when a take's copy completes and that cycle loads V_TOTAL itself, so no test can catch it. It is not proved, because the equivalence check takes frame control alone, whose active copy may change at any time (``dv/mutants_known.tsv``). Row 21 is proved equivalent at four lanes.
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, while they meet it with pin loads alone and by the layout estimate. The unit's worst wire-estimate paths, at -534 ps, are the normalizing stages of its multiply-adds. The routed binner meets the clock at both corners (``make pnr-slv_binner``).
    * - Negative wire slack in the datapath units
