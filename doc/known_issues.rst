@@ -45,6 +45,10 @@ Every failing test, missed target, open check and missing feature is listed in t
        The read master's earlier rule, which served the eye whose transforms were written last first for 6,144 cycles, gave 95, 405 and 141 cycles in the left eye and 703 to 793 in the right eye on the same rows, so it was taken out. ``top_full_width`` runs the same scene with ``+margin_unchecked`` in ``make test``, and reports the margins without holding them to the target.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
      - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because a top-level build under coverage takes about 7 minutes of processor time. ``make coverage-full`` runs the whole suite and has not been run. The figures of the CI set are given in ``doc/test_plan.rst``.
+   * - An APB reset in the cycle of a take point fails its scoreboard check (``top_enable_reset_take_point`` and ``top_enable_reset_take_point_stall``, known failures)
+     - Both tests pass at every delay from 5 to 50 core cycles after the take point and fail at delay 0. There the scoreboard takes the engine as stopped from the take point at which it sees ENABLE low, and expects an immediate take from the reset committed copy when ENABLE is written again 24 cycles later. By section 7.3 of the specification the engine stops only at the next slice 0 boundary, and after the cancelled take it waits for ENABLE to be seen low, so the block shows the background of its active copy in that frame. The scoreboard is wrong and has not been mended.
+   * - Events of one bit can merge across an APB reset
+     - The requesting half of each event crossing is reset about three core cycles after ``presetn`` falls, which the proof of the handshake pair does not assume. An event that was crossing when the reset fell can then be merged with the next event of the same bit, or set IRQ_STATUS after the reset ends. Events carry no data and the bits are sticky, so no count is lost, and the counters are kept on the core side.
    * - One mutant is waived (``make mutants``)
      - Row 27 (``rtl/slv_frame_ctrl.sv`` line 128, the pending V_TOTAL flag left set after a take loads V_TOTAL at once) survives its test and is waived. It is equal to the design at the block's outputs, because the crossing changes the active copy only when a take's copy completes and that cycle loads V_TOTAL itself, so no test can catch it. It is not proved, because the equivalence check takes frame control alone, whose active copy may change at any time (``dv/mutants_known.tsv``). Row 21 is proved equivalent at four lanes.
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
