@@ -272,21 +272,30 @@ module tb_cfg_take;
 
   int unsigned point_discarded[POINTS];
 
+  // Take states by name
+  // A hierarchical reference to an enum constant of an instance whose
+  // parameters are overridden crashes Verilator, and a string compare inside
+  // a wait gives it C++ that does not compile, so both stay out of the tasks.
+  logic take_state_request;
+  logic take_state_hold;
+
+  assign take_state_request = (dut.state_q.name() == "TAKE_REQUEST");
+  assign take_state_hold    = (dut.state_q.name() == "TAKE_HOLD");
+
   task automatic reach_point(int unsigned point);
     if (point == 0) begin
-      wait (dut.state_q == dut.TAKE_REQUEST);
+      wait (take_state_request);
     end else if (point == 1) begin
       int unsigned extra = $urandom_range(0, 2);
-      wait (dut.state_q == dut.TAKE_REQUEST);
+      wait (take_state_request);
       @(negedge clk);
       repeat (extra) begin
-        if (dut.state_q == dut.TAKE_REQUEST && dut.core_ack_sync !== 1'b1) @(negedge clk);
+        if (take_state_request && dut.core_ack_sync !== 1'b1) @(negedge clk);
       end
     end else if (point == 2) begin
       wait (dut.capture === 1'b1);
     end else begin
-      wait (dut.state_q == dut.TAKE_HOLD &&
-            dut.hold_count_q == ($bits(dut.hold_count_q))'(point - 3));
+      wait (take_state_hold && dut.hold_count_q == ($bits(dut.hold_count_q))'(point - 3));
     end
   endtask
 
