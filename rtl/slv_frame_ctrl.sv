@@ -537,7 +537,6 @@ module slv_frame_ctrl
   take_state_e             take_state_q;
   logic                    enable_q;
   logic                    immediate_allowed_q;
-  logic                    armed_immediate_q;
   logic                    take_wanted_q;
   logic                    work_done_q;
   logic                    producing_q;
@@ -775,11 +774,9 @@ module slv_frame_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed_immediate_q <= 1'b0;
-      take_wanted_q     <= 1'b0;
+      take_wanted_q <= 1'b0;
     end else if (immediate_take || (take_point && enable_q)) begin
-      armed_immediate_q <= immediate_take;
-      take_wanted_q     <= 1'b1;
+      take_wanted_q <= 1'b1;
     end else if (take_ask || take_cancel) begin
       take_wanted_q <= 1'b0;
     end
@@ -832,7 +829,9 @@ module slv_frame_ctrl
   // drops in the cycle that reports the take done.
   assign frame_cdc_take_req = (take_state_q == TAKE_REQUEST) && !cdc_frame_take_done;
 
-  assign take_apply_later = take_done_ok && !armed_immediate_q && size_hold_q && !line_zero;
+  // The hold is set only at a take point and cleared by an immediate take, so
+  // it alone tells a take point's copy from an immediate one
+  assign take_apply_later = take_done_ok && size_hold_q && !line_zero;
   assign take_apply_now = take_done_ok && !take_apply_later;
 
   always_ff @(posedge clk or negedge rst_n) begin
