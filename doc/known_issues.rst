@@ -49,8 +49,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Both tests pass at every delay from 5 to 50 core cycles after the take point and fail at delay 0. There the scoreboard takes the engine as stopped from the take point at which it sees ENABLE low, and expects an immediate take from the reset committed copy when ENABLE is written again 24 cycles later. By section 7.3 of the specification the engine stops only at the next slice 0 boundary, and after the cancelled take it waits for ENABLE to be seen low, so the block shows the background of its active copy in that frame. The scoreboard is wrong and has not been mended.
    * - Events of one bit can merge across an APB reset
      - The requesting half of each event crossing is reset about three core cycles after ``presetn`` falls, which the proof of the handshake pair does not assume. An event that was crossing when the reset fell can then be merged with the next event of the same bit, or set IRQ_STATUS after the reset ends. Events carry no data and the bits are sticky, so no count is lost, and the counters are kept on the core side.
-   * - One mutant is waived (``make mutants``)
-     - Row 27 (``rtl/slv_frame_ctrl.sv`` line 128, the pending V_TOTAL flag left set after a take loads V_TOTAL at once) survives its test and is waived. It is equal to the design at the block's outputs, because the crossing changes the active copy only when a take's copy completes and that cycle loads V_TOTAL itself, so no test can catch it. It is not proved, because the equivalence check takes frame control alone, whose active copy may change at any time (``dv/mutants_known.tsv``). Row 21 is proved equivalent at four lanes.
+   * - Two mutants are waived (``make mutants``)
+     - Row 27 (``rtl/slv_frame_ctrl.sv``, the pending V_TOTAL flag left set after a take loads V_TOTAL at once) survives its test. It is equal to the design at the block's outputs, because the crossing changes the active copy only when a take's copy completes and that cycle loads V_TOTAL itself, so no test can catch it. It is not proved, because the equivalence check takes frame control alone, whose active copy may change at any time. Row 21 (``rtl/slv_axi_read.sv``, the loop over used lanes one lane longer) leaves the constant of used requesters unchanged at four lanes, but the equivalence check splits the read master's request queues into 4,996 partitions and proved 1,127 of them within its budget of 900 s. Both reasons are given in ``dv/mutants_known.tsv``.
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, while they meet it with pin loads alone and by the layout estimate. The unit's worst wire-estimate paths, at -534 ps, are the normalizing stages of its multiply-adds. The routed binner meets the clock at both corners (``make pnr-slv_binner``).
    * - Negative wire slack in the datapath units

@@ -723,10 +723,10 @@ The rows of the mutant table that are not expected to be caught are listed in th
      - Verdict
    * - 21
      - The AXI read's loop over used lanes runs one lane longer
-     - Equivalent at four lanes, the build of its test, proved by the equivalence check in ``make mutants``
+     - Waived. Equal at four lanes, the build of its test, because the constant of used requesters is unchanged, and not proved, because the equivalence check of the read master with its request queues does not end within its budget
    * - 27
-     - The pending V_TOTAL flag left set by an immediate take
-     - Waived, not equivalent. It differs only where a take commits in the cycle of a line 0 strobe, and there it applies the new V_TOTAL from that line 0 as section 15 of the specification states, where the RTL applies it one frame later
+     - The pending V_TOTAL flag left set after a take loads V_TOTAL at once
+     - Waived. Equal at the block's outputs, because the crossing changes the active copy only when a take's copy completes, and not provable in frame control alone, whose active copy is a free input
 
 9. Run Time
 ===========
