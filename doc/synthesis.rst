@@ -76,7 +76,7 @@ The block has two clocks, ``clk`` at 2,350 ps and ``pclk`` at 10,000 ps. Setup u
 
 The clocks have no phase relation, and they meet only in the synchronizer wrappers and the four-phase handshakes. Handshake data is sampled about two core cycles after its request reaches a synchronizer, so every path between ``clk`` and ``pclk``, in either direction, has a maximum delay of one core period (2,350 ps) that leaves out the clock tree latency (``set_max_delay -ignore_clock_latency``). Hold is not checked between the clocks. Each reset is released synchronously to its own clock and reaches the other clock's registers only through a synchronizer, so its paths to them are false.
 
-A unit built alone has the clocks, the crossing bound and the uncertainties of the block. A path from a register of one unit to a register of its neighbour is split at the border between them: the sender's path from its register to the port may take the border's share of the period, and the receiver's path from the port to its register the rest. The sender's output delay is therefore one minus the share, and the receiver's input delay is the share, so the two budgets of a border always add up to one period. Units register their outputs, so the default share is 25%, which leaves the receiver the 75% that the units were laid out with before. The block's own ports keep the external delays of ``syn/slv_top.sdc`` in the units that carry them, 30% of the period for setup and 5% for hold. At a border between units, each side meets hold alone. The sender's output minimum delay is 0, so it guarantees nothing beyond its own register, and the receiver's input minimum delay is 0, so it assumes nothing of the sender. The two sides therefore compose whichever units meet at the border. Outputs drive 1 fF, and in a unit with both clocks the ports to and from the register file and the APB reset belong to ``pclk``.
+A unit built alone has the clocks, the crossing bound and the uncertainties of the block. A path from a register of one unit to a register of its neighbour is split at the border between them: the sender's path from its register to the port may take the border's share of the period, and the receiver's path from the port to its register the rest. The sender's output delay is therefore one minus the share, and the receiver's input delay is the share, so the two budgets of a border always add up to one period. Units register their outputs, so the default share is 25%, which leaves the receiver the 75% that the units were laid out with before. The block's own ports keep the external delays of ``syn/slv_top.sdc`` in the units that carry them, 30% of the period for setup and 5% for hold. Hold at a border between units is split at the sender's clock-to-output delay. The sender's output minimum delay is -25 ps, so layout keeps every output stable until 25 ps after the clock edge at the unit's reference pin, and the receiver's input minimum delay is +25 ps, so it counts on exactly that. The two sides therefore compose whichever units meet at the border. The figure is a little under the fastest clock-to-output of the flops that the units use, 32 ps for ``DFFHQNx1`` at BC, so a registered output meets it with few or no hold buffers. Outputs drive 1 fF, and in a unit with both clocks the ports to and from the register file and the APB reset belong to ``pclk``.
 
 A path that runs from an input port straight to an output port of a unit crosses two borders in one period, so the unit is left the share of its output's border minus the share of its input's border. The borders after such paths, and those whose sender has logic after its registers, have their own shares, as listed in the following table. A port pattern names the port in the sending and in the receiving unit. The shares were chosen from the port paths of the synthesized units, with each one's worst path into or out of the port.
 

@@ -80,11 +80,14 @@ set border_shares {
 set block_share 0.30
 set block_ports {^(rst_n|presetn|pose_(valid|ready|data)|disp_line_(start|index)|axi_(ar(id|addr|len|size|burst|lock|cache|prot|qos|valid|ready)|r(id|data|resp|last|valid|ready))|axis_t(data|valid|user|last|ready)|apb_p[a-z]+|irq)$}
 
-# Hold is met on each side of a border alone. A sender guarantees no more
-# than its own register (output minimum delay 0) and a receiver assumes no
-# more (input minimum delay 0), so a border holds whatever its neighbour is.
-# The block's own ports keep the minimum delays of slv_top.sdc.
-set border_hold_share 0.0
+# Hold at a border is split at the sender's clock-to-output delay. A sender
+# guarantees that its outputs change no earlier than border_hold after its
+# clock edge (output minimum delay -border_hold), and a receiver assumes
+# exactly that (input minimum delay +border_hold), so the two sides compose
+# whichever units meet. border_hold (ps) is a little under the fastest
+# clock-to-output of the unit flops at BC, 32 ps for DFFHQNx1. The block's
+# own ports keep the minimum delays of slv_top.sdc.
+set border_hold 25.0
 set block_hold_share  0.05
 
 # In a unit with both clocks, the ports to and from the register file and the
@@ -120,16 +123,15 @@ foreach port [concat [all_inputs] [all_outputs]] {
   set direction [get_property $port direction]
   if {[regexp $block_ports $base]} {
     set external $block_share
-    set hold $block_hold_share
+    set minimum [format %.1f [expr {$block_hold_share * $period}]]
   } elseif {$direction eq "input"} {
     set external [border_share $base input]
-    set hold $border_hold_share
+    set minimum [format %.1f $border_hold]
   } else {
     set external [expr {1.0 - [border_share $base output]}]
-    set hold $border_hold_share
+    set minimum [format %.1f [expr {-$border_hold}]]
   }
   set delay [format %.1f [expr {$external * $period}]]
-  set minimum [format %.1f [expr {$hold * $period}]]
   dict lappend groups [list $clock $direction $delay $minimum] $port
 }
 
