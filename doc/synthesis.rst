@@ -248,22 +248,22 @@ The routed units are listed in the following table, each measured by ``make pnr-
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========  ===========
 Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Revision  Result
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========  ===========
-``slv_frame_ctrl``   4,711    0       689         133            62            221            18            0dacaca   Pass
-``slv_regs``         56,859   0       8,835       261            66            365            21            6ea8ede   Pass
-``slv_cfg_cdc``      77,696   0       11,107      335            54            442            18            6ea8ede   Pass
-``slv_grid_fetch``   119,127  0       17,368      249            57            402            17            6ea8ede   Pass
-``slv_texel_fetch``  222,182  70      51,141      112            35            379            18            6ea8ede   Pass
-``slv_axi_read``     5,596    0       739         284            67            418            19            6ea8ede   Pass
-``slv_stream_out``   9,469    45      13,966      46             61            297            20            0dacaca   Pass
-``slv_setup``        25,987   12      6,357       290            51            460            15            6ea8ede   Pass
-``slv_raygen``       32,783   0       4,700       112            51            272            15            6ea8ede   Pass
-``slv_lane``         208,182  0       30,400      165            41            311            13            6ea8ede   Pass
-``slv_filter``       33,148   0       4,384       246            65            463            19            6ea8ede   Pass
-``slv_blend``        21,248   0       2,985       271            62            469            18            6ea8ede   Pass
-``slv_xform_table``  19,599   45      6,800       14             66            257            9             6ea8ede   Pass
-``slv_binner``       892,772  12      113,076     98             -17           281            -10           6ea8ede   Hold missed
+``slv_frame_ctrl``   4,886    0       702         160            40            234            20            2d602a6   Pass
+``slv_regs``         61,411   0       9,210       232            46            351            11            2d602a6   Pass
+``slv_cfg_cdc``      83,280   0       11,643      290            43            425            18            2d602a6   Pass
+``slv_grid_fetch``   118,240  0       17,294      214            46            384            21            2d602a6   Pass
+``slv_texel_fetch``  220,784  70      51,038      165            29            374            5             2d602a6   Pass
+``slv_axi_read``     5,355    0       717         283            41            417            19            2d602a6   Pass
+``slv_stream_out``   9,287    45      13,951      40             38            308            20            2d602a6   Pass
+``slv_setup``        25,316   12      6,292       341            38            450            16            2d602a6   Pass
+``slv_raygen``       32,576   0       4,688       111            29            273            15            2d602a6   Pass
+``slv_lane``         205,967  0       30,316      165            31            324            6             2d602a6   Pass
+``slv_filter``       33,034   0       4,377       253            50            442            19            2d602a6   Pass
+``slv_blend``        20,729   0       2,946       269            43            443            18            2d602a6   Pass
+``slv_xform_table``  19,688   45      6,806       17             61            236            19            2d602a6   Pass
+``slv_binner``       896,009  12      113,275     154            12            282            12            2d602a6   Pass
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========  ===========
 
-Every unit was laid out with the port budgets and the border minimum delays of section 3, the binner and the lane with ``PNR_CORES=3``. The binner's layout target took 18 minutes with the proofs of its parts, 867 s of it in layout, at a peak of 8.1 GB, and its equivalence target 3 minutes. The lane took 6 minutes in all. The least setup slack of the ray generator is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, that of frame control is that of ``cdc_frame_take_done`` to ``frame_cdc_take_req``, and that of the stream output is that of ``fetch_out_head_tag`` to ``out_fetch_ready`` (46 ps), each within its share. That of the transform table is that of ``table_unit_entry``, which leaves the read row mux of its register file macros within the default share. In the routed crossing, the paths from ``pclk`` to ``clk`` have at least 1,651 ps of slack against the crossing bound and those from ``clk`` to ``pclk`` 2,169 ps, at the slow corner.
+Every unit was laid out with the port budgets and the border hold split of section 3, the binner, the crossing, the filter, the ray generator, the transform table and the blend with ``PNR_CORES=3``. The binner's layout target took 18 minutes with the proofs of its parts, 876 s of it in layout, at a peak of 7.9 GB, and its equivalence target 3 minutes. The lane took 9 minutes in all, at a peak of 5.6 GB. The least setup slack of the ray generator is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, that of frame control is that of ``cdc_frame_take_done`` to ``frame_cdc_take_req``, and that of the stream output is that of ``fetch_out_head_tag`` to ``out_fetch_ready`` (40 ps), each within its share. That of the transform table is that of ``table_unit_entry``, which leaves the read row mux of its register file macros within the default share. In the routed crossing, the paths from ``pclk`` to ``clk`` have at least 1,653 ps of slack against the crossing bound and those from ``clk`` to ``pclk`` 2,169 ps, at the slow corner.
 
-The binner misses hold on the paths from ``table_binner_entry`` straight into the first stage of the cylinder test's direction delay line. The worst, from ``table_binner_entry[437]`` to ``u_cylinder/u_arc_upper.u_direction_delay.g_stages.data_q[85]``, has -16.8 ps at WC and -10.3 ps at BC, through one input buffer. The hold repair at the clock tree and after global routing left no endpoint short of its 20 ps margin, so these paths lost at least 37 ps of hold in detailed routing. With a repair margin of 40 ps the worst was still -3.2 ps at WC, and the repair stopped at its buffer limit with 100,000 more cells, so the default margin is kept.
+The binner's least hold slack at WC is that of the paths from ``table_binner_entry`` straight into the cylinder test's delay lines through one input buffer, such as ``table_binner_entry[612]`` to ``u_cylinder/u_eye_terms.u_middle_delay.g_stages.data_q[4]`` (12.1 ps). At BC it is that of a path inside the pre-processing (11.8 ps). The least hold slack at BC of the texel fetch (4.9 ps) is that of its output ``fetch_filter_tag``, which is held to the sender's figure of section 3, and that of the lane (6.4 ps) is that of a path inside its reciprocal pipeline.
