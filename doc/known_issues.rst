@@ -63,10 +63,12 @@ Every failing test, missed target, open check and missing feature is listed in t
      - The testbench's aim is under a minute per test. A one-frame test simulates about 105,000 core cycles with eight FP32 lanes, and the simulator's compile takes close to half of its processor time. Tests that run two to four frames take the longest. This sets the CI time of the next item.
    * - Gate-level runs, whole-block synthesis and some layouts are of earlier RTL (``make gates``, ``make synth-top``, ``make pnr``)
      - The gate-level runs are of revision e1fe61b and the whole-block synthesis of revision 49acba6, both before the fixes of this revision. The binner and lane were laid out before the last changes to their RTL or to the package types at their ports (the quad edge planes of the binner, the eye position registers and the 10-bit texel fractions), and the unit synthesis figures of ``doc/synthesis.rst`` section 6.1 are partly of earlier revisions, each named in its row. These runs were not repeated, so the netlist of the current RTL has no gate-level result and those units no routed figure of their current RTL.
+   * - Paths straight through a unit are met only by their border shares (``make pnr``)
+     - Seven paths run from an input port straight to an output port: in the stream output (``fetch_out_head_tag`` to ``out_fetch_ready``, and the frame parity to ``out_raygen_slot``), the ray generator (the listed bank to the grid and binner reads), the lane (the ray generator's job to the table read), frame control (take done to take request) and the crossing (count request to acknowledge). Each is timed by the shares of its two borders in ``syn/slv_unit.sdc`` (``doc/synthesis.rst``, section 3). The loop from the texel fetch through the stream output and back is the tightest, with 40 ps of routed setup slack in the stream output, so a floorplan that lengthens the wires between the two units can break it.
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built, so the routed figures hold for each unit and not for the assembled block.
    * - The binner laid out from its parts is much larger than when synthesized whole (``make pnr-slv_binner``)
-     - Synthesis cannot carry constants and unread results across the borders of the twelve proved parts, so the layout from the parts holds 882,927 cells against 506,170 for the binner synthesized whole before layout (``make synth-slv_binner``). Laying out the whole netlist would save area, but that netlist has no proof from the RTL, because the proof of the whole binner grows past 6.6 GB.
+     - Synthesis cannot carry constants and unread results across the borders of the twelve proved parts, so the layout from the parts holds 896,009 cells against 506,170 for the binner synthesized whole before layout (``make synth-slv_binner``). Laying out the whole netlist would save area, but that netlist has no proof from the RTL, because the proof of the whole binner grows past 6.6 GB.
    * - Lane proof without an answer at the default budget on a loaded machine (``make pnr-slv_lane``)
      - On a heavily loaded machine the lane's synthesis proof can give no answer within the default budget of 1,800 s, while the same proof on the same layout takes 159 s and 5.9 GB otherwise (``make equiv-slv_lane EQUIV_BUDGET=3000``). The target then fails with no difference found, and ``equiv.txt`` of the unit tells which proof gave no answer.
    * - Register file macros read with a changed abstract
