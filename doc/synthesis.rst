@@ -248,7 +248,7 @@ The routed units are listed in the following table, each measured by ``make pnr-
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========  ===========
 Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Revision  Result
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========  ===========
-``slv_frame_ctrl``   4,886    0       702         160            40            234            20            2d602a6   Pass
+``slv_frame_ctrl``   4,886    0       702         180            46            242            20            c30e151   Pass
 ``slv_regs``         61,411   0       9,210       232            46            351            11            2d602a6   Pass
 ``slv_cfg_cdc``      83,280   0       11,643      290            43            425            18            2d602a6   Pass
 ``slv_grid_fetch``   118,240  0       17,294      214            46            384            21            2d602a6   Pass
