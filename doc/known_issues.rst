@@ -56,13 +56,13 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, while they meet it with pin loads alone and by the layout estimate. The unit's worst wire-estimate paths, at -534 ps, are the normalizing stages of its multiply-adds. The routed binner meets the clock at both corners (``make pnr-slv_binner``).
    * - Negative wire slack in the datapath units
-     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -308, -145, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). The worst paths of the lane and the filter are an FP32 multiply fed from the lane's ports and the filter's premultiply, and the filter's vertical weights have -69 ps. Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -347 ps, worst in the filters' vertical weights (``make synth-top`` at revision 49acba6, +25 ps estimated, 26 unit instances below zero). Routed, the lane has 184 ps, the filter 237 ps, the ray generator 334 ps, the blend 279 ps and the slice setup 528 ps of setup slack at the slow corner (``make pnr``).
+     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -308, -145, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). The worst paths of the lane and the filter are an FP32 multiply fed from the lane's ports and the filter's premultiply, and the filter's vertical weights have -69 ps. Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -320 ps, worst in a filter's product register (``make synth-top`` at revision c30e151, +31 ps estimated). Routed, the lane has 184 ps, the filter 237 ps, the ray generator 334 ps, the blend 279 ps and the slice setup 528 ps of setup slack at the slow corner (``make pnr``).
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
      - At 16 lines the fill unit's order queue moves to RAM storage, and the proof's induction step at that size gave no answer within 20 minutes. 8 lines is the largest size proved (``make formal``, ``doc/formal.rst`` section 2), so the RAM form of the queue is covered by simulation only.
    * - Top-level tests take 10 to 298 s of processor time each, 132 s at the median (``make test``)
      - The testbench's aim is under a minute per test. A one-frame test simulates about 105,000 core cycles with eight FP32 lanes, and the simulator's compile takes close to half of its processor time. Tests that run two to four frames take the longest. This sets the CI time of the next item.
-   * - Gate-level runs, whole-block synthesis and some layouts are of earlier RTL (``make gates``, ``make synth-top``, ``make pnr``)
-     - The gate-level runs are of revision e1fe61b and the whole-block synthesis of revision 49acba6, both before the fixes of this revision. The binner and lane were laid out before the last changes to their RTL or to the package types at their ports (the quad edge planes of the binner, the eye position registers and the 10-bit texel fractions), and the unit synthesis figures of ``doc/synthesis.rst`` section 6.1 are partly of earlier revisions, each named in its row. These runs were not repeated, so the netlist of the current RTL has no gate-level result and those units no routed figure of their current RTL.
+   * - Gate-level runs and some figures are of earlier revisions (``make gates``, ``make test-top_full_frame``, ``make synth-<unit>``)
+     - The gate-level runs are of revision 0dacaca and the full-size frame of revision 4467a5c. Their RTL differs from this revision only by frame control's immediate take flag, which was removed after them as redundant, and neither was repeated. The unit synthesis figures of ``doc/synthesis.rst`` section 6.1 and the README's rows for the worst texel density and the full-width rows 800 to 1,055 are of the earlier revisions named there.
    * - Paths straight through a unit are met only by their border shares (``make pnr``)
      - Seven paths run from an input port straight to an output port: in the stream output (``fetch_out_head_tag`` to ``out_fetch_ready``, and the frame parity to ``out_raygen_slot``), the ray generator (the listed bank to the grid and binner reads), the lane (the ray generator's job to the table read), frame control (take done to take request) and the crossing (count request to acknowledge). Each is timed by the shares of its two borders in ``syn/slv_unit.sdc`` (``doc/synthesis.rst``, section 3). The loop from the texel fetch through the stream output and back is the tightest, with 40 ps of routed setup slack in the stream output, so a floorplan that lengthens the wires between the two units can break it.
    * - Units laid out alone, no floorplan of the block

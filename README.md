@@ -2,7 +2,7 @@
 
 Silvester-LCE is a dual-eye VR layer compositor in SystemVerilog. It intersects up to 16 quad and cylinder layers per eye along lens-distorted view rays, picks a mip level per 2 x 2 pixel quad, filters bilinearly and blends the layers back to front in linear light into two AXI4-Stream outputs of up to 1920 x 1920 pixels. A new head pose is taken for every slice of 32 rows, a fixed time before the slice is scanned out. The target clock is 425 MHz in ASAP7.
 
-Version 1.0 was made at revision 2e7bad7, which carries no tag in this repository. Main holds the fixes made since for the release. Faults at frame start and after a core reset were fixed in the stream output, frame control and configuration crossing. Frame control no longer opens pose windows in a frame that it skips, which gave wrong pixels in a random control sequence. The slice setup writes both eyes' transforms together, where it wrote the right eye's 800 cycles after the left eye's and the full-size frame underflowed, and the bilinear weights have 10 fraction bits instead of 8, which broke the 3 LSB bound on sharp textures. Each eye's orientation in the head is now carried by its distortion grid, and eye position registers replace the eye poses (`doc/interface.rst`, section 5.1). The full-size frame now runs without underflow, with every pixel within 1 LSB. This revision does not yet meet the release condition, because one test shows wrong pixels on a quad that passes across the eye (`top_geo_binner_scene`) and the cause is not traced. The gate-level runs, the whole-block synthesis and the layouts of several units predate these changes. Missed targets, failing tests and open checks are listed in `doc/known_issues.rst`.
+Version 1.0 was made at revision 2e7bad7, which carries no tag in this repository, and main holds the fixes made since for the release. Missed targets, failing tests and open checks are listed in `doc/known_issues.rst`.
 
 ## Block Diagram
 
@@ -57,26 +57,26 @@ The results in the following table were measured by the make target named in eac
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Pixels within 1 LSB of the reference, random tilted quads and poses | at least 99.9% | 100.0%, largest error 1 LSB | `make test-top_uc1_world_panels` |
-| Texel coordinate error at the lane outputs | at most 1/64 texel | 0.00098 texel (1/1024), no level mismatch, 36,574 lane samples | `make test-top_uc1_world_panels` |
+| Pixels within 1 LSB of the reference, random tilted quads and poses | at least 99.9% | 100.0% of 131,072 pixels, largest error 1 LSB | `make test-top_uc1_world_panels` |
+| Texel coordinate error at the lane outputs | at most 1/64 texel | 0.00098 texel (1/1024), no level mismatch, 15,970 lane samples | `make test-top_uc1_world_panels` |
 | Pose handshake to first pixel of its slice | at most 5,000 cycles, same for 1 and 16 layers | at most 3,733 cycles; boundary to first pixel 3,235 to 3,236 cycles for both | `make test-top_uc2_pose_latency` |
 | Level choice on random cylinders up to just under 2 pi, seam anywhere, viewer inside and outside the radius | the reference's level except within 1/8 of a level boundary | no mismatch on three seeds, 100.0% of pixels within 1 LSB | `make test-top_uc3_random_cylinders` (and `_s2`, `_s3`) |
-| Mixed random scene: quads and cylinders of every format and alpha mode, world- and head-locked, stacked to four and five per cell, random poses, latency 100 to 425 cycles with read backpressure | at least 99.9% of pixels within 1 LSB, no underflow at four lanes | 100.0% of 131,072 pixels within 1 LSB, no underflow; at two and three lanes, where cells of more layers than lanes run at half rate and the streams underflow, every pixel of the slots not filled with the background within 1 LSB (75,968 and 118,717 pixels) | `make test-top_mixed_random` (and `_lanes2`, `_lanes3`) |
+| Mixed random scene: quads and cylinders of every format and alpha mode, world- and head-locked, stacked to four and five per cell, random poses, latency 100 to 425 cycles with read backpressure | at least 99.9% of pixels within 1 LSB, no underflow at four lanes | 100.0% of 131,072 pixels within 1 LSB, no underflow; at two and three lanes, where cells of more layers than lanes run at half rate and the streams underflow, every pixel of the slots not filled with the background within 1 LSB (81,364 and 103,773 pixels) | `make test-top_mixed_random` (and `_lanes2`, `_lanes3`) |
 | Underflow cycles at full load (16 layers, 256 x 256, latency 100 to 425 cycles, read backpressure) | 0 | 0, at 3.32 bytes per pixel and 14.1% bus occupancy | `make test-top_uc4_full_load` |
-| Underflow cycles at the worst texel density (4 layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0 to 45 degrees, same memory) | 0 | 99 (missed), 43,765 of 131,072 pixels kept, at 18.46 bytes per slot, 78.6% bus occupancy, 128 reads outstanding | `make test-top_uc4_dense_load KNOWN_TIMEOUT=900` |
-| Full-size frame, 1920 x 1920 per eye on the 2,000 x 1,950 timing, a wall over both eyes and a translucent panel over half of each eye's width, latency 100 to 425 cycles, POSE_WINDOW 400 | at least 99.9% of pixels within 1 LSB, 0 underflow cycles, no background slot, pose to first pixel at most 5,000 cycles per eye | 100.0% of 7,372,800 pixels within 1 LSB, 0 underflow cycles and 0 background slots in both eyes, pose to first pixel 4,597 to 4,900 cycles in each eye, 10.60 bytes per pixel and 51.7% bus occupancy, 3,428 s of processor time, at revision 64dffaf (round robin read master, before the 10-bit texel fractions were merged); the same at revision ab4245f with the eye priority | `make test-top_full_frame` (outside `make test`) |
-| Full-width slices, the full-size frame's scene on rows 576 to 703, same lead, pose window and memory | 0 underflow cycles, each slice's first row pair ends at least 400 cycles before its first row's last slot in both eyes | 0 in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 342 cycles in the left eye and 359 in the right (both missed) | `make test-top_full_width`, `make test-top_full_width_margin KNOWN_TIMEOUT=1800` |
-| Full-width slices on rows 800 to 927 and 928 to 1,055 | as on rows 576 to 703 | 0 underflow cycles in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 543 cycles left and 462 right on rows 800 to 927, 264 left and 371 right (both missed) on rows 928 to 1,055 | `make test-top_full_width_row800`, `make test-top_full_width_row928` |
+| Underflow cycles at the worst texel density (4 layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0 to 45 degrees, same memory) | 0 | 99 (missed), 43,765 of 131,072 pixels kept, at 18.46 bytes per slot, 78.6% bus occupancy, 128 reads outstanding, at revision b507b1b | `make test-top_uc4_dense_load KNOWN_TIMEOUT=900` |
+| Full-size frame, 1920 x 1920 per eye on the 2,000 x 1,950 timing, a wall over both eyes and a translucent panel over half of each eye's width, latency 100 to 425 cycles, POSE_WINDOW 400 | at least 99.9% of pixels within 1 LSB, 0 underflow cycles, no background slot, pose to first pixel at most 5,000 cycles per eye | 100.0% of 7,372,800 pixels within 1 LSB, 0 underflow cycles and 0 background slots in both eyes, pose to first pixel 4,597 to 4,900 cycles in each eye, 10.60 bytes per pixel and 51.7% bus occupancy, 1,831 s of processor time, at revision 4467a5c | `make test-top_full_frame` (outside `make test`) |
+| Full-width slices, the full-size frame's scene on rows 576 to 703, same lead, pose window and memory | 0 underflow cycles, each slice's first row pair ends at least 400 cycles before its first row's last slot in both eyes | 0 in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 348 cycles in the left eye and 306 in the right (both missed) | `make test-top_full_width`, `make test-top_full_width_margin KNOWN_TIMEOUT=1800` |
+| Full-width slices on rows 800 to 927 and 928 to 1,055 | as on rows 576 to 703 | 0 underflow cycles in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 543 cycles left and 462 right on rows 800 to 927, 264 left and 371 right (both missed) on rows 928 to 1,055, at revision 64dffaf, before the read master's request queues | `make test-top_full_width_row800`, `make test-top_full_width_row928` |
 | Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | left eye written at 1,042 cycles, both at 1,045 | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
-| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +25 ps estimated slack, -347 ps with wires, 170 ps with pin loads alone, 3.17 million cells, at revision 49acba6 | `make synth-top` |
-| Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation and proved equal to the RTL of the revision given in `doc/synthesis.rst` section 6.2, least slack 184 ps setup (lane, slow) and 10 ps hold (slice setup, fast); the binner and lane were laid out before this revision's last changes to their RTL or to the package types at their ports | `make pnr`, `make pnr-<unit>` |
+| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +31 ps estimated slack, -320 ps with wires, 199 ps with pin loads alone, 3.13 million cells, every line of the block constraints run | `make synth-top` |
+| Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation and proved equal to the RTL of this revision, with border budgets that add up to one period and a border hold split at the sender's clock-to-output delay; least slack 17 ps setup (transform table, slow) and 5 ps hold (texel fetch, fast) | `make pnr`, `make pnr-<unit>` |
 | Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.5% of lines, 98.5% of branches, every cover point of the test plan reached or excused with its reason | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent | 28 caught, 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
-| Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | pass on the netlist of revision e1fe61b (2.10 million cells): every control output known in and after reset, test passed with 100.0% of 131,072 pixels within 1 LSB and no underflow | `make gates` |
+| Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | pass on the netlist of revision 0dacaca (2.05 million cells), whose RTL differs from this revision only by frame control's redundant flag: every control output known in and after reset, test passed with 100.0% of 131,072 pixels within 1 LSB and no underflow | `make gates` |
 
-The block is laid out unit by unit. Its 3.17 million cells and over 350 macros would make every layout run of a change a long one, while a unit takes minutes, and most of the block is made of repeated units (two eyes, each with four lanes and four filters). Each distinct unit is therefore placed, routed and checked for equivalence with its RTL alone, with its ports timed as wires to its neighbours. `make pnr-<unit>` runs one unit and `make pnr` runs all of them.
+The block is laid out unit by unit. Its 3.13 million cells and over 350 macros would make every layout run of a change a long one, while a unit takes minutes, and most of the block is made of repeated units (two eyes, each with four lanes and four filters). Each distinct unit is therefore placed, routed and checked for equivalence with its RTL alone, with its ports timed as wires to its neighbours. `make pnr-<unit>` runs one unit and `make pnr` runs all of them.
 
 ## Build Parameters
 
