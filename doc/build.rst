@@ -197,20 +197,20 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
 
 ``.ci/run`` installs the Debian packages that it and the Makefile need (among them python3, ccache and git) if any of their commands is missing, stops with a clear message if one of the preinstalled design tools or of the open proof and coverage tools is absent, and runs ``make -k`` on ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in turn, so every step runs even after another one has failed. It prints the time of each step and of the whole run, works with an empty or unset ``HOME``, exits with a non-zero status on any failure and repeats the test totals (``N passed, M failed``) as its last line.
 
-CI must finish well within two hours on a 2-core machine, so its processor time, not its wall time, is the figure that counts. The figures of the last measured run are given in the following table. The run was made on a clean clone at revision b507b1b with an empty ``HOME`` by ``/usr/bin/time .ci/run`` on 8 cores, with unit layouts and a full-size frame running beside it.
+CI must finish well within two hours on a 2-core machine, so its processor time, not its wall time, is the figure that counts. The figures of the last measured run are given in the following table. The run was made on a clean clone at revision 0354b0d with an empty ``HOME`` by ``/usr/bin/time .ci/run`` on 8 cores, with a whole-block synthesis, a gate-level simulation and a full-size frame running beside it. Its RTL and tests are those of this revision, which changed documents and constraints after it.
 
 ========  =============  ==========================================================
 Step      Wall time (s)  Result
 ========  =============  ==========================================================
-lint      70             passed
-test      2,306          138 passed, 7 failed, 6 known failures, 14,662 s processor
-elab      6              passed
-coverage  999            failed, four binner builds did not compile
-formal    176            10 of 10 proofs
-mutants   64             30 of 30 rows caught, proved equivalent or waived
-Whole     3,626          20,242 s of processor time (19,686 s user, 556 s system)
+lint      95             passed
+test      1,235          178 passed, 0 failed, 8 known failures, 7,759 s processor
+elab      3              passed
+coverage  1,134          passed, 99.5% of lines, 98.4% of branches, 4,271 s processor
+formal    139            10 of 10 proofs
+mutants   18             30 of 30 rows caught, known or waived
+Whole     2,624          12,743 s of processor time (12,197 s user, 545 s system)
 ========  =============  ==========================================================
 
-The failures of that run were mended in the commits after it. Three new control tests did not compile after a merge, two stall tests no longer made both eyes late with the round robin read master and now start their stall two lines earlier, two tests became known failures (``doc/known_issues.rst``), and the binner testbench used a system function that the coverage simulator does not take. ``make coverage`` was then run alone on the final tree with the test logs of that run, in 1,908 s of builds and 1,771 s of runs on 5 jobs (3,722 s of processor time), and passed with 99.5% of lines and 98.5% of branches. The whole run was not repeated, and two cores were not measured. From its processor time two cores need at least about 10,100 s.
+Two cores were not measured. From the processor time of this run they need at least about 6,400 s, over the 75 minutes that CI aims at on two cores and within its limit of two hours.
 
 Each test compiles in the simulator on one thread, because more threads add processor time when every core already runs a test, and the coverage builds carry points in the design alone (section 4.3). Further seeds, builds and display starts of the newer tests run from ``dv/tests_long.list`` and not in CI (``doc/test_plan.rst``).

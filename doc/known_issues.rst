@@ -59,7 +59,7 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -308, -145, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). The worst paths of the lane and the filter are an FP32 multiply fed from the lane's ports and the filter's premultiply, and the filter's vertical weights have -69 ps. Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -320 ps, worst in a filter's product register (``make synth-top`` at revision c30e151, +31 ps estimated). Routed, the lane has 184 ps, the filter 237 ps, the ray generator 334 ps, the blend 279 ps and the slice setup 528 ps of setup slack at the slow corner (``make pnr``).
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
      - At 16 lines the fill unit's order queue moves to RAM storage, and the proof's induction step at that size gave no answer within 20 minutes. 8 lines is the largest size proved (``make formal``, ``doc/formal.rst`` section 2), so the RAM form of the queue is covered by simulation only.
-   * - Top-level tests take 10 to 298 s of processor time each, 132 s at the median (``make test``)
+   * - Top-level tests take 3 to 225 s of processor time each, 74 s at the median (``make test``)
      - The testbench's aim is under a minute per test. A one-frame test simulates about 105,000 core cycles with eight FP32 lanes, and the simulator's compile takes close to half of its processor time. Tests that run two to four frames take the longest. This sets the CI time of the next item.
    * - Gate-level runs and some figures are of earlier revisions (``make gates``, ``make test-top_full_frame``, ``make synth-<unit>``)
      - The gate-level runs are of revision 0dacaca and the full-size frame of revision 4467a5c. Their RTL differs from this revision only by frame control's immediate take flag, which was removed after them as redundant, and neither was repeated. The unit synthesis figures of ``doc/synthesis.rst`` section 6.1 and the README's rows for the worst texel density and the full-width rows 800 to 1,055 are of the earlier revisions named there.
@@ -77,8 +77,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Some top-level runs print a note of the simulator starting anew after an internal fault, and then take twice their processor time or more. It has been seen only on a machine loaded well beyond its core count. Tests have a limit of 1,800 s, which leaves room for a restart. The cause lies in the simulator and is not known.
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
-   * - CI would take about three hours on two cores (``.ci/run``)
-     - ``.ci/run`` at revision b507b1b took 3,626 s on the 8 cores, with layout runs and a full-size frame beside it, and used 20,242 s of processor time, 14,662 s of it in the test step (151 tests) and 4,650 s in coverage (``doc/build.rst``, section 6). Two cores therefore need at least about 10,100 s, past the two-hour limit of CI, a figure derived and not measured on two cores. The test step doubled since revision 841c1eb, from the tests added and from tests that now pass and run to their end in place of being stopped after 30 s as known failures, and part of it is the load beside the run. Until the tests are made cheaper, CI on a 2-core machine cannot finish within its limit.
+   * - CI takes about 1 hour 46 minutes on two cores, a figure derived and not measured (``.ci/run``)
+     - ``.ci/run`` at revision 0354b0d took 2,624 s on 8 cores, with other runs beside it, and used 12,743 s of processor time, 7,759 s of it in the test step (178 tests) and 4,271 s in coverage (``doc/build.rst``, section 6). Two cores therefore need at least about 6,400 s, within the two-hour limit but over the 75 minutes that CI aims at. Two cores were not measured.
    * - A layer that fits the texel cache can be read up to 7% more than once per line (``fetch_reread``, a known failure)
      - Section 12.2 of the specification says that a layer whose row pairs fit the slice is read once per line, within 5%. In the rolled-layer phase of the texel fetch test the layer at 0 degrees touches 224 lines and was read 236 times (1.054 per line) at seed 1 (``make test-fetch_reread``), and 233 to 239 times at other seeds, also before the texel fractions were widened. Under Verilator, which draws other footprints, it was read 1.07 times per line. The cost is a few percent more bus traffic than the specification states for such a layer. ``fetch_default`` runs the same phase with ``+reread_unchecked`` and reports the reads without holding them to the limit, so that the test's other checks and the mutant rows that rely on them still count.
    * - A quad's cell listing is not conservative where the eye lies very close to an edge line or to the quad's plane far from the layer origin (``binner_limits_unbounded``, a known failure)
