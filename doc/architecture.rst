@@ -109,7 +109,7 @@ A take at the take point replaces the active copy while the blanking lines of th
 
 A take at the take point applies its V_TOTAL from the next line 0. Its copy can complete at or after that line 0 only in a frame that raises TIMING_ERROR. The held display height has then already ended, so the new V_TOTAL is loaded in the cycle in which the copy completes, and a copy that completes in the strobe cycle of line 0 is treated the same way. The frame after the take is then produced from its slice 0 boundary with the old copy's slice count, which the frame start replaces with the new one.
 
-A take decided at the take point waits for the frame in production before it asks the crossing for the copy. ENABLE seen low during that wait cancels it, so the armed frame is not produced and the engine stops at the next slice 0 boundary. A take already asked for is left to the crossing, which discards it after an APB reset. After a discarded or cancelled take, an immediate take needs ENABLE seen low while the engine is stopped. ENABLE written again after an APB reset while the engine still runs therefore takes nothing, and the engine stops at the next slice 0 boundary.
+A take decided at the take point waits for the frame in production before it asks the crossing for the copy. ENABLE seen low during that wait cancels it, so the armed frame is not produced and the engine stops at the next slice 0 boundary. A take already asked for is left to the crossing, which discards it after an APB reset. ENABLE written again after the reset while the engine still runs arms nothing, so the engine stops at the next slice 0 boundary and takes at once from there, because it is stopped with ENABLE high.
 
 4. Slice Setup
 ==============

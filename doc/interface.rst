@@ -138,7 +138,7 @@ Each reset may be asserted asynchronously and must be released synchronously to 
 
 A core reset (``rst_n`` low) clears all core state (caches, FIFOs, transform tables and counters) and returns the active configuration to the reset values of the registers. While ``rst_n`` is low, ``pose_ready``, ``axi_arvalid``, ``axi_rready``, ``left_tvalid`` and ``right_tvalid`` are low and the core accepts no transfer. The memory slave and interconnect must be reset with the core, as AXI requires. The register file keeps its contents. After the reset ends, the core fetches the committed configuration at once (section 7.3) and resumes with the first frame that it can produce whole (section 8.2).
 
-An APB reset (``presetn`` low) returns every register, the pending copy and the committed copy to their reset values, which clear ENABLE. ``apb_pready`` is high and no transfer completes while ``presetn`` is low. The core is not reset. It finishes the frame in production and then stops, because ENABLE has fallen. A configuration copy that was in progress when ``presetn`` fell is discarded (section 7.3).
+An APB reset (``presetn`` low) returns every register, the pending copy and the committed copy to their reset values, which clear ENABLE. ``apb_pready`` is high and no transfer completes while ``presetn`` is low. The core is not reset. It finishes the frame in production and then stops, because ENABLE has fallen. A take that has not held its captured copy for five cycles when ``presetn`` falls is discarded (section 7.3).
 
 Both clock-domain crossings use four-phase request and acknowledge handshakes. A requester raises a new request only after the synchronized acknowledge of the previous one has fallen, so a reset of either side alone returns both sides to idle. An access in the first cycle after either reset ends is served normally.
 
@@ -417,12 +417,12 @@ While a take is reading the committed copy (STATUS.TAKE_BUSY), a write to COMMIT
 7.3 Take
 --------
 
-A take requests the committed copy through the four-phase handshake, captures it, and keeps the request up until the acknowledge has been seen high for seven further core cycles. An APB reset that falls before the capture or within the first five of those cycles discards the captured copy, raises TAKE_DISCARDED, and no frame starts from it. A later APB reset lets the take complete with the copy captured before it. A take that succeeds replaces the active copy, raises FRAME and increments FRAMES.
+A take requests the committed copy through the four-phase handshake, captures it, and keeps the request up until the acknowledge has been seen high for seven further core cycles. An APB reset that falls before the capture or within the first five of those cycles discards the captured copy, raises TAKE_DISCARDED, and no frame starts from it. A later APB reset lets the take complete with the copy captured before it. A take asked for while the APB side is in reset, or after an APB reset before ENABLE is seen high again, is discarded in the same way, so no take completes from a committed copy that an APB reset wrote after the ENABLE rise that caused the take. A take that succeeds replaces the active copy, raises FRAME and increments FRAMES.
 
 Takes occur at these times:
 
 - At the take point of every frame while ENABLE is high (section 8.2).
-- At once when the core leaves reset with ENABLE high, and at once when the engine is stopped with ENABLE high. After a discarded or cancelled take, ENABLE must be seen low while the engine is stopped before another immediate take.
+- At once when the core leaves reset with ENABLE high, and at once whenever the engine is stopped with ENABLE high. ENABLE written after an APB reset is a new request, so an engine that stops with ENABLE high after such a reset takes the committed copy as it then stands, which holds the reset values if software has committed nothing since.
 
 The engine is stopped after a core reset, after a take that is discarded while no frame is in production, from the take point of a skipped frame at which ENABLE is low, and from slice 0's boundary of a frame that no take armed.
 
@@ -509,7 +509,7 @@ The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start 
 
 With this lead, a pose window of up to 1,540 cycles keeps the handshake-to-pixel time of section 8.3 within 5,000 cycles (1,541 cycles where the window begins in its boundary's own line).
 
-The head start assumes that the first row pair is produced at one pixel per clock. Where the row pair misses the texel caches on most of its lines, it is produced more slowly and needs a longer head start. In the full-width tests (1,920 pixels wide, a wall and a translucent panel, ``make test-top_full_width``, ``make test-top_full_width_row800`` and ``make test-top_full_width_row928``) the first row pair took 4,219 to 4,993 cycles from its first pixel, and the first pixel came 304 to 634 cycles after the first cell list. Both eyes then end their first row pairs in time at a lead of 4,500 cycles.
+The head start assumes that the first row pair is produced at one pixel per clock. A frame's first row pair misses the texel caches on all its lines, because the caches are invalidated at each take point, so it is produced more slowly. Software therefore sets a lead of at least 4,500 cycles, which covers a first row pair that misses on all its lines. In the full-width tests (1,920 pixels wide, a wall and a translucent panel, ``make test-top_full_width``, ``make test-top_full_width_row800`` and ``make test-top_full_width_row928``) the first row pair took 4,219 to 4,993 cycles from its first pixel, and the first pixel came 304 to 634 cycles after the first cell list. Both eyes then end their first row pairs in time at a lead of 4,500 cycles.
 
 9. Geometry
 ===========
