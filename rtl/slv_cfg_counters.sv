@@ -59,6 +59,7 @@ module slv_cfg_counters
   logic                 core_hold;
   logic                 core_fetch_sync;
   logic                 core_fetch_seen;
+  logic                 core_fetch_armed_q;
   logic                 core_loaded_q;
   logic                 core_answer;
   logic [COUNTER_W-1:0] core_selected;
@@ -78,14 +79,31 @@ module slv_cfg_counters
       .ack_answer(core_loaded_q)
   );
 
-  slv_sync_bit u_fetch_sync (
+  // Resets high, so a request still standing after a core reset is not
+  // taken for a new one (see core_fetch_armed_q).
+  slv_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_fetch_sync (
       .clk     (clk),
       .rst_n   (rst_n),
       .async_in(pclk_fetch_req_q),
       .sync_out(core_fetch_sync)
   );
 
-  assign core_fetch_seen = core_fetch_sync && clk_apb_up;
+  // After a core reset the register side can still take the value under the
+  // acknowledge from before the reset. A reload under the same request would
+  // move the value in its sampling window, so no request is answered until
+  // one has been seen low. The standing one is answered by the register side,
+  // with that value or with zero once it sees the core down.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_fetch_armed_q <= 1'b0;
+    end else if (!core_fetch_sync) begin
+      core_fetch_armed_q <= 1'b1;
+    end
+  end
+
+  assign core_fetch_seen = core_fetch_sync && clk_apb_up && core_fetch_armed_q;
   assign core_answer     = core_fetch_seen && !core_loaded_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -108,8 +126,7 @@ module slv_cfg_counters
     end
   end
 
-  // The value is kept through a core reset, so an answer already on its way
-  // to pclk is never torn by the reset.
+  // Not reset, so the value acknowledged before a core reset stays valid
   always_ff @(posedge clk) begin
     if (core_answer) begin
       core_value_q <= core_selected;
@@ -223,10 +240,10 @@ module slv_cfg_counters
     end
   end
 
-  always_ff @(posedge pclk or negedge presetn) begin
-    if (!presetn) begin
-      pclk_fetch_index_q <= '0;
-    end else if (index_load) begin
+  // Not reset, because the core can still load through the index for two clk
+  // cycles after presetn falls.
+  always_ff @(posedge pclk) begin
+    if (index_load) begin
       pclk_fetch_index_q <= regs_cdc_count_index;
     end
   end
