@@ -11,6 +11,7 @@ check/slv_fifo_check.sv
 check/slv_blend_check.sv
 check/slv_regs_check.sv
 check/slv_cfg_cdc_check.sv
+check/slv_cfg_counters_check.sv
 check/slv_fetch_tag_check.sv
 check/slv_texel_fetch_check.sv
 check/slv_axi_read_check.sv

@@ -13,6 +13,8 @@ module tb_cfg_counters;
   localparam int unsigned INCREMENT_W = 4;
   localparam int unsigned READ_LIMIT = 200;
   localparam int unsigned SPLIT_ROUNDS = 40;
+  localparam int unsigned PULSE_ROUNDS = 80;
+  localparam time CORE_PERIOD_PS = 2 * CLK_HALF_PS;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
 
   // ---------------------------------------------------------------------------
@@ -162,6 +164,100 @@ module tb_cfg_counters;
   end
 
   // ---------------------------------------------------------------------------
+  // Crossing data timing
+  // ---------------------------------------------------------------------------
+  // The crossing paths are constrained to about one core period, so the value
+  // must have settled for a core period when pclk takes it, and the index for
+  // a core period when clk loads through it. A change in the time step of the
+  // sampling edge counts as a race.
+  time value_change_ps = 0;
+  time value_sample_ps = -1;
+  int unsigned value_races = 0;
+  int unsigned index_races = 0;
+  int unsigned next_index_loads = 0;
+
+  always @(dut.core_value_q) begin
+    if (value_sample_ps == $time) value_races++;
+    check(value_sample_ps != $time, $sformatf(
+          "counter value changed at %0t, in the pclk edge that took it", $time));
+    value_change_ps = $time;
+  end
+
+  always @(posedge pclk) begin
+    if (dut.answer_core === 1'b1) begin
+      value_sample_ps = $time;
+      if ($time - value_change_ps < CORE_PERIOD_PS) value_races++;
+      check($time - value_change_ps >= CORE_PERIOD_PS, $sformatf(
+            "pclk took the counter value at %0t, %0d ps after it changed",
+            $time,
+            $time - value_change_ps
+            ));
+    end
+  end
+
+  // The index may move at a pclk edge of its load. Any other move, by the
+  // APB reset, must not fall within a core period before a core load. A
+  // load of the next index near a core load under a request withdrawn by
+  // the APB reset is only counted.
+  time index_load_ps = -1;
+  time index_next_ps = -1;
+  time index_reset_ps = -1;
+  time core_load_ps = -1;
+
+  always @(posedge pclk) begin
+    if (dut.index_load === 1'b1) index_load_ps = $time;
+  end
+
+  always @(dut.pclk_fetch_index_q) begin
+    if (index_load_ps != $time) begin
+      index_reset_ps = $time;
+      if (core_load_ps == $time) index_races++;
+      check(core_load_ps != $time, $sformatf(
+            "counter index moved by a reset at %0t, in the clk edge that loaded through it", $time
+            ));
+    end else begin
+      index_next_ps = $time;
+      if ($time - core_load_ps < CORE_PERIOD_PS) next_index_loads++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dut.core_answer === 1'b1) begin
+      core_load_ps = $time;
+      if (index_next_ps >= 0 && $time - index_next_ps < CORE_PERIOD_PS) next_index_loads++;
+      if (index_reset_ps >= 0 && $time - index_reset_ps < CORE_PERIOD_PS) index_races++;
+      check(index_reset_ps < 0 || $time - index_reset_ps >= CORE_PERIOD_PS, $sformatf(
+            "clk loaded through the counter index at %0t, %0d ps after a reset moved it",
+            $time,
+            $time - index_reset_ps
+            ));
+    end
+  end
+
+  // Every core reset, however short, must show as the core down at a pclk
+  // edge within three edges of its end, because only that answers a request
+  // left standing across it
+  bit          down_due = 1'b0;
+  int unsigned down_edges = 0;
+
+  always @(negedge rst_n) begin
+    down_due   = 1'b1;
+    down_edges = 0;
+  end
+
+  always @(posedge pclk) begin
+    if (down_due && presetn) begin
+      if (dut.core_down === 1'b1) begin
+        down_due = 1'b0;
+      end else if (rst_n) begin
+        down_edges++;
+        check(down_edges <= 3, $sformatf("core reset not seen as the core down by %0t", $time));
+        if (down_edges > 3) down_due = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Register side requester
   // ---------------------------------------------------------------------------
   // Same four-phase use as the register file: a request is raised only with
@@ -277,6 +373,50 @@ module tb_cfg_counters;
     end
   endtask
 
+  // A core reset of about one clk cycle soon after the acknowledge rises,
+  // while the register side still waits for it. The read returns the count
+  // loaded before the reset or zero, and the core must not load again under
+  // the request that still stands.
+  int unsigned pulse_counts = 0;
+  int unsigned pulse_zeros = 0;
+
+  task automatic test_core_pulse_after_ack();
+    for (int unsigned round = 0; round < PULSE_ROUNDS; round++) begin
+      logic [COUNTER_W-1:0] value;
+      logic [COUNTER_W-1:0] start_count;
+      bit done;
+      int unsigned index = $urandom_range(COUNTERS - 1);
+      events_on = 1'b1;
+      repeat ($urandom_range(5, 40)) @(negedge clk);
+      events_on = 1'b0;
+      repeat (4) @(negedge clk);
+      start_count = count_model[index];
+      fork
+        read_counter(index, value, done);
+        begin
+          wait (dut.core_regs_ack === 1'b1);
+          #(1 + $urandom_range(0, 4 * PCLK_HALF_PS));
+          if ($time % 10 == 0) #1;
+          rst_n = 1'b0;
+          @(posedge clk);
+          @(negedge clk);
+          rst_n = 1'b1;
+        end
+      join
+      check(done, $sformatf("round %0d: read across a short core reset never completed", round));
+      check(value === 0 || value === start_count, $sformatf(
+            "round %0d: read across a short core reset returned %0d, expected 0 or %0d",
+            round,
+            value,
+            start_count
+            ));
+      if (value === start_count) pulse_counts++;
+      else pulse_zeros++;
+      repeat (8) @(negedge clk);
+      read_exact($sformatf("round %0d after the short core reset", round));
+    end
+  endtask
+
   // Reads while the core is held in reset complete at once with zero
   task automatic test_core_down_reads();
     logic [COUNTER_W-1:0] value;
@@ -371,6 +511,34 @@ module tb_cfg_counters;
     end
   endtask
 
+  // An APB reset in the first core cycles after a request rises, while the
+  // core may still load through the index of the withdrawn read
+  int unsigned request_resets = 0;
+
+  task automatic test_apb_reset_after_request();
+    for (int unsigned round = 0; round < SPLIT_ROUNDS; round++) begin
+      logic [COUNTER_W-1:0] value;
+      bit done;
+      fork
+        begin
+          fork
+            read_counter($urandom_range(1, COUNTERS - 1), value, done);
+          join_none
+          wait (dut.pclk_fetch_req_q === 1'b1);
+          #(1 + $urandom_range(0, 3 * CORE_PERIOD_PS));
+          if ($time % 10 == 0) #1;
+          if (dut.core_loaded_q !== 1'b1) request_resets++;
+          presetn = 1'b0;
+          regs_cdc_count_req = 1'b0;
+          disable fork;
+        end
+      join
+      repeat ($urandom_range(1, 3)) @(negedge pclk);
+      presetn = 1'b1;
+      read_exact($sformatf("round %0d after an APB reset behind the request", round));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -389,9 +557,21 @@ module tb_cfg_counters;
     test_core_down_reads();
     test_apb_reset_reads();
     test_apb_reset_at_load();
+    test_core_pulse_after_ack();
+    test_apb_reset_after_request();
     test_reads(20);
     $display("tb_cfg_counters: APB reset fell in the load cycle %0d times", load_resets);
     check(load_resets > 0, "no APB reset fell in the load cycle");
+    $display("tb_cfg_counters: short core resets after the acknowledge read %0d counts, %0d zeros",
+             pulse_counts, pulse_zeros);
+    $display("tb_cfg_counters: APB reset fell before the core load %0d times", request_resets);
+    $display("tb_cfg_counters: value taken within a core period of its change %0d times",
+             value_races);
+    $display("tb_cfg_counters: index moved by a reset within a core period of a load %0d times",
+             index_races);
+    $display("tb_cfg_counters: next index loaded within a core period of a load %0d times",
+             next_index_loads);
+    check(request_resets > 0, "no APB reset fell before the core load");
     $display("tb_cfg_counters: request flop held against its new value in %0d of %0d core resets",
              split_forced, SPLIT_ROUNDS);
     if (errors == 0) begin
