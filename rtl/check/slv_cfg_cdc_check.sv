@@ -26,6 +26,7 @@ module slv_cfg_cdc_check
     input logic                               core_down,
     input logic                               count_ack,
     input logic                               count_hold,
+    input logic                               count_armed,
     input logic                               regs_cdc_count_req,
     input logic                               cdc_regs_count_ack,
     input logic [IRQ_BITS-1:0]                event_req,
@@ -204,7 +205,7 @@ module slv_cfg_cdc_check
   always_ff @(posedge clk or negedge clk_cross_rst_n) begin
     if (!clk_cross_rst_n) begin
       count_wait_q <= '0;
-    end else if (!fetch_req || count_ack) begin
+    end else if (!fetch_req || count_ack || !count_armed) begin
       count_wait_q <= '0;
     end else if (count_wait_q <= ACK_WAIT_W'(ACK_LIMIT)) begin
       count_wait_q <= count_wait_q + ACK_WAIT_W'(1);
@@ -239,6 +240,7 @@ bind slv_cfg_cdc slv_cfg_cdc_check u_cfg_cdc_check (
     .core_down(u_counters.core_down),
     .count_ack(u_counters.core_regs_ack),
     .count_hold(u_counters.core_hold),
+    .count_armed(u_counters.core_fetch_armed_q),
     .regs_cdc_count_req(regs_cdc_count_req),
     .cdc_regs_count_ack(cdc_regs_count_ack),
     .event_req({
