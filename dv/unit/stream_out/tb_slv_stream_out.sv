@@ -11,14 +11,18 @@ module tb_slv_stream_out;
   parameter int unsigned HEIGHT = 32;
   parameter int unsigned SLOT_DELAY = 0;
 
+  // Core cycles per display slot, in hundredths
+  parameter int unsigned SLOT_PACE = 121;
+
   localparam int unsigned BLANK_LINES = 8;
   localparam int unsigned V_TOTAL = HEIGHT + BLANK_LINES;
   parameter int unsigned H_BLANK = 6 * WIDTH;
-  localparam int unsigned LINE_CYCLES = (WIDTH * 121) / 100 + H_BLANK;
+  localparam int unsigned LINE_CYCLES = (WIDTH * SLOT_PACE) / 100 + H_BLANK;
 
   // Without a long line blank the producer cannot win back a held pixel
   localparam int unsigned SINGLE_MOST = (H_BLANK >= 2 * WIDTH) ? 1 : 3 * WIDTH;
   localparam int unsigned TAKE_DELAY = 40;
+  localparam int unsigned STOPPED_LATENESS = 4;
   localparam int unsigned PIPE_LATENCY = 24;
   localparam int unsigned WATCHDOG = 48 * V_TOTAL * LINE_CYCLES;
   localparam logic [PIXEL_W-1:0] BACKGROUND = '1;
@@ -52,15 +56,21 @@ module tb_slv_stream_out;
 
   always #5 clk = !clk;
 
-  // Display height of the active copy, and the height the display shows
+  // Display size of the active copy, and the size the display shows. A
+  // display mode of its own, where given, applies from the display's next
+  // line 0, and otherwise the display follows the active copy.
+  int active_width = WIDTH;
   int active_height = HEIGHT;
+  int display_width = WIDTH;
   int display_height = HEIGHT;
+  int display_mode_width = -1;
+  int display_mode_height = -1;
   int next_height = -1;
   bit no_size_hold = $test$plusargs("no_size_hold");
 
   always_comb begin
     cdc_eye_global            = '0;
-    cdc_eye_global.width      = COORD_W'(WIDTH);
+    cdc_eye_global.width      = COORD_W'(active_width);
     cdc_eye_global.height     = COORD_W'(active_height);
     cdc_eye_global.v_total    = COORD_W'(V_TOTAL);
     cdc_eye_global.background = BACKGROUND;
@@ -259,7 +269,7 @@ module tb_slv_stream_out;
         if (axis_tuser !== ((display_line == 0) && (display_col == 0))) begin
           fail($sformatf("TUSER %b at (%0d, %0d)", axis_tuser, display_col, display_line));
         end
-        if (axis_tlast !== (display_col == WIDTH - 1)) begin
+        if (axis_tlast !== (display_col == active_width - 1)) begin
           fail($sformatf("TLAST %b at (%0d, %0d)", axis_tlast, display_col, display_line));
         end
         if (strict_runs && run_open) begin
@@ -351,7 +361,8 @@ module tb_slv_stream_out;
     disp_line_index <= COORD_W'(line);
     display_line = line;
     if (line == 0) begin
-      display_height      = active_height;
+      display_width       = (display_mode_width >= 0) ? display_mode_width : active_width;
+      display_height      = (display_mode_height >= 0) ? display_mode_height : active_height;
       frame_eye_size_hold = 1'b0;
       if (late_held) begin
         stall_until = cycle + longint'(late_start);
@@ -382,8 +393,8 @@ module tb_slv_stream_out;
       display_checked = 1'b0;
     end
     if (line < display_height + extra_lines) begin
-      for (int col = 0; col < WIDTH; col++) begin
-        due = start + SLOT_DELAY + (col * 121) / 100;
+      for (int col = 0; col < display_width; col++) begin
+        due = start + SLOT_DELAY + (col * SLOT_PACE) / 100;
         while (int'(cycle) < due) begin
           @(negedge clk);
         end
@@ -457,6 +468,7 @@ module tb_slv_stream_out;
   int          stall_col = -1;
   int          stall_next_row = -1;
   int unsigned stall_cycles = 0;
+  int          produce_width = WIDTH;
   int          produce_height = HEIGHT;
 
 
@@ -480,7 +492,7 @@ module tb_slv_stream_out;
       if ((produce_pair == gap_pair) && (produce_quad == gap_quad_from)) begin
         produce_quad = gap_quad_to;
       end
-      if (produce_quad == WIDTH / 2) begin
+      if (produce_quad == produce_width / 2) begin
         produce_quad = 0;
         produce_pair++;
         if (produce_pair == skip_pair) begin
@@ -559,6 +571,7 @@ module tb_slv_stream_out;
   task automatic start_frame();
     producer_frames++;
     producer_parity = !producer_parity;
+    produce_width   = active_width;
     produce_height  = active_height;
     produce_pair    = (skip_pair == 0) ? 1 : 0;
     produce_quad    = 0;
@@ -699,11 +712,12 @@ module tb_slv_stream_out;
       // Held until row 1's last slot has passed. Slot (0, 2) is reached then,
       // before its pixel, so it also gets the background.
       restart_with_late_rows("rows 0 and 1 late without a restart", 2,
-                             int'(LINE_CYCLES + SLOT_DELAY + (WIDTH * 121) / 100 + 2), 1'b0, 1'b0);
+                             int'(LINE_CYCLES + SLOT_DELAY + (WIDTH * SLOT_PACE) / 100 + 2), 1'b0,
+                             1'b0);
       restart_with_late_rows("restart with rows 0 and 1 late", 2,
-                             int'(LINE_CYCLES + SLOT_DELAY + (WIDTH * 121) / 100 + 2), 1'b0);
+                             int'(LINE_CYCLES + SLOT_DELAY + (WIDTH * SLOT_PACE) / 100 + 2), 1'b0);
       restart_with_late_rows("restart with nothing offered and rows 0 and 1 late", 2,
-                             int'(LINE_CYCLES + SLOT_DELAY + (WIDTH * 121) / 100 + 2), 1'b1);
+                             int'(LINE_CYCLES + SLOT_DELAY + (WIDTH * SLOT_PACE) / 100 + 2), 1'b1);
     end
 
     // The same restart while no frame is in production fills nothing
@@ -744,6 +758,80 @@ module tb_slv_stream_out;
     check_counts("frame after the taller one", 0, 0);
   endtask
 
+  // Display mode changed while the engine is stopped. The display shows its
+  // new size from the stopped frame's line 0, while the active copy keeps the
+  // old size until an immediate take two lines into the display's blanking.
+  // Lines of the copy that are blanking for the display raise no TREADY, so
+  // the produced frame after the take must find no beat left on the port.
+  task automatic run_mode_change(input int mode_width, input int mode_height);
+    int take_line;
+    int unsigned lateness_before;
+    take_line = mode_height + 2;
+
+    // A stopped frame in the copy's own geometry must keep the display's pace
+    run_frame(1'b0);
+    check_counts("frame before the stopped one", 0, 0);
+    lateness_before   = largest_lateness;
+    largest_lateness  = 0;
+    frame_eye_running = 1'b0;
+    run_frame(1'b1);
+    check_counts("stopped frame at the copy's size", 0, 0);
+    if (largest_lateness > STOPPED_LATENESS) begin
+      fail($sformatf(
+           "stopped frame: a slot served %0d cycles late, at most %0d allowed",
+           largest_lateness,
+           STOPPED_LATENESS
+           ));
+    end
+    if (lateness_before > largest_lateness) begin
+      largest_lateness = lateness_before;
+    end
+    frame_eye_running = 1'b1;
+    run_frame(1'b0);
+    check_counts("frame after the stopped one, the last before the stop", 0, 0);
+
+    frame_eye_running   = 1'b0;
+    display_mode_width  = mode_width;
+    display_mode_height = mode_height;
+    for (int line = 0; line < V_TOTAL; line++) begin
+      if (line == take_line) begin
+        fork
+          begin
+            repeat (TAKE_DELAY) @(negedge clk);
+            active_width  = mode_width;
+            active_height = mode_height;
+            start_frame();
+
+            // Production waits for slice 0's boundary, two lines later
+            stall_until = cycle + 2 * LINE_CYCLES;
+          end
+        join_none
+      end
+      display_line_run(line);
+    end
+    display_mode_width  = -1;
+    display_mode_height = -1;
+    check_counts($sformatf("stopped frame, display at %0d x %0d", mode_width, mode_height), 0, 0);
+    if ((display_width != mode_width) || (display_height != mode_height)) begin
+      fail($sformatf(
+           "display showed %0d x %0d, expected %0d x %0d",
+           display_width,
+           display_height,
+           mode_width,
+           mode_height
+           ));
+    end
+
+    frame_eye_running = 1'b1;
+    run_frame(1'b1);
+    check_counts("first produced frame after the mode change", 0, 0);
+    if (relocks != 0) begin
+      fail($sformatf("%0d restarts at line 0 after the mode change", relocks));
+    end
+    run_frame(1'b1);
+    check_counts("second produced frame after the mode change", 0, 0);
+  endtask
+
   task automatic finish_test();
     if (overruns != 0) begin
       fail($sformatf("%0d lines overran", overruns));
@@ -761,6 +849,8 @@ module tb_slv_stream_out;
 
   initial begin
     int late_rows;
+    int mode_width;
+    int mode_height;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -777,6 +867,14 @@ module tb_slv_stream_out;
     end
     if ($test$plusargs("size_change")) begin
       run_size_scenarios();
+      finish_test();
+    end
+    if ($value$plusargs(
+            "mode_width=%d", mode_width
+        ) && $value$plusargs(
+            "mode_height=%d", mode_height
+        )) begin
+      run_mode_change(mode_width, mode_height);
       finish_test();
     end
     if ($value$plusargs("restart=%d", late_rows)) begin
