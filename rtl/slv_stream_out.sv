@@ -107,6 +107,18 @@ module slv_stream_out
   logic          [   COUNT_W-1:0] queue_count;
   logic                           fetch_valid;
 
+  logic                           line_whole_q;
+  logic          [   COORD_W-1:0] line_taken_q;
+  logic          [   COORD_W-1:0] display_width_q;
+  logic          [   COORD_W-1:0] line_beats_q;
+  logic                           line_asked_q;
+  logic                           first_line_q;
+  logic                           line_open_q;
+  logic                           row_closed_q;
+  logic                           idle_issue;
+  logic                           idle_demand;
+  logic                           idle_room;
+
   // Active lines other than 0 place a stream that has lost its position, and
   // blanking lines tell it that line 0 comes next. A stream with no frame in
   // production is placed at every line, so that a display size changed by an
@@ -206,10 +218,8 @@ module slv_stream_out
       issue_row_ahead <= COORD_W'(PIXEL_BUFFER_ROWS);
     end else if (flush || frame_done) begin
       issue_row <= line_resync ? disp_line_index : '0;
-      if (restart_held && issue_slot) begin
-        issue_col <= COORD_W'(2);
-      end else if (restart || (line_resync && hold_head)) begin
-        issue_col <= COORD_W'(1);
+      if (restart || line_resync) begin
+        issue_col <= COORD_W'(hold_head) + COORD_W'(issue_slot);
       end else begin
         issue_col <= '0;
       end
@@ -421,28 +431,105 @@ module slv_stream_out
   // The strobe of line 0 already decides the next slot of an armed stream,
   // because the display may want slot (0, 0) in the same cycle.
   assign issue_active = ((state == STREAM_ACTIVE) && !line_event) || (line_zero && armed_clean);
-  assign issue_live = line_zero ? frame_eye_running : live;
+  assign issue_live = line_zero ? frame_eye_running : (live && !line_resync);
 
   // A slot is reached once every slot before it has gone or goes now
   assign slot_reached = (ahead == '0) || ((ahead == COUNT_W'(1)) && beat_taken);
   assign underflow_cycle = issue_active && issue_live && axis_tready && !axis_tvalid;
+
+  // ---------------------------------------------------------------------------
+  // Display lines while no frame is in production
+  // ---------------------------------------------------------------------------
+  // A beat offered ahead can never be withdrawn, and a display of another
+  // size than the active copy may leave it on the port into a produced
+  // frame. While stopped, the stream therefore answers a line's first slot
+  // only on its TREADY, and offers further beats ahead only up to the
+  // display's own line width, measured from the transfers of earlier lines.
+  // Beyond the copy's row the line gets fillers, never a beat of the next row.
+  //
+  // The width measured before line 0 may belong to the display's previous
+  // mode, so line 0 drops the bound once the display asks for a slot beyond
+  // it. Beats that line 0 leaves on the port go to line 1, which every
+  // display shows.
+  assign idle_issue = issue_active && !issue_live;
+  assign idle_demand = axis_tready && !axis_tvalid;
+  assign idle_room   = line_asked_q && !disp_line_start && queue_credit
+      && (line_open_q || (line_beats_q < display_width_q));
+
+  // The slot delay moves a line's transfers after its strobe, but they end
+  // before the next strobe, so counting from strobe to strobe gives the
+  // display's width. A line without transfers keeps the width, and the line
+  // cut short by a reset is not measured.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_whole_q    <= 1'b0;
+      line_taken_q    <= '0;
+      display_width_q <= '1;
+    end else if (disp_line_start) begin
+      line_whole_q <= 1'b1;
+      line_taken_q <= COORD_W'(beat_taken);
+      if (line_whole_q && (line_taken_q != '0)) begin
+        display_width_q <= line_taken_q;
+      end
+    end else if (beat_taken) begin
+      line_taken_q <= line_taken_q + COORD_W'(1);
+    end
+  end
+
+  // Beats given to the current line, the one kept on the port included
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_beats_q <= '0;
+      line_asked_q <= 1'b0;
+      first_line_q <= 1'b0;
+      line_open_q  <= 1'b0;
+    end else if (disp_line_start) begin
+      line_beats_q <= COORD_W'(flush ? COUNT_W'(axis_tvalid) : ahead)
+          + COORD_W'(issue_slot || issue_filler);
+      line_asked_q <= axis_tready;
+      first_line_q <= line_zero;
+      line_open_q <= 1'b0;
+    end else begin
+      if (issue_slot || issue_filler) begin
+        line_beats_q <= line_beats_q + COORD_W'(1);
+      end
+      if (axis_tready) begin
+        line_asked_q <= 1'b1;
+      end
+      if (first_line_q && idle_issue && idle_demand && (line_beats_q >= display_width_q)) begin
+        line_open_q <= 1'b1;
+      end
+    end
+  end
+
+  // Rows follow lines only once the stream is placed at every line start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_closed_q <= 1'b0;
+    end else if (line_event || frame_done) begin
+      row_closed_q <= 1'b0;
+    end else if (idle_issue && issue_slot && last_slot_of_row && size_taken_q) begin
+      row_closed_q <= 1'b1;
+    end
+  end
 
   // Within a run each missing slot takes the background as it is reached,
   // one per clock, so a lost row cannot overrun the line. An armed stream
   // only prepares pixels that are already there, and only while TREADY is
   // low. A TREADY before line 0 belongs to a slot that the stream did not
   // place, such as one of a display larger than the active copy before the
-  // first take, and takes a filler. A restart with nothing on
-  // the port gives slot (0, 0) the background at once. One that keeps a beat
-  // leaves a missing pixel (1, 0) to the next cycle, because slot (0, 0)
-  // already takes this cycle's underflow count.
+  // first take, and takes a filler. In a produced frame, a restart with
+  // nothing on the port gives slot (0, 0) the background at once. One that
+  // keeps a beat leaves a missing pixel (1, 0) to the next cycle, because
+  // slot (0, 0) already takes this cycle's underflow count.
   always_comb begin
     issue_pixel      = 1'b0;
     issue_background = 1'b0;
     issue_filler     = 1'b0;
     if (issue_active) begin
       if (!issue_live) begin
-        issue_background = queue_credit;
+        issue_background = !row_closed_q && (idle_demand || idle_room);
+        issue_filler     = row_closed_q && (idle_demand || idle_room);
       end else if (underflow_cycle) begin
         issue_background = 1'b1;
       end else if (buffer_out_present) begin
@@ -451,11 +538,15 @@ module slv_stream_out
         issue_background = underflow_run && slot_reached;
       end
     end else if (restart) begin
-      if (!hold_head || !frame_eye_running) begin
+      if (!frame_eye_running) begin
+        issue_background = idle_demand;
+      end else if (!hold_head) begin
         issue_background = 1'b1;
       end else begin
         issue_pixel = restart_present && (state != STREAM_ACTIVE);
       end
+    end else if (line_resync) begin
+      issue_background = idle_demand;
     end else if (!line_event) begin
       issue_filler = (state != STREAM_ACTIVE) && axis_tready && !axis_tvalid;
       issue_pixel  = (state == STREAM_ARMED) && buffer_out_present && queue_credit && !axis_tready;
@@ -488,8 +579,9 @@ module slv_stream_out
     end else begin
       fetch_valid <= issue_slot || issue_filler;
       if (issue_slot || issue_filler) begin
-        fetch_user <= restart ? !hold_head : (issue_slot && (issue_row == '0) && (issue_col == '0));
-        fetch_last <= !restart && issue_slot && last_slot_of_row;
+        fetch_user <= restart ? !hold_head
+                              : (!flush && issue_slot && (issue_row == '0) && (issue_col == '0));
+        fetch_last <= !flush && issue_slot && last_slot_of_row;
       end
     end
   end

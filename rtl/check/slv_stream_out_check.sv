@@ -14,6 +14,7 @@ module slv_stream_out_check
     input logic                       issue_active,
     input logic                       flush,
     input logic                       line_zero,
+    input logic                       disp_line_start,
     input logic                       restart,
     input logic                       restart_held,
     input logic                       frame_eye_running,
@@ -60,6 +61,7 @@ module slv_stream_out_check
   // ---------------------------------------------------------------------------
   logic [       BEATS-1:0] shadow_user;
   logic [       BEATS-1:0] shadow_last;
+  logic [       BEATS-1:0] shadow_ahead;
   logic [BEAT_COUNT_W-1:0] shadow_count;
   logic [BEAT_COUNT_W-1:0] shadow_fill;
 
@@ -75,15 +77,24 @@ module slv_stream_out_check
     end
   end
 
+  // Beats offered ahead of TREADY with no frame in production are marked
+  // until the end of the line they were offered in
+  logic idle_ahead;
+  assign idle_ahead = issue_active && !issue_live && !(axis_tready && !axis_tvalid);
+
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < BEATS; entry++) begin
       if ((issue_slot || issue_filler) && (shadow_fill == BEAT_COUNT_W'(entry))) begin
-        shadow_user[entry] <= restart ? !restart_held
-                                      : (issue_slot && (issue_row == '0) && (issue_col == '0));
-        shadow_last[entry] <= !restart && issue_slot && (issue_col == last_col);
+        shadow_user[entry]  <= restart ? !restart_held
+            : (!flush && issue_slot && (issue_row == '0) && (issue_col == '0));
+        shadow_last[entry] <= !flush && issue_slot && (issue_col == last_col);
+        shadow_ahead[entry] <= idle_ahead;
       end else if (beat_taken && (entry < BEATS - 1)) begin
-        shadow_user[entry] <= shadow_user[entry+1];
-        shadow_last[entry] <= shadow_last[entry+1];
+        shadow_user[entry]  <= shadow_user[entry+1];
+        shadow_last[entry]  <= shadow_last[entry+1];
+        shadow_ahead[entry] <= shadow_ahead[entry+1] && !disp_line_start;
+      end else if (disp_line_start) begin
+        shadow_ahead[entry] <= 1'b0;
       end
     end
   end
@@ -285,8 +296,61 @@ module slv_stream_out_check
   // A slot the stream did not place gets a bare background beat at once
   a_filler_bare :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_filler |=> axis_tvalid && !axis_tuser && !axis_tlast)
+      (issue_filler && axis_tready && !axis_tvalid) |=> axis_tvalid && !axis_tuser && !axis_tlast)
   else $error("%m: filler not offered in the next cycle, or offered with TUSER or TLAST");
+
+  // ---------------------------------------------------------------------------
+  // No frame in production: nothing left on the port for a slot never asked
+  // ---------------------------------------------------------------------------
+  // The display's line width is counted here from strobe to strobe, and the
+  // line cut short by a reset is not counted
+  logic [COORD_W-1:0] taken_count;
+  logic [COORD_W-1:0] width_seen;
+  logic               width_known;
+  logic               counting;
+  logic               first_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_count <= '0;
+      width_seen  <= '0;
+      width_known <= 1'b0;
+      counting    <= 1'b0;
+      first_line  <= 1'b0;
+    end else if (disp_line_start) begin
+      taken_count <= COORD_W'(beat_taken);
+      counting    <= 1'b1;
+      first_line  <= line_zero;
+      if (counting && (taken_count != '0)) begin
+        width_seen  <= taken_count;
+        width_known <= 1'b1;
+      end
+    end else if (beat_taken) begin
+      taken_count <= taken_count + COORD_W'(1);
+    end
+  end
+
+  // A line start never offers a beat ahead while no frame is in production
+  a_idle_line_on_demand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (disp_line_start && (issue_active || flush) && !issue_live && (issue_slot || issue_filler))
+      |-> axis_tready && !axis_tvalid)
+  else $error("%m: beat offered ahead at a line start with no frame in production");
+
+  // A beat offered ahead while no frame is in production is taken in its own
+  // line, unless the display took fewer beats in it than in the line before.
+  // Line 0 is exempt, because the display may have changed its mode there,
+  // and line 1 takes what it leaves.
+  a_idle_ahead_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (disp_line_start && counting && !first_line && axis_tvalid && shadow_ahead[0])
+      |-> (taken_count != '0) && (!width_known || (taken_count < width_seen)))
+  else
+    $error(
+        "%m: beat offered ahead with no frame in production left at the line end, %0d of %0d taken",
+        taken_count,
+        width_seen
+    );
 
   // Beats of earlier slots are always among those held
   a_stale_held :
@@ -334,6 +398,7 @@ bind slv_stream_out slv_stream_out_check #(
     .issue_active       (issue_active),
     .flush              (flush),
     .line_zero          (line_zero),
+    .disp_line_start    (disp_line_start),
     .restart            (restart),
     .restart_held       (restart_held),
     .frame_eye_running  (frame_eye_running),
