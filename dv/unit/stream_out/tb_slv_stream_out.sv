@@ -790,6 +790,9 @@ module tb_slv_stream_out;
     run_frame(1'b0);
     check_counts("frame after the stopped one, the last before the stop", 0, 0);
 
+    // The display's pace holds through the mode change as well
+    lateness_before     = largest_lateness;
+    largest_lateness    = 0;
     frame_eye_running   = 1'b0;
     display_mode_width  = mode_width;
     display_mode_height = mode_height;
@@ -812,6 +815,16 @@ module tb_slv_stream_out;
     display_mode_width  = -1;
     display_mode_height = -1;
     check_counts($sformatf("stopped frame, display at %0d x %0d", mode_width, mode_height), 0, 0);
+    if (largest_lateness > STOPPED_LATENESS) begin
+      fail($sformatf(
+           "mode change: a slot served %0d cycles late, at most %0d allowed",
+           largest_lateness,
+           STOPPED_LATENESS
+           ));
+    end
+    if (lateness_before > largest_lateness) begin
+      largest_lateness = lateness_before;
+    end
     if ((display_width != mode_width) || (display_height != mode_height)) begin
       fail($sformatf(
            "display showed %0d x %0d, expected %0d x %0d",
