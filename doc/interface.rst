@@ -686,7 +686,9 @@ A line 0 that comes while the stream is still behind in the previous frame resta
 
 While the engine produces no frame (ENABLE low, or a frame skipped after an immediate take), every slot receives the background colour, with TUSER and TLAST as in a produced frame, and nothing is counted.
 
-Until the first take after a core reset, the active copy holds the reset values (section 7.1). Before the first line 0 the stream then answers each TREADY with background 0 in the next cycle, without TUSER and TLAST. From that line 0 it frames the display as 256 x 256 pixels with TLAST on column 255, and every slot carries background 0. From the first line start after the take, the stream is placed by the new active copy as described above. A display of another size may raise TREADY in lines that the stream takes for blanking, and each such slot receives the background one cycle after its TREADY and is not counted. A display of another width may also end an active line while the stream still offers a beat for a slot beyond it. That beat stays on the port and goes to the next slot that the display asks for. If that slot is slot (0, 0) of a produced frame, the stream restarts at line 0 as described above.
+While no frame is in production, the stream offers a beat ahead of TREADY only for a slot that the display is known to ask for, because the display may run another size than DISPLAY_SIZE during a mode change and a beat left on the port would go to slot (0, 0) of the next produced frame. The first slot of each line receives its beat one cycle after its TREADY, so a line that the display does not show receives none. The further slots of the line are offered ahead only up to the display's line width, which the stream counts as the transfers between two line strobes of an earlier line. In line 0 that width may be the display's previous mode's, and a slot past it receives its beat one cycle after its TREADY. After the first take, slots past the active copy's width receive the background without TUSER and TLAST. A display of the size of DISPLAY_SIZE therefore waits one cycle for the first slot of each line of a frame that is not produced.
+
+Until the first take after a core reset, the active copy holds the reset values (section 7.1). Before the first line 0 the stream then answers each TREADY with background 0 in the next cycle, without TUSER and TLAST. From that line 0 it frames the display as 256 x 256 pixels with TLAST on column 255, and every slot carries background 0. From the first line start after the take, the stream is placed by the new active copy as described above. A display of another size may raise TREADY in lines that the stream takes for blanking, and each such slot receives the background one cycle after its TREADY and is not counted.
 
 15. Requests That Meet
 ======================
