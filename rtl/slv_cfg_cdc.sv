@@ -44,8 +44,8 @@ module slv_cfg_cdc
   // at once with that reset, however short, and holds the handshake halves on
   // this side in reset. A requester on the other side can then never take an
   // acknowledge that predates its own reset. The level falls at any time
-  // against this side's clock, so it is used as a reset only, and the
-  // counter read and the take synchronize it again before using it as data.
+  // against this side's clock, so it is used as a reset only, and it is
+  // synchronized again before anything uses it as data.
   logic pclk_core_alive;
   logic clk_apb_alive;
   logic pclk_cross_rst_n;
@@ -84,14 +84,22 @@ module slv_cfg_cdc
   // ---------------------------------------------------------------------------
   // Levels crossing into the core
   // ---------------------------------------------------------------------------
-  // ENABLE is cleared with the APB side, so the core sees it high only while
-  // that side is up and never keeps a value written before presetn fell.
+  // ENABLE is gated with the alive level that the take reads. clk_apb_alive
+  // is low from the fall of presetn to the second clk edge after its release,
+  // so clk_apb_up and ENABLE are low for at least one cycle at every APB
+  // reset, however short. clk_apb_up rises again at the fourth edge after the
+  // release at the earliest, when both ENABLE stages hold samples taken after
+  // presetn fell, so an ENABLE written before the reset is never seen again.
+  logic clk_enable_sync;
+
   slv_sync_bit u_enable_sync (
       .clk     (clk),
-      .rst_n   (clk_cross_rst_n),
+      .rst_n   (rst_n),
       .async_in(regs_cdc_enable),
-      .sync_out(cdc_frame_enable)
+      .sync_out(clk_enable_sync)
   );
+
+  assign cdc_frame_enable = clk_enable_sync && clk_apb_up;
 
   // ---------------------------------------------------------------------------
   // Levels crossing into pclk
@@ -127,7 +135,7 @@ module slv_cfg_cdc
       .pclk                (pclk),
       .presetn             (presetn),
       .pclk_cross_rst_n    (pclk_cross_rst_n),
-      .clk_apb_alive       (clk_apb_alive),
+      .clk_apb_up          (clk_apb_up),
       .regs_cdc_committed  (regs_cdc_committed),
       .cdc_regs_take_busy  (cdc_regs_take_busy),
       .cdc_frame_enable    (cdc_frame_enable),

@@ -12,7 +12,7 @@ module slv_cfg_take
     input logic pclk,
     input logic presetn,
     input logic pclk_cross_rst_n,
-    input logic clk_apb_alive,
+    input logic clk_apb_up,
 
     // Register side (pclk)
     input  slv_cfg_t regs_cdc_committed,
@@ -80,7 +80,6 @@ module slv_cfg_take
   take_state_e              state_q;
   take_state_e              state_d;
   logic                     core_ack_sync;
-  logic                     core_apb_up;
   logic                     apb_reset_seen_q;
   logic                     apb_reset_seen;
   logic        [HOLD_W-1:0] hold_count_q;
@@ -101,33 +100,21 @@ module slv_cfg_take
       .sync_out(core_ack_sync)
   );
 
-  // The APB side's alive level is cleared by presetn at any time against
-  // clk, so it is synchronized before the state and the level table use it.
-  // Both then see the same value at every edge.
-  slv_sync_bit #(
-      .RESET_VALUE(1'b1)
-  ) u_apb_up_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .async_in(clk_apb_alive),
-      .sync_out(core_apb_up)
-  );
-
   // An APB reset clears ENABLE and writes the committed copy, but frame
   // control can still ask for a take that ENABLE caused before the reset,
   // from a take point waiting for the frame in production. Such a take is
-  // discarded. The ENABLE synchronizer is cleared with the APB side, so
-  // ENABLE seen high after the reset means that software has written it
-  // again, and it clears the mark in the same cycle.
+  // discarded. The alive level comes synchronized on clk and ENABLE is gated
+  // with it, so both change only on clk edges. ENABLE seen high after the
+  // reset was written again since, and it clears the mark in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_reset_seen_q <= 1'b0;
-    end else if (!core_apb_up || cdc_frame_enable) begin
-      apb_reset_seen_q <= !core_apb_up;
+    end else if (!clk_apb_up || cdc_frame_enable) begin
+      apb_reset_seen_q <= !clk_apb_up;
     end
   end
 
-  assign apb_reset_seen = !core_apb_up || (apb_reset_seen_q && !cdc_frame_enable);
+  assign apb_reset_seen = !clk_apb_up || (apb_reset_seen_q && !cdc_frame_enable);
 
   always_comb begin
     state_d       = state_q;

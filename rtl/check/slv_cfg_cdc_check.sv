@@ -16,6 +16,7 @@ module slv_cfg_cdc_check
     input logic                               take_ack,
     input logic                               take_hold,
     input logic                               apb_alive,
+    input logic                               cdc_frame_enable,
     input logic                               cdc_regs_take_busy,
     input logic                               cdc_frame_take_done,
     input logic                               cdc_frame_take_valid,
@@ -102,6 +103,12 @@ module slv_cfg_cdc_check
   a_take_valid_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) cdc_frame_take_valid |-> cdc_frame_take_done)
   else $error("%m: take valid without done");
+
+  // ENABLE and the take read one alive level, so ENABLE is never seen high
+  // while the take counts the APB side as down
+  a_enable_with_apb_up :
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_frame_enable |-> apb_alive)
+  else $error("%m: ENABLE high while the take counts the APB side as down");
 
   a_take_busy_covers_ack :
   assert property (@(posedge pclk) disable iff (!presetn) take_ack |-> cdc_regs_take_busy)
@@ -229,6 +236,7 @@ bind slv_cfg_cdc slv_cfg_cdc_check u_cfg_cdc_check (
     .take_ack(u_take.pclk_take_ack),
     .take_hold(u_take.pclk_take_hold),
     .apb_alive(!u_take.apb_reset_seen),
+    .cdc_frame_enable(cdc_frame_enable),
     .cdc_regs_take_busy(cdc_regs_take_busy),
     .cdc_frame_take_done(cdc_frame_take_done),
     .cdc_frame_take_valid(cdc_frame_take_valid),

@@ -42,72 +42,80 @@ module tb_cfg_take;
   end
 
   // ---------------------------------------------------------------------------
-  // Alive levels and crossing resets, as in the configuration crossing
-  // ---------------------------------------------------------------------------
-  logic pclk_core_alive;
-  logic clk_apb_alive;
-  logic pclk_cross_rst_n;
-
-  slv_sync_bit u_core_alive_sync (
-      .clk     (pclk),
-      .rst_n   (rst_n),
-      .async_in(1'b1),
-      .sync_out(pclk_core_alive)
-  );
-
-  slv_sync_bit u_apb_alive_sync (
-      .clk     (clk),
-      .rst_n   (presetn),
-      .async_in(1'b1),
-      .sync_out(clk_apb_alive)
-  );
-
-  assign pclk_cross_rst_n = presetn && pclk_core_alive;
-
-  // ENABLE as the core sees it, cleared with the APB side
-  logic regs_enable = 1'b1;
-  logic cdc_frame_enable;
-
-  slv_sync_bit u_enable_sync (
-      .clk     (clk),
-      .rst_n   (rst_n && clk_apb_alive),
-      .async_in(regs_enable),
-      .sync_out(cdc_frame_enable)
-  );
-
-  // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
-  slv_cfg_t         regs_cdc_committed = '0;
-  logic             cdc_regs_take_busy;
-  logic             frame_cdc_take_req = 1'b0;
-  logic             cdc_frame_take_done;
-  logic             cdc_frame_take_valid;
-  slv_cfg_t         cdc_core_active;
-  slv_level_table_t cdc_core_levels;
-  logic             take_event_frame;
-  logic             take_event_discard;
+  // The whole crossing, so that the take and ENABLE read its own synchronizers
+  slv_cfg_t                         regs_cdc_committed = '0;
+  logic                             regs_enable = 1'b1;
+  logic                             cdc_regs_take_busy;
+  logic                             cdc_regs_count_ack;
+  logic             [COUNTER_W-1:0] cdc_regs_count_value;
+  logic                             cdc_regs_core_ready;
+  logic                             cdc_regs_running;
+  logic             [ IRQ_BITS-1:0] cdc_regs_event;
+  logic                             cdc_frame_enable;
+  logic                             frame_cdc_take_req = 1'b0;
+  logic                             cdc_frame_take_done;
+  logic                             cdc_frame_take_valid;
+  slv_cfg_t                         cdc_core_active;
+  slv_level_table_t                 cdc_core_levels;
 
-  slv_cfg_take #(
+  slv_cfg_cdc #(
       .MAX_LAYERS(MAX_LAYERS)
   ) dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
       .pclk                (pclk),
       .presetn             (presetn),
-      .pclk_cross_rst_n    (pclk_cross_rst_n),
-      .clk_apb_alive       (clk_apb_alive),
+      .clk                 (clk),
+      .rst_n               (rst_n),
       .regs_cdc_committed  (regs_cdc_committed),
+      .regs_cdc_enable     (regs_enable),
       .cdc_regs_take_busy  (cdc_regs_take_busy),
+      .regs_cdc_count_req  (1'b0),
+      .regs_cdc_count_index(4'd0),
+      .cdc_regs_count_ack  (cdc_regs_count_ack),
+      .cdc_regs_count_value(cdc_regs_count_value),
+      .cdc_regs_core_ready (cdc_regs_core_ready),
+      .cdc_regs_running    (cdc_regs_running),
+      .cdc_regs_event      (cdc_regs_event),
       .cdc_frame_enable    (cdc_frame_enable),
       .frame_cdc_take_req  (frame_cdc_take_req),
       .cdc_frame_take_done (cdc_frame_take_done),
       .cdc_frame_take_valid(cdc_frame_take_valid),
+      .frame_cdc_running   (1'b0),
       .cdc_core_active     (cdc_core_active),
       .cdc_core_levels     (cdc_core_levels),
-      .take_event_frame    (take_event_frame),
-      .take_event_discard  (take_event_discard)
+      .core_cdc_events     ('0)
   );
+
+  // ---------------------------------------------------------------------------
+  // ENABLE as the core sees it across APB resets
+  // ---------------------------------------------------------------------------
+  // Every APB reset must show ENABLE low for a cycle at least, and once the
+  // alive level has fallen ENABLE must stay low until software writes it
+  // again
+  bit apb_reset_open = 1'b0;
+  bit enable_low_seen = 1'b1;
+  bit apb_down_seen = 1'b0;
+  bit enable_written = 1'b1;
+
+  task automatic apb_reset_begin();
+    apb_reset_open             = 1'b1;
+    enable_low_seen            = 1'b0;
+    apb_down_seen              = 1'b0;
+    enable_written             = 1'b0;
+    presetn                    = 1'b0;
+    regs_enable                = 1'b0;
+    regs_cdc_committed         = '0;
+    regs_cdc_committed.general = GLOBAL_CFG_RESET;
+  endtask
+
+  // Software writes ENABLE again a few pclk cycles after the reset ends
+  task automatic apb_reset_end();
+    presetn = 1'b1;
+    repeat ($urandom_range(1, 6)) @(negedge pclk);
+    regs_enable    = 1'b1;
+    enable_written = 1'b1;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Scoreboard
@@ -122,6 +130,35 @@ module tb_cfg_take;
       if (errors <= 20) $error("%s", message);
     end
   endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && apb_reset_open) begin
+      if (!cdc_frame_enable) enable_low_seen = 1'b1;
+      if (!dut.clk_apb_up) apb_down_seen = 1'b1;
+      check(!(cdc_frame_enable && apb_down_seen && !enable_written),
+            "ENABLE written before the APB reset seen high after it");
+    end
+  end
+
+  // ENABLE and the alive level must never move between clk edges, whatever
+  // presetn does
+  longint unsigned clk_edge_time = 0;
+
+  always @(posedge clk) clk_edge_time = $time;
+
+  always @(cdc_frame_enable or dut.clk_apb_up) begin
+    if (rst_n) begin
+      check($time == clk_edge_time, $sformatf(
+            "ENABLE or alive level moved at %0t, between clk edges", $time));
+    end
+  end
+
+  // Closes the watch of one APB reset
+  task automatic apb_reset_checked(string label);
+    check(enable_low_seen, $sformatf("%s: ENABLE never seen low across the APB reset", label));
+    check(apb_down_seen, $sformatf("%s: alive level never seen low across the APB reset", label));
+    apb_reset_open = 1'b0;
+  endtask
 
   // Random committed copy, layers past MAX_LAYERS left at zero
   function automatic slv_cfg_t random_cfg();
@@ -195,11 +232,28 @@ module tb_cfg_take;
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
-  // An APB reset in the last cycle of the hold window. The state register is
-  // made to take the next state that it had before the reset, as a flop
-  // sampling the alive level in the edge's setup window may do while the
-  // level table takes the new one. The take must still complete, either
-  // with the captured copy or discarded with nothing changed.
+  // Take states by name
+  // A hierarchical reference to an enum constant of an instance whose
+  // parameters are overridden crashes Verilator, and a string compare that
+  // it can carry into a wait gives it C++ that does not compile, so the
+  // states are named in a process of their own.
+  logic take_state_request = 1'b0;
+  logic take_state_hold = 1'b0;
+
+  always @(dut.u_take.state_q) begin
+    take_state_request = (dut.u_take.state_q.name() == "TAKE_REQUEST");
+    take_state_hold    = (dut.u_take.state_q.name() == "TAKE_HOLD");
+  end
+
+  // An APB reset in the last cycles of the hold window, reaching the ENABLE
+  // synchronizer and the alive level's synchronizer one edge apart, in either
+  // order, as two synchronizers sampling one reset may resolve it. Stage 0 of
+  // one of them is made to keep its old value at the first clk edge after
+  // presetn falls. The take must complete with the captured copy or be
+  // discarded with nothing changed, and ENABLE must agree with the take.
+  localparam int unsigned SPLIT_FIRST = 2;
+  localparam int unsigned SPLIT_POINTS = 5;
+
   int unsigned split_forced = 0;
   int unsigned split_valid = 0;
   int unsigned split_discarded = 0;
@@ -218,25 +272,31 @@ module tb_cfg_take;
       fork
         core_take(done, valid);
         begin
-          logic [$bits(dut.state_d)-1:0] state_before;
-          wait (dut.levels_start === 1'b1);
+          logic [1:0] stages_before;
+          int unsigned hold_point;
+          hold_point = SPLIT_FIRST + (round / 2) % SPLIT_POINTS;
+          wait (take_state_hold && dut.u_take.hold_count_q == ($bits(
+              dut.u_take.hold_count_q
+          ))'(hold_point));
           #(1 + $urandom_range(0, CLK_HALF_PS - 2));
           if ($time % 10 == 0) #1;
-          state_before = dut.state_d;
-          presetn = 1'b0;
-          regs_enable = 1'b0;
-          regs_cdc_committed = '0;
-          regs_cdc_committed.general = GLOBAL_CFG_RESET;
+          apb_reset_begin();
+          stages_before = round[0] ? dut.u_apb_up_sync.stage_q : dut.u_enable_sync.stage_q;
           @(posedge clk);
           #1;
-          if (dut.state_q !== state_before) split_forced++;
-          force dut.state_q = type (dut.state_q)'(state_before);
-          @(negedge clk);
-          release dut.state_q;
+          if (round[0]) begin
+            if (dut.u_apb_up_sync.stage_q[0] !== stages_before[0]) split_forced++;
+            force dut.u_apb_up_sync.stage_q = {stages_before[0], stages_before[0]};
+            @(negedge clk);
+            release dut.u_apb_up_sync.stage_q;
+          end else begin
+            if (dut.u_enable_sync.stage_q[0] !== stages_before[0]) split_forced++;
+            force dut.u_enable_sync.stage_q = {stages_before[0], stages_before[0]};
+            @(negedge clk);
+            release dut.u_enable_sync.stage_q;
+          end
           repeat ($urandom_range(1, 4)) @(negedge pclk);
-          presetn = 1'b1;
-          @(negedge pclk);
-          regs_enable = 1'b1;
+          apb_reset_end();
         end
       join
       check(done, $sformatf("round %0d: take across an APB reset never completed", round));
@@ -253,7 +313,9 @@ module tb_cfg_take;
         check(cdc_core_levels === levels_before, $sformatf(
               "round %0d: discarded take changed the level table", round));
       end
+      wait (cdc_frame_enable === 1'b1);
       repeat (20) @(negedge clk);
+      apb_reset_checked($sformatf("round %0d", round));
       take_checked($sformatf("round %0d, take after the APB reset", round));
     end
   endtask
@@ -261,7 +323,7 @@ module tb_cfg_take;
   // An APB reset at each point of a take that frame control has asked for:
   // the request just raised, the request waiting for its acknowledge, the
   // capture cycle and every cycle of the hold window. The reset writes the
-  // committed copy, and software writes ENABLE again in the first pclk cycle
+  // committed copy, and software writes ENABLE again one to six pclk cycles
   // after it ends. Up to the fourth cycle of acknowledge after the capture
   // the take must be discarded with nothing changed. A later reset may let
   // it complete, but only with the copy captured before the reset. The next
@@ -272,16 +334,6 @@ module tb_cfg_take;
 
   int unsigned point_discarded[POINTS];
 
-  // Take states by name
-  // A hierarchical reference to an enum constant of an instance whose
-  // parameters are overridden crashes Verilator, and a string compare inside
-  // a wait gives it C++ that does not compile, so both stay out of the tasks.
-  logic take_state_request;
-  logic take_state_hold;
-
-  assign take_state_request = (dut.state_q.name() == "TAKE_REQUEST");
-  assign take_state_hold    = (dut.state_q.name() == "TAKE_HOLD");
-
   task automatic reach_point(int unsigned point);
     if (point == 0) begin
       wait (take_state_request);
@@ -290,12 +342,13 @@ module tb_cfg_take;
       wait (take_state_request);
       @(negedge clk);
       repeat (extra) begin
-        if (take_state_request && dut.core_ack_sync !== 1'b1) @(negedge clk);
+        if (take_state_request && dut.u_take.core_ack_sync !== 1'b1) @(negedge clk);
       end
     end else if (point == 2) begin
-      wait (dut.capture === 1'b1);
+      wait (dut.u_take.capture === 1'b1);
     end else begin
-      wait (take_state_hold && dut.hold_count_q == ($bits(dut.hold_count_q))'(point - 3));
+      wait (take_state_hold &&
+            dut.u_take.hold_count_q == ($bits(dut.u_take.hold_count_q))'(point - 3));
     end
   endtask
 
@@ -318,18 +371,13 @@ module tb_cfg_take;
             reach_point(point);
             #(1 + $urandom_range(0, CLK_HALF_PS - 2));
             if ($time % 10 == 0) #1;
-            presetn = 1'b0;
-            regs_enable = 1'b0;
-            regs_cdc_committed = '0;
-            regs_cdc_committed.general = GLOBAL_CFG_RESET;
+            apb_reset_begin();
             if (round % 2 == 0) begin
               #($urandom_range(1, 2 * PCLK_HALF_PS - 2));
             end else begin
               repeat ($urandom_range(1, 4)) @(negedge pclk);
             end
-            presetn = 1'b1;
-            @(negedge pclk);
-            regs_enable = 1'b1;
+            apb_reset_end();
           end
         join
         check(done, $sformatf("point %0d, round %0d: take never completed", point, round));
@@ -352,7 +400,9 @@ module tb_cfg_take;
           check(cdc_core_levels === levels_before, $sformatf(
                 "point %0d, round %0d: discarded take changed the level table", point, round));
         end
+        wait (cdc_frame_enable === 1'b1);
         repeat (20) @(negedge clk);
+        apb_reset_checked($sformatf("point %0d, round %0d", point, round));
         take_checked($sformatf("point %0d, round %0d, take after the APB reset", point, round));
       end
     end
@@ -377,8 +427,8 @@ module tb_cfg_take;
       $display("tb_cfg_take: APB reset at point %0d, %0d of %0d takes discarded", point,
                point_discarded[point], POINT_ROUNDS);
     end
-    $display("tb_cfg_take: state forced against its new value in %0d of %0d rounds", split_forced,
-             SPLIT_ROUNDS);
+    $display("tb_cfg_take: one synchronizer forced an edge behind the other in %0d of %0d rounds",
+             split_forced, SPLIT_ROUNDS);
     $display("tb_cfg_take: takes across the reset valid %0d, discarded %0d", split_valid,
              split_discarded);
     if (errors == 0) begin
