@@ -536,7 +536,6 @@ module slv_frame_ctrl
   frame_state_e            frame_state_next;
   take_state_e             take_state_q;
   logic                    enable_q;
-  logic                    immediate_allowed_q;
   logic                    take_wanted_q;
   logic                    work_done_q;
   logic                    producing_q;
@@ -570,7 +569,9 @@ module slv_frame_ctrl
   assign frame_taken = (frame_state_q == FRAME_TAKEN);
   assign frame_declined = (frame_state_q == FRAME_DECLINED);
 
-  assign immediate_take = stopped && enable_q && immediate_allowed_q && (take_state_q == TAKE_IDLE);
+  // ENABLE written again after an APB reset is a new request, also after a
+  // take that the reset discarded or cancelled
+  assign immediate_take = stopped && enable_q && (take_state_q == TAKE_IDLE);
   assign take_point     = disp_line_start && (disp_line_index == line_height_q) &&
       ((frame_state_q == FRAME_PRODUCED) || (frame_state_q == FRAME_SKIPPED));
   assign size_hold_start = take_point && enable_q;
@@ -686,19 +687,6 @@ module slv_frame_ctrl
       enable_q <= 1'b0;
     end else begin
       enable_q <= cdc_frame_enable;
-    end
-  end
-
-  // After a discarded or cancelled take an immediate take needs ENABLE seen low
-  // with the engine stopped. ENABLE written again after an APB reset while the
-  // engine still runs then starts no frame from the reset copy.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      immediate_allowed_q <= 1'b1;
-    end else if (take_discarded || take_cancel) begin
-      immediate_allowed_q <= 1'b0;
-    end else if (!enable_q && stopped) begin
-      immediate_allowed_q <= 1'b1;
     end
   end
 

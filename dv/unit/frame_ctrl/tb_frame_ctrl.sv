@@ -1159,27 +1159,40 @@ module tb_frame_ctrl;
     immediate_take_case("take_late_no_window", 0, 50, TAKE_CYCLES, 800, 1'b0);
   endtask
 
-  // A discarded take starts no frame, and the engine waits for ENABLE to fall
+  // A discarded take starts no frame. The engine stops at slice 0's boundary
+  // and, with ENABLE still high, takes again at once. The frame of that
+  // boundary is skipped, and the take at its take point arms the next one.
   task automatic scenario_discard();
     int unsigned starts;
+    int unsigned takes;
+    int unsigned boundary;
+    int unsigned delay;
     scenario = "discard";
     enable   = 1'b1;
     wait_slice(0, 200000);
     wait_slice(4, 100000);
     discard_next = 1'b1;
     starts = eye_start_count;
+    takes = take_count;
     wait_line(0);
     wait_line(100);
-    if (eye_start_count != starts) fail("frame started from a discarded take");
-    if (eye_running) fail("running after a discarded take");
-    wait_line(0);
-    if (take_busy != 0 || eye_start_count != starts) fail("take again with ENABLE still high");
-    enable = 1'b0;
-    repeat (10) @(negedge clk);
-    enable = 1'b1;
+    boundary = line_start_cycle[boundary_line(0, active, display_v_total)] + active.lead_cycles;
+    if (eye_start_count != starts + 1) fail("frame started from a discarded take");
+    if (eye_running) fail("running in the frame of the boundary that stopped the engine");
+    if (take_count != takes + 1)
+      fail($sformatf("%0d takes after the stop, expected 1", take_count - takes));
+    if ((take_request_cycle <= boundary) || (take_request_cycle > boundary + 10))
+      fail($sformatf(
+           "take asked for at %0d, expected just after the boundary at %0d",
+           take_request_cycle,
+           boundary
+           ));
+    delay = take_request_cycle - boundary;
     wait_slice(7, 200000);
-    if (eye_start_count != starts + 1) fail("no take after ENABLE rose again");
-    $display("tb_frame_ctrl: discarded take started no frame");
+    if (eye_start_count != starts + 2) fail("no frame produced after the immediate take");
+    if (take_count != takes + 2) fail("no take at the skipped frame's take point");
+    $display("tb_frame_ctrl: discarded take started no frame, take %0d cycles after the stop",
+             delay);
   endtask
 
   // A take at the take point discarded inside slice 0's window closes the
@@ -1217,12 +1230,13 @@ module tb_frame_ctrl;
     if (eye_start_count != starts) fail("frame started from a discarded take");
     if (eye_running) fail("running after a discarded take");
 
+
+    // The engine stopped at the boundary and took again at once
+    if ((take_busy == 0) || (take_request_cycle <= boundary) || (take_request_cycle > boundary + 10))
+      fail($sformatf("no take just after the boundary at %0d", boundary));
     take_cycles = TAKE_CYCLES;
-    enable = 1'b0;
-    repeat (10) @(negedge clk);
-    enable = 1'b1;
     wait_slice(7, 200000);
-    if (eye_start_count != starts + 1) fail("no take after ENABLE rose again");
+    if (eye_start_count != starts + 2) fail("no frame produced after the immediate take");
     $display("tb_frame_ctrl: take discarded in the window closed it %0d cycles before the boundary",
              early);
   endtask
@@ -1861,13 +1875,16 @@ module tb_frame_ctrl;
 
   // ENABLE falls for a few cycles after the take point and rises again while
   // the engine still runs. The take in flight is discarded before the rise,
-  // or cancelled before its request where the frame is still in production. ENABLE never
-  // rose while the engine was stopped, so nothing is taken until it is
-  // written low and high again.
+  // or cancelled before its request where the frame is still in production.
+  // The engine stops at slice 0's boundary with ENABLE high and takes again
+  // at once. The frame of that boundary is skipped, and the frame after it is
+  // produced from the take at the skipped frame's take point.
   task automatic scenario_enable_blip();
     int unsigned takes;
     int unsigned starts;
     int unsigned frames;
+    int unsigned boundary;
+    int unsigned first;
     bit          cancel;
     scenario             = "enable_blip";
     line_length          = 100;
@@ -1902,27 +1919,40 @@ module tb_frame_ctrl;
     while (take_busy != 0) @(negedge clk);
     repeat (3) @(negedge clk);
     enable = 1'b1;
-    wait_line(257);
+    if (cancel) wait_line(257);
     eye_stall_slice = -1;
     take_cycles     = TAKE_CYCLES;
 
-    // Two frames pass with ENABLE high and the engine stopped
+    // Stopped at slice 0's boundary, then an immediate take
     wait_line(0);
-    wait_line(0);
-    wait_line(0);
-    if (take_count != takes) fail($sformatf("%0d takes after ENABLE rose while running",
-                                            take_count - takes));
-    if (eye_start_count != starts) fail("frame started after ENABLE rose while running");
-    if (frame_event_count != frames) fail("frame event after ENABLE rose while running");
-    if (eye_running) fail("running after ENABLE rose while running");
+    boundary = line_start_cycle[boundary_line(0, active, display_v_total)] + active.lead_cycles;
+    if (take_count != takes + 1)
+      fail($sformatf("%0d takes at the stop, expected 1", take_count - takes));
+    if ((take_request_cycle <= boundary) || (take_request_cycle > boundary + 10))
+      fail($sformatf(
+           "take asked for at %0d, expected just after the boundary at %0d",
+           take_request_cycle,
+           boundary
+           ));
+    wait_line(100);
+    if (eye_running) fail("running in the frame of the boundary that stopped the engine");
 
-    // ENABLE low and high with the engine stopped takes at once
-    enable = 1'b0;
-    repeat (10) @(negedge clk);
-    enable = 1'b1;
-    wait_slice(7, 200000);
-    if (eye_start_count != starts + 1) fail("no take after ENABLE rose with the engine stopped");
-    $display("tb_frame_ctrl: ENABLE low and high while running took nothing (%s)",
+    // The frame after it is produced
+    wait_slice(0, 100000);
+    first = start_cycle.size() - 1;
+    if (start_boundary[first] != boundary + 300 * line_length)
+      fail($sformatf(
+           "slice 0 set up for boundary %0d, expected %0d",
+           start_boundary[first],
+           boundary + 300 * line_length
+           ));
+    wait_slice(7, 100000);
+    check_order(first, 8);
+    if (take_count != takes + 2) fail("no take at the skipped frame's take point");
+    if (eye_start_count != starts + 2) fail("no frame started after the immediate take");
+    if (frame_event_count != frames + 2)
+      fail($sformatf("%0d frame events, expected 2", frame_event_count - frames));
+    $display("tb_frame_ctrl: ENABLE low and high while running took again at the stop (%s)",
              cancel ? "cancelled" : "discarded");
   endtask
 
@@ -2030,6 +2060,99 @@ module tb_frame_ctrl;
     $display("tb_frame_ctrl: slice 0's boundary after line 0 counted from a strobe not predicted");
   endtask
 
+  // A 32 x 32 display whose take point is line 32. An APB reset 13 cycles
+  // after the take point's strobe reaches frame control as ENABLE low two
+  // cycles later, and software writes CTRL again 180 cycles after that. The
+  // take in flight is discarded, or with +cancel the take waiting for the
+  // frame in production is cancelled. ENABLE is high again while the engine
+  // still runs, so the engine stops at slice 0's boundary and takes at once.
+  // The frame of that boundary is skipped and frames resume after it.
+  task automatic scenario_apb_reset();
+    int unsigned takes;
+    int unsigned starts;
+    int unsigned frames;
+    int unsigned rises;
+    int unsigned boundary;
+    int unsigned first;
+    int unsigned take_point;
+    bit          cancel;
+    scenario             = "apb_reset";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 200;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 40;
+    committed            = timing(32, 40, 2, 10, 150);
+    committed.width      = COORD_W'(32);
+    enable               = 1'b1;
+    cancel               = $test$plusargs("cancel");
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    wait_slice(0, 200000);
+    if (cancel) begin
+      eye_stall_slice  = 0;
+      eye_stall_cycles = 1000000;
+    end else begin
+      discard_next = 1'b1;
+    end
+    wait_line(32);
+    take_point = cycle;
+    repeat (15) @(negedge clk);
+    if (cancel && (take_req || (take_busy != 0)))
+      fail("take asked for while the frame is in production");
+    if (!cancel && ((take_busy == 0) || (take_request_cycle != take_point + 2)))
+      fail("take not in flight two cycles after the take point, not the case intended");
+    takes  = take_count;
+    starts = eye_start_count;
+    frames = frame_event_count;
+    enable = 1'b0;
+    repeat (180) @(negedge clk);
+    if (take_busy != 0) fail("take still in flight when ENABLE is written again");
+    if (take_count != takes) fail("take completed across the APB reset");
+    if (!eye_running) fail("engine stopped before ENABLE is written again, not the case intended");
+    enable          = 1'b1;
+    eye_stall_slice = -1;
+
+    // Stopped at slice 0's boundary with ENABLE high, then an immediate take
+    wait_line(0);
+    boundary = line_start_cycle[38] + 10;
+    if (take_count != takes + 1)
+      fail($sformatf("%0d takes at the stop, expected 1", take_count - takes));
+    if ((take_request_cycle <= boundary) || (take_request_cycle > boundary + 10))
+      fail($sformatf(
+           "take asked for at %0d, expected just after the boundary at %0d",
+           take_request_cycle,
+           boundary
+           ));
+    wait_line(16);
+    if (eye_running) fail("running in the frame of the boundary that stopped the engine");
+
+    // Frames resume from the take at the skipped frame's take point
+    rises = window_rises;
+    wait_slice(0, 20000);
+    first = start_cycle.size() - 1;
+    if (start_boundary[first] != boundary + 40 * line_length)
+      fail($sformatf(
+           "slice 0 set up for boundary %0d, expected %0d",
+           start_boundary[first],
+           boundary + 40 * line_length
+           ));
+    if (window_rises != rises + 1) fail("no pose window before the resumed frame");
+    wait_line(16);
+    if (!eye_running) fail("not running in the resumed frame");
+    wait_slice(0, 20000);
+    if (take_count != takes + 3)
+      fail($sformatf("%0d takes up to the second resumed frame, expected 3", take_count - takes));
+    if (eye_start_count != starts + 3)
+      fail($sformatf("%0d frame starts, expected 3", eye_start_count - starts));
+    if (frame_event_count != frames + 3)
+      fail($sformatf("%0d frame events, expected 3", frame_event_count - frames));
+    check_starts(first, 40, 1'b0);
+    $display("tb_frame_ctrl: ENABLE written again after an APB reset resumed frames (%s)",
+             cancel ? "cancelled" : "discarded");
+  endtask
+
   initial begin
     string only;
     committed = '0;
@@ -2048,6 +2171,7 @@ module tb_frame_ctrl;
         "enable_blip": scenario_enable_blip();
         "reset_line_zero": scenario_reset_line_zero();
         "blind_boundary": scenario_blind_boundary();
+        "apb_reset": scenario_apb_reset();
         default: fail($sformatf("no scenario %s", only));
       endcase
       if (errors == 0) $display("PASS tb_frame_ctrl");
