@@ -141,12 +141,26 @@ module slv_frame_ctrl_check
   ))
   else $error("%m: running changed away from slice 0's boundary");
 
-  a_pulses :
+  // Each pulse is checked alone, because pulses of different kinds may come in
+  // consecutive cycles, as a frame start followed by TIMING_ERROR
+  a_frame_start_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (frame_eye_frame_start || frame_eye_abandon || frame_event_late_slice ||
-       frame_event_timing_error) |=>
-      !(frame_eye_frame_start || frame_eye_abandon || frame_event_timing_error))
-  else $error("%m: frame pulse held for more than a cycle");
+      frame_eye_frame_start |=> !frame_eye_frame_start)
+  else $error("%m: frame start held for more than a cycle");
+
+  a_abandon_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_eye_abandon |=> !frame_eye_abandon)
+  else $error("%m: abandon held for more than a cycle");
+
+  a_late_slice_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_event_late_slice |=> !frame_event_late_slice)
+  else $error("%m: late slice event held for more than a cycle");
+
+  a_timing_error_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_event_timing_error |=> !frame_event_timing_error)
+  else $error("%m: timing error event held for more than a cycle");
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -351,8 +351,8 @@ module tb_frame_ctrl;
   // ---------------------------------------------------------------------------
   // Pose port driver and monitors
   // ---------------------------------------------------------------------------
-  int unsigned handshake_cycle        [$];
-  slv_pose_t   handshake_pose         [$];
+  int unsigned handshake_cycle          [$];
+  slv_pose_t   handshake_pose           [$];
   int unsigned window_rise = 0;
   int unsigned window_fall = 0;
   logic        pose_ready_q = 1'b0;
@@ -362,6 +362,8 @@ module tb_frame_ctrl;
   int unsigned frame_event_count = 0;
   int unsigned eye_start_count = 0;
   int unsigned window_rises = 0;
+  logic        eye_frame_start_q = 1'b0;
+  int unsigned start_error_count = 0;
 
   always @(posedge clk) begin
     pose_ready_q <= pose_ready;
@@ -376,7 +378,11 @@ module tb_frame_ctrl;
     end
     if (event_late_pose) late_pose_count++;
     if (event_late_slice) late_slice_count++;
-    if (event_timing_error) timing_error_count++;
+    if (event_timing_error) begin
+      timing_error_count++;
+      if (eye_frame_start_q) start_error_count++;
+    end
+    eye_frame_start_q <= eye_frame_start;
     if (event_frame) frame_event_count++;
     if (eye_frame_start) eye_start_count++;
     if (eye_abandon) begin
@@ -2153,6 +2159,51 @@ module tb_frame_ctrl;
              cancel ? "cancelled" : "discarded");
   endtask
 
+  // A 64 x 32 display with slice 0's boundary one line after the take point
+  // (V_TOTAL = H + LEAD_LINES + 1, LEAD_CYCLES 24, POSE_WINDOW 11). The take's
+  // copy completes 123 cycles after the take point, so frame start is
+  // followed in the next cycle by TIMING_ERROR, and slice 0 is set up when
+  // the work is done.
+  task automatic scenario_start_timing_error();
+    int unsigned take_point;
+    int unsigned errors_before;
+    int unsigned adjacent_before;
+    scenario             = "start_timing_error";
+    line_length          = 100;
+    line_fraction        = 0;
+    setup_frame_cycles   = 50;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 35;
+    committed            = timing(32, 35, 2, 24, 11);
+    committed.width      = COORD_W'(64);
+    enable               = 1'b1;
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+    take_cycles = 120;
+    for (int unsigned frame = 0; frame < 3; frame++) begin
+      errors_before   = timing_error_count;
+      adjacent_before = start_error_count;
+      wait_line(32);
+      take_point = cycle;
+      wait_slice(0, 20000);
+      if (take_done_cycle != int'(take_point) + 123)
+        fail($sformatf(
+             "copy completed %0d cycles after the take point, not the case intended",
+             take_done_cycle - int'(take_point)
+             ));
+      if (timing_error_count != errors_before + 1)
+        fail($sformatf("%0d timing errors, expected 1", timing_error_count - errors_before));
+      if (start_error_count != adjacent_before + 1)
+        fail("timing error not in the cycle after frame start");
+      if (start_cycle[$] != work_done_cycle + START_DELAY)
+        fail("slice 0 did not start when the work was done");
+    end
+    take_cycles = TAKE_CYCLES;
+    $display("tb_frame_ctrl: frame start followed by TIMING_ERROR in %0d frames",
+             start_error_count);
+  endtask
+
   initial begin
     string only;
     committed = '0;
@@ -2172,6 +2223,7 @@ module tb_frame_ctrl;
         "reset_line_zero": scenario_reset_line_zero();
         "blind_boundary": scenario_blind_boundary();
         "apb_reset": scenario_apb_reset();
+        "start_timing_error": scenario_start_timing_error();
         default: fail($sformatf("no scenario %s", only));
       endcase
       if (errors == 0) $display("PASS tb_frame_ctrl");
