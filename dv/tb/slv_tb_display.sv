@@ -33,6 +33,12 @@ module slv_tb_display
   int line = 0;
   int frame = 0;
 
+  // Display mode waiting for the next line 0
+  bit mode_waiting = 1'b0;
+  int next_h_active;
+  int next_v_active;
+  int next_v_total;
+
   initial begin
     disp_line_start = 1'b0;
     disp_line_index = '0;
@@ -50,6 +56,15 @@ module slv_tb_display
     col     = 0;
     phase   = 0;
     running = 1'b1;
+  endtask
+
+  // A new mode takes effect at the display's own next line 0, as a panel
+  // changes mode between frames, whatever the block's copy holds then
+  task automatic change_mode(input int width, input int height, input int total_lines);
+    next_h_active = width;
+    next_v_active = height;
+    next_v_total  = total_lines;
+    mode_waiting  = 1'b1;
   endtask
 
   typedef struct {
@@ -88,6 +103,12 @@ module slv_tb_display
           if (line == v_total) begin
             line  = 0;
             frame = frame + 1;
+            if (mode_waiting) begin
+              h_active     = next_h_active;
+              v_active     = next_v_active;
+              v_total      = next_v_total;
+              mode_waiting = 1'b0;
+            end
           end
         end
       end
