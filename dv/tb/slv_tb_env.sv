@@ -220,6 +220,7 @@ module slv_tb_env
       .slot_row   (slot_row),
       .slot_frame (slot_frame),
       .h_active   (u_display.h_active),
+      .v_active   (u_display.v_active),
       .tdata      (left_tdata),
       .tvalid     (left_tvalid),
       .tready     (left_tready),
@@ -238,6 +239,7 @@ module slv_tb_env
       .slot_row   (slot_row),
       .slot_frame (slot_frame),
       .h_active   (u_display.h_active),
+      .v_active   (u_display.v_active),
       .tdata      (right_tdata),
       .tvalid     (right_tvalid),
       .tready     (right_tready),
@@ -646,7 +648,8 @@ module slv_tb_env
                ));
   endtask
 
-  task automatic check_counters(input int late_slices = 0, input int late_slices_most = -1);
+  task automatic check_counters(input int late_slices = 0, input int late_slices_most = -1,
+                                input int timing_errors = 0);
     expect_counter(COUNT_FRAMES, sb.expect_frames, sb.expect_frames);
     expect_counter(COUNT_LATE_POSES, sb.expect_late_poses,
                    sb.expect_late_poses + sb.idle_boundaries);
@@ -660,7 +663,7 @@ module slv_tb_env
                      sb.underflow_cycles[e] + sb.background_slots[e] + sb.background_either[e]);
     end
     expect_counter(COUNT_AXI_ERRORS, sb.expect_axi_errors, sb.expect_axi_errors);
-    expect_counter(COUNT_TIMING_ERRORS, 0, 0);
+    expect_counter(COUNT_TIMING_ERRORS, timing_errors, timing_errors);
     expect_counter(COUNT_PROTOCOL_ERRORS, sb.expect_protocol_errors, sb.expect_protocol_errors);
   endtask
 

@@ -58,6 +58,7 @@ package slv_tb_sb_pkg;
     int                    boundary_frame;
     int                    boundary_slice;
     longint                take_cycle;
+    int                    take_frame;
 
     // A frame whose production after an immediate take is left to its slice 0
     // window, and the slice pose held before that window
@@ -263,6 +264,7 @@ package slv_tb_sb_pkg;
       handshake_count = 0;
       handshake_first = -1;
       take_cycle = -1;
+      take_frame = -1;
       settled_frame = -1;
       expect_frames = 0;
       expect_late_poses = 0;
@@ -333,6 +335,7 @@ package slv_tb_sb_pkg;
       running = 1;
       expect_frames++;
       take_cycle = cycle;
+      take_frame = display_frame;
       if (trace)
         $display(
             "TRACE %0d: immediate take at line %0d of frame %0d", cycle, display_line, display_frame

@@ -16,6 +16,7 @@ module slv_tb_stream
     input  logic [COORD_W-1:0] slot_row,
     input  int                 slot_frame,
     input  int                 h_active,
+    input  int                 v_active,
     input  logic [TDATA_W-1:0] tdata,
     input  logic               tvalid,
     output logic               tready,
@@ -116,9 +117,17 @@ module slv_tb_stream
   // ---------------------------------------------------------------------------
   function automatic void check(input tb_slot_t s);
     bit run;
-    if ((tuser === 1'b1) != (s.row == 0 && s.col == 0))
+    bit framed;
+
+    // While no frame is produced the stream is framed by the active copy,
+    // so a display of another size gets markers of that copy's raster. An
+    // immediate take replaces that copy some lines after ENABLE, so the
+    // frame in which it was asked for is not judged by either copy.
+    framed = sb.mode_of(s.frame) == MODE_PRODUCED ||
+        (h_active == sb.timing.width && v_active == sb.timing.height && s.frame != sb.take_frame);
+    if (framed && (tuser === 1'b1) != (s.row == 0 && s.col == 0))
       sb.error($sformatf("eye %0d pixel (%0d, %0d): TUSER %b", EYE, s.col, s.row, tuser));
-    if ((tlast === 1'b1) != (s.col == h_active - 1))
+    if (framed && (tlast === 1'b1) != (s.col == h_active - 1))
       sb.error($sformatf("eye %0d pixel (%0d, %0d): TLAST %b", EYE, s.col, s.row, tlast));
     run = in_run;
     sb.pixel(EYE, s.frame, s.row, s.col, tdata, s.underflow, run, sb.cycle);
