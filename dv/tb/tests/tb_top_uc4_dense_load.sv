@@ -26,6 +26,12 @@ module tb_top_uc4_dense_load #(
   localparam real SIDE_PER_METRE = 3.7;
   localparam int TEXELS = 344;
 
+  // Display timing of set_display unless a run gives its own lead
+  localparam int V_TOTAL = 276;
+  localparam int LEAD_LINES = 11;
+  localparam int LEAD_CYCLES = 600;
+  localparam int POSE_WINDOW = 500;
+
   slv_tb_env #(
       .MAX_LAYERS     (MAX_LAYERS),
       .LANES_PER_EYE  (LANES_PER_EYE),
@@ -81,9 +87,21 @@ module tb_top_uc4_dense_load #(
     int        visible_index[VISIBLE];
     int        n;
     real       distance;
+    int        texels;
+    int        v_total;
+    int        lead_lines;
+    int        lead_cycles;
+    int        pose_window;
+    real       line_length;
+
+    if (!$value$plusargs("texels=%d", texels)) texels = TEXELS;
+    if (!$value$plusargs("v_total=%d", v_total)) v_total = V_TOTAL;
+    if (!$value$plusargs("lead_lines=%d", lead_lines)) lead_lines = LEAD_LINES;
+    if (!$value$plusargs("lead_cycles=%d", lead_cycles)) lead_cycles = LEAD_CYCLES;
+    if (!$value$plusargs("pose_window=%d", pose_window)) pose_window = POSE_WINDOW;
 
     u_env.reset_all();
-    u_env.set_display();
+    u_env.set_display(WIDTH, WIDTH, 288, v_total, lead_lines, lead_cycles, pose_window);
     u_env.set_optics(HALF_FOV);
 
     // Rectilinear lens in place of the distorted one, so that the texel
@@ -106,8 +124,8 @@ module tb_top_uc4_dense_load #(
           ),
           SIDE_PER_METRE * distance,
           SIDE_PER_METRE * distance,
-          TEXELS,
-          TEXELS,
+          texels,
+          texels,
           80 + k,
           (k % 2) ? FMT_RGB10A2 : FMT_RGBA8,
           k != 0,
@@ -138,6 +156,7 @@ module tb_top_uc4_dense_load #(
       end
     end
     u_env.commit();
+    line_length = 288.0 * u_env.u_display.rate_den / u_env.u_display.rate_num;
 
     // Slow memory with read backpressure
     u_env.u_mem.latency_min = 100;
@@ -159,6 +178,16 @@ module tb_top_uc4_dense_load #(
              u_env.u_mem.ar_stall_percent, u_env.u_mem.r_gap_percent);
     $display("FIGURE busiest slice: rows %0d to %0d, occupancy %0.1f%%, AR held %0d cycles",
              busiest_row, busiest_row + 31, 100.0 * busiest_slice, u_env.u_mem.ar_stall_cycles);
+    $display(
+        "FIGURE lead %0d cycles at lines of %0.2f cycles, %0d level-0 texels per side (%0.3f per pixel)",
+        int'(lead_lines * line_length - lead_cycles), line_length, texels, texels * 2.0 * $tan
+        (HALF_FOV * 3.14159265 / 180.0) / (SIDE_PER_METRE * WIDTH));
+    for (int e = 0; e < EYES; e++) begin
+      n = 0;
+      for (int f = 0; f <= u_env.line_frame; f++) n += sb.filled_in_row(e, f, 0);
+      $display("FIGURE eye %0d: %0d slots of row 0 filled, %0d underflow cycles in all", e, n,
+               sb.underflow_cycles[e]);
+    end
     if (first_underflow_cycle >= 0)
       $display(
           "FIGURE first underflow near pixel (%0d, %0d) at cycle %0d",
