@@ -217,6 +217,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel (LOD -0.21, level 0) through a rectilinear lens, rolled 0, 15, 30 and 45 degrees, RGBA8 and RGB10A2, the other layers behind the head, latency 100 to 425, ARREADY withheld 20% and R idle 10% of cycles
      - Zero underflow cycles at the worst texel density, bytes per pixel, bus occupancy over the frame and the busiest 32 lines, most outstanding reads
      - Use case 4, R1
+   * - top_uc4_dense_lead4500
+     - The scene of top_uc4_dense_load at 0.73 level-0 texels per pixel (290 texels a side), V_TOTAL 280, LEAD_LINES 14, LEAD_CYCLES 382 and POSE_WINDOW 400, so the lead is 4,500 cycles at lines of 348.7 cycles
+     - Zero underflow cycles on row 0, whose row pair misses the caches on all its lines, and on every other row, every pixel against the model
+     - Lead of a frame's first row pair, section 8.4
    * - top_uc4_fifth_layer
      - Five overlapping translucent panels
      - Lowest layer dropped where five are listed, drops counted, no hang
@@ -365,6 +369,14 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - As top_ctl_skip_pose_window, but ENABLE is cleared in the skipped frame, so the engine stops at the take point of the produced frame, and is written again in that frame's blanking. top_ctl_take_in_window sets LEAD_CYCLES 700 and POSE_WINDOW 3,100, a window longer than the take's work, and writes ENABLE once slice 0's window must have begun, about 13 lines before its boundary, so the take's work ends inside that window and the next frame is skipped. It first runs with POSE_WINDOW 500 and widens the window in the commit before the second take. top_ctl_take_in_window_reset makes the first take after reset the one inside the window, at LEAD_CYCLES 900, with the display started at line 128 so that the window's line is placed from a measured line. Handshake to first pixel stays within 5,000 cycles. top_ctl_take_near_window writes ENABLE 1,500 cycles earlier at the default window, so the window decides, and stops the engine in the first frame produced after it
      - As top_ctl_skip_pose_window. In top_ctl_take_in_window the take's work bound (T_TAKE after the take) comes before slice 0's boundary. In top_ctl_take_near_window a window that opens is placed as in every produced frame and followed by production
      - Immediate take inside or near slice 0's window
+   * - top_ctl_mode_change_wider, top_ctl_mode_change_narrower
+     - Lines of 118 core cycles at one slot per core cycle, V_TOTAL 132, LEAD_LINES 40, LEAD_CYCLES 85 and POSE_WINDOW 300, two panels over an opaque back layer. The engine runs 64 x 64 (96 x 64 in top_ctl_mode_change_narrower, at 8 layers, 3 lanes, 16 KiB and 256 pixels), and ENABLE is cleared at line 10, so the next frame is not produced. The display changes to 96 x 32 (32 x 32) at its next line 0, where the stream is still placed by the old copy. The new size and grids are committed, and ENABLE rises at line 34, in blanking of the new mode but in active lines of the old one
+     - Every slot of the stopped frame carries the background, with TUSER and TLAST checked only where the display's size matches the active copy. The next frame is produced from slot (0, 0), which carries pixel (0, 0) with TUSER. No underflow is counted or raised, and every pixel is compared with the model
+     - Display mode change while stopped, section 14
+   * - top_ctl_take_near_boundary, top_ctl_take_late_lead24
+     - At 8 layers, 3 lanes and 64 KiB, a 64 x 32 display with 100 slots per line at one slot per core cycle, LEAD_LINES 30 and V_TOTAL 63, so slice 0's boundary comes LEAD_CYCLES after the line that follows the take point. POSE_WINDOW is 11. One frame from an immediate take, then two from running takes, then ENABLE is cleared. At LEAD_CYCLES 36 the take's copy completes two cycles before the boundary, so the frame starts in the cycle before TIMING_ERROR. top_ctl_take_late_lead24 runs at LEAD_CYCLES 24
+     - The run completes with no assertion fired, TIMING_ERRORS 2, FRAMES 3, no underflow cycle and every pixel within 1 LSB. LATE_SLICES may count the late slice 0 of each running take
+     - Take's work past slice 0's boundary, section 8.2
 
 The stream output's unit testbench has a restart mode, selected by the plusarg ``+restart=N``. Slots passed over by the display leave the stream behind, so the next line 0 restarts it, and the next frame's first N rows are produced too late for their slots. The testbench records when each pixel reaches the stream. A slot reached inside a run must carry its pixel if the pixel was there four cycles before the slot was reached, and the background if it came four cycles after or later. The restart tests are listed in the following table.
 
