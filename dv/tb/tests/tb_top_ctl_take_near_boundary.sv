@@ -28,7 +28,7 @@ module tb_top_ctl_take_near_boundary #(
   // Slice 0's boundary falls LEAD_CYCLES after the line that follows the take
   // point, so every running take raises TIMING_ERROR. The long lead lets
   // slice 0 start late and still reach its first slot in time. With the APB
-  // clock at 3.4 core cycles the take's copy completes 134 or 135 cycles after
+  // clock at 3.4 core cycles the take's copy completes about 134 cycles after
   // the take point, so a LEAD_CYCLES of 36 starts the frame in the cycle
   // before the boundary.
   localparam int WIDTH = 64;
