@@ -1420,6 +1420,7 @@ module tb_regs;
   // a take in the first core cycle after it sees ENABLE, and the take must
   // be valid with the committed copy at its reset values.
   int unsigned enable_first_takes = 0;
+  bit          enable_seen_low;
 
   task automatic test_enable_first_cycle_after_reset();
     for (int unsigned round = 0; round < 8; round++) begin
@@ -1437,6 +1438,17 @@ module tb_regs;
       presetn = 1'b0;
       model_apb_reset();
       irq_model = '0;
+
+      // The core sees ENABLE fall a few core cycles after presetn, and frame
+      // control asks for the take only once it has seen ENABLE again
+      enable_seen_low = 1'b0;
+      fork
+        begin
+          wait (cdc_frame_enable === 1'b0);
+          enable_seen_low = 1'b1;
+        end
+      join_none
+
       repeat ($urandom_range(1, 4)) @(negedge pclk);
       presetn     = 1'b1;
       apb_psel    = 1'b1;
@@ -1457,6 +1469,7 @@ module tb_regs;
       apb_psel    = 1'b0;
       apb_penable = 1'b0;
       model_write('h004, 32'h0000_0001, 4'hF);
+      wait (enable_seen_low);
       wait (cdc_frame_enable === 1'b1);
       core_take(valid);
       enable_first_takes++;
