@@ -198,6 +198,8 @@ The take of the configuration, the counter reads and the events cross between ``
 
 Each side sees the other side's reset as an alive level, which reaches it only through a synchronizer on the receiving clock that the other reset does not clear. Anything that gates a load or ``apb_pready`` is derived from state that changes only on its own clock's edge. The requesting half of an event pair is reset by ``rst_n`` and, from about three core cycles after ``presetn`` falls, by the synchronized APB reset, and it launches nothing while the APB side is down. Its acknowledging half delivers each event through a synchronizer that ``presetn`` alone resets. In every pair the acknowledging half is held in reset by either reset, so that it cannot answer a request that a reset has withdrawn, which the requester would take as the answer to its next request. The requester withdraws its request when it sees the other side in reset. Events cross with a handshake rather than a toggle, because a toggle left at one by a reset of one side alone would raise a false event.
 
+ENABLE crosses to the core through a synchronizer that ``rst_n`` alone resets, and the core sees it high only while the synchronized APB alive level is high as well. That level is low for at least one core cycle at every APB reset, however short, and rises again only once both ENABLE stages hold samples taken after ``presetn`` fell, so the core never sees an ENABLE written before the reset. The take reads the same alive level, so ENABLE and the take's discard change together, and only on clock edges. The counter read answers no request that stands across a core reset until it has seen that request low, so a value already on its way to ``pclk`` is never reloaded under it.
+
 A take is accepted only if the acknowledge stays high for four core cycles after the capture. An APB reset during the capture therefore discards the copy instead of displaying a configuration whose fields were partly reset. An APB reset seen while the request still waits for its acknowledge discards the take as well, because the register side answers the standing request once its reset ends, with the committed copy at its reset values.
 
 The library also holds a pulse synchronizer (``slv_sync_pulse``) and a single-port RAM (``slv_ram_1rw``), which the block does not use. ``slv_sync_pulse`` gives one destination pulse of one cycle for each source pulse, at most STAGES + 1 destination cycles after it. Source pulses less than two destination cycles apart may merge or be lost, and both sides must be reset together, because a reset of one side alone gives one false pulse. ``slv_ram_1rw`` returns the word of a read (``en`` high, ``wr_en`` low) after the next clock edge, and ``rd_data`` holds otherwise.
@@ -227,7 +229,7 @@ The lane scales the texel coordinates to the level in fixed point with 20 fracti
 9. Output Stream
 ================
 
-The stream is locked to the display's slots. After an underflow cycle, the stream offers the background for that slot and for each following slot whose pixel is still missing, one per clock, until a slot's pixel is present when it is reached. A whole missing row therefore takes one clock per slot and never overruns its line.
+The stream is locked to the display's slots. While no frame is in production the stream counts the display's own line width from its transfers, and offers beats ahead only within it, after the display has asked for the line's first slot. A mode change with the engine stopped then leaves no beat on the port for a line that the display does not show, which would otherwise reach slot (0, 0) of the next produced frame. After an underflow cycle, the stream offers the background for that slot and for each following slot whose pixel is still missing, one per clock, until a slot's pixel is present when it is reached. A whole missing row therefore takes one clock per slot and never overruns its line.
 
 Up to 256 pixels in the skid buffer and 512 in the latency FIFO lie between the ray generator and the stream. When the texel fetch falls behind the display, this backlog drains at the fetch's rate, so a row pair whose first slot has not yet passed when it is started can still arrive rows too late. A skip that only compares the pair with the stream's next slot therefore lets the engine produce, fetch and discard pair after pair. In ``make test-top_uc4_dense_load`` that rule lost the whole frame after the first late row pair, with 910 of 131,072 pixels kept and the bus 87% busy.
 
