@@ -200,7 +200,7 @@ Each side sees the other side's reset as an alive level, which reaches it only t
 
 ENABLE crosses to the core through a synchronizer that ``rst_n`` alone resets, and the core sees it high only while the synchronized APB alive level is high as well. That level is low for at least one core cycle at every APB reset, however short, and rises again only once both ENABLE stages hold samples taken after ``presetn`` fell, so the core never sees an ENABLE written before the reset. The take reads the same alive level, so ENABLE and the take's discard change together, and only on clock edges. The counter read answers no request that stands across a core reset until it has seen that request low, so a value already on its way to ``pclk`` is never reloaded under it.
 
-A take is accepted only if the acknowledge stays high for four core cycles after the capture. An APB reset during the capture therefore discards the copy instead of displaying a configuration whose fields were partly reset. An APB reset seen while the request still waits for its acknowledge discards the take as well, because the register side answers the standing request once its reset ends, with the committed copy at its reset values.
+A take is accepted only if the acknowledge stays high for seven core cycles after the capture, four for the acknowledge and three for the alive level's synchronizer. An APB reset during the capture therefore discards the copy instead of displaying a configuration whose fields were partly reset. An APB reset seen while the request still waits for its acknowledge discards the take as well, because the register side answers the standing request once its reset ends, with the committed copy at its reset values.
 
 The library also holds a pulse synchronizer (``slv_sync_pulse``) and a single-port RAM (``slv_ram_1rw``), which the block does not use. ``slv_sync_pulse`` gives one destination pulse of one cycle for each source pulse, at most STAGES + 1 destination cycles after it. Source pulses less than two destination cycles apart may merge or be lost, and both sides must be reset together, because a reset of one side alone gives one false pulse. ``slv_ram_1rw`` returns the word of a read (``en`` high, ``wr_en`` low) after the next clock edge, and ``rd_data`` holds otherwise.
 
