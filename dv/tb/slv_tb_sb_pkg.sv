@@ -50,6 +50,10 @@ package slv_tb_sb_pkg;
     tb_frame_mode_e        frame_mode[int];
     bit                    running;
     bit                    core_in_reset;
+
+    // The engine runs on to the next slice 0 boundary, where it stops because
+    // no take armed that frame
+    bit                    stopping;
     int                    display_frame;
     int                    display_line;
     int                    line_cycles;
@@ -253,6 +257,7 @@ package slv_tb_sb_pkg;
     // -------------------------------------------------------------------------
     function void reset_core_state();
       running = 0;
+      stopping = 0;
       core_in_reset = 0;
       latched = pose_identity();
       offered_valid = 0;
@@ -429,13 +434,40 @@ package slv_tb_sb_pkg;
       reset_images();
     endfunction
 
-    // A take discarded by an APB reset: the next frame is not produced from
-    // it, and with ENABLE cleared the engine stops
+    // A take discarded or cancelled by an APB reset: the next frame is not
+    // produced from it. A stopped engine stays stopped, and one that produces
+    // the frame before runs on to that frame's next slice 0 boundary.
     function void discard_take(input int frame);
       if (frame_cfg.exists(frame)) expect_frames--;
       frame_mode[frame] = MODE_IDLE;
       frame_cfg.delete(frame);
-      running = 0;
+      if (running && mode_of(frame - 1) == MODE_PRODUCED && display_frame == frame - 1) begin
+        stopping = 1;
+      end else begin
+        running  = 0;
+        stopping = 0;
+      end
+    endfunction
+
+    // Slice 0's boundary of a frame that no take armed stops the engine. With
+    // ENABLE high by then, even if it was written again after an APB reset,
+    // the engine takes the committed copy at once. That take comes after the
+    // frame's window has begun, so the frame is skipped.
+    function void stop_at_boundary();
+      if (!stopping) return;
+      stopping = 0;
+      running  = 0;
+      if (trace)
+        $display(
+            "TRACE %0d: engine stops at slice 0's boundary of frame %0d, enable %0d",
+            cycle,
+            boundary_frame,
+            enable
+        );
+      if (!enable) return;
+      take_now();
+      skip_frame(boundary_frame, timing);
+      mark("take at once where the engine stops");
     endfunction
 
     function tb_frame_mode_e mode_of(input int frame);
@@ -484,8 +516,10 @@ package slv_tb_sb_pkg;
               $display("TRACE %0d: take for frame %0d at line %0d", cycle, frame + 1, line);
             if (mode_of(frame) != MODE_PRODUCED)
               mark("take at the take point of a frame not produced");
-          end else begin
+          end else if (mode_of(frame) == MODE_IDLE) begin
             running = 0;
+          end else begin
+            stopping = 1;
           end
         end
       end
@@ -606,6 +640,7 @@ package slv_tb_sb_pkg;
       ready_count = 0;
       handshake_count = 0;
       handshake_first = -1;
+      if (boundary_slice == 0) stop_at_boundary();
     endfunction
 
     // With the engine stopped no window may open after the last boundary
