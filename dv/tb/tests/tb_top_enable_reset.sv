@@ -73,10 +73,13 @@ module tb_top_enable_reset #(
   // Configuration
   // ---------------------------------------------------------------------------
   // Grids at their non-zero bases, two layers at most over any pixel
-  task automatic configure();
+  localparam logic [29:0] BACKGROUND = 30'h0123_4567;
+  localparam logic [29:0] AFTER_RESET_BACKGROUND = 30'h0255_3311;
+
+  task automatic configure(input logic [29:0] colour = BACKGROUND);
     u_env.set_display(WIDTH, HEIGHT, H_TOTAL, V_TOTAL, LEAD_LINES, LEAD_CYCLES, POSE_WINDOW);
     u_env.set_optics();
-    u_env.set_background(30'h0123_4567);
+    u_env.set_background(colour);
     u_env.write_layer(0, back);
     u_env.write_layer(MAX_LAYERS - 1, panel);
     u_env.commit();
@@ -178,9 +181,12 @@ module tb_top_enable_reset #(
   // take at its end gives the next frame. In that frame presetn falls the
   // given number of core cycles after the strobe of line H, where the frame
   // after it is taken. Software writes ENABLE again a few pclk cycles after
-  // the release without a COMMIT, so only a take that completed before the
-  // reset may give a frame. Software then commits and writes ENABLE low and
-  // high.
+  // the release, and then the configuration with another background and a
+  // COMMIT. Only a take that completed before the reset gives the next
+  // frame. Otherwise the engine stops at that frame's slice 0 boundary with
+  // ENABLE high and takes the new copy at once, which skips the frame, and
+  // the take at its line H gives the frame after it. Software then commits
+  // and writes ENABLE low and high before that take point.
   localparam int REENABLE_PCLK = 3;
   localparam int OUTCOME_WAIT = 600;
 
@@ -225,6 +231,7 @@ module tb_top_enable_reset #(
     $display(
         "FIGURE take point at cycle %0d, presetn low from the pclk edge after %0d, ENABLE again by %0d",
         reset_cycle - delay, reset_cycle, sb.cycle);
+    configure(AFTER_RESET_BACKGROUND);
 
     // Outcome, known before the next frame's slice 0 window opens
     repeat (OUTCOME_WAIT) @(negedge u_env.clk);
@@ -258,8 +265,8 @@ module tb_top_enable_reset #(
                ));
     end
 
-    // Committed and enabled from low once a frame not taken has stopped the
-    // engine, and before the take point of a frame that was taken
+    // Committed and enabled from low before the take point of the next frame,
+    // which the frame after it comes from in either case
     u_env.wait_line(0);
     u_env.wait_line(ENABLE_LINE);
     configure();
