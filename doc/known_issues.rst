@@ -45,8 +45,6 @@ Every failing test, missed target, open check and missing feature is listed in t
        The read master's earlier rule, which served the eye whose transforms were written last first for 6,144 cycles, gave 95, 405 and 141 cycles in the left eye and 703 to 793 in the right eye on the same rows, so it was taken out. ``top_full_width`` runs the same scene with ``+margin_unchecked`` in ``make test``, and reports the margins without holding them to the target.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
      - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because a top-level build under coverage takes about 7 minutes of processor time. ``make coverage-full`` runs the whole suite and has not been run. The figures of the CI set are given in ``doc/test_plan.rst``.
-   * - An APB reset in the cycle of a take point fails its scoreboard check (``top_enable_reset_take_point`` and ``top_enable_reset_take_point_stall``, known failures)
-     - Both tests pass at every delay from 5 to 50 core cycles after the take point and fail at delay 0. There the scoreboard takes the engine as stopped from the take point at which it sees ENABLE low, and expects an immediate take from the reset committed copy when ENABLE is written again 24 cycles later. By section 7.3 of the specification the engine stops only at the next slice 0 boundary, and after the cancelled take it waits for ENABLE to be seen low, so the block shows the background of its active copy in that frame. The scoreboard is wrong and has not been mended.
    * - The forced split of the take's unit test no longer occurs (``cfg_take``)
      - The test forces the take's state register to keep its old next state at the edge where an APB reset reaches it, as a flop sampling an asynchronous level may do. The state and the level table now read the same synchronized APB alive level, so that edge no longer changes the state, and the test reports the split forced in 0 of 24 rounds. It found the fault on the earlier RTL, and on this RTL it checks only that every take across an APB reset completes or is discarded with nothing changed.
    * - Events of one bit can merge across an APB reset

@@ -286,13 +286,21 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - No frame from the take (FRAMES unchanged, FRAME not raised), or a take of the copy that software committed before the reset with its frame against the model. No read outside the grids and textures that software gave. After a new commit and ENABLE written 0 and then 1, the next frame is produced against the model
      - S5, R15, APB reset after ENABLE
    * - top_enable_reset_take_point
-     - As top_enable_reset_apb, but ``pclk`` at 3.4 core clock periods. Each case starts with a core reset at line H with ENABLE high, so the next frame is produced. In that frame ``presetn`` is asserted for 2 pclk cycles from 0, 5, 10 and so on to 40 core cycles after the strobe of line H, and ENABLE is written again 3 pclk cycles after the release, without a COMMIT
-     - A take that completed before the reset gives its frame against the model and raises no TAKE_DISCARDED. Otherwise FRAMES is unchanged, FRAME is not raised and the next frame is background. No read outside the grids and textures that software gave, so no frame from the reset copy. After a new commit and ENABLE written 0 and then 1, the next frame is produced against the model
+     - As top_enable_reset_apb, but ``pclk`` at 3.4 core clock periods. Each case starts with a core reset at line H with ENABLE high, so the next frame is produced. In that frame ``presetn`` is asserted for 2 pclk cycles from 0, 5, 10 and so on to 40 core cycles after the strobe of line H. ENABLE is written again 3 pclk cycles after the release, and then the configuration with another background and a COMMIT
+     - A take that completed before the reset gives its frame against the model and raises no TAKE_DISCARDED. Otherwise FRAMES is unchanged when read before slice 0's boundary and FRAME is not raised. The engine then stops at that boundary with ENABLE high and takes the new copy at once, so the next frame is skipped with the new background and the take at its line H counts in FRAMES. No read outside the grids and textures that software gave, so no frame from the reset copy. After a new commit and ENABLE written 0 and then 1 before that line H, the frame after it is produced against the model
      - S5, R15, ENABLE falling mid-frame
    * - top_enable_reset_take_point_stall
      - As top_enable_reset_take_point at delays of 0 to 50 core cycles in steps of 10, with AR held back for 3,000 cycles from line 95 before the frame, so that the frame is still being produced at line H and its take waits for the end of production or the next line
      - As top_enable_reset_take_point. A take decided at line H that has not begun when ENABLE is seen low is cancelled, so FRAMES is unchanged and TAKE_DISCARDED is not required
      - S5, R15, ENABLE falling mid-frame
+   * - top_enable_after_reset
+     - At the default build, a 32 x 32 display of 140 lines with 58 slots per line at one slot per core cycle, LEAD_LINES 40 and ``pclk`` at 3.4 core clock periods. Frames are produced with ENABLE high and poses offered. ``presetn`` is asserted for 3 pclk cycles from 13 core cycles after the strobe of line H, accesses follow in the first pclk cycle after the release, and 180 core cycles after the assertion software writes the configuration with another background, COMMIT and ENABLE
+     - The take of line H is discarded, with FRAMES unchanged before slice 0's boundary. The engine stops at that boundary with ENABLE high and takes the new copy at once, so that frame is skipped with the new background and no pose window, and the take at its line H gives the frame after it. By that frame's line 0 FRAMES has risen by two and FRAME is raised. The frame is produced against the model, with its pose window open, the pose offered after the reset taken and grid rows read
+     - S5, R15, first access after a reset, ENABLE after an APB reset
+   * - top_enable_after_reset_stall
+     - As top_enable_after_reset, with AR held back from line 102 before the frame to line 30, so that the frame is still in production at line H and its take waits
+     - As top_enable_after_reset, except that the take of line H is cancelled when ENABLE is seen low, so TAKE_DISCARDED is not required
+     - S5, R15, ENABLE after an APB reset
    * - top_reset_apb_enable_first, top_reset_apb_enable_first_fast
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, a display of the registers' reset size, V_TOTAL, lead and pose window (lines of 680 slots). The engine is stopped, ``presetn`` is asserted for 2 pclk cycles in blanking, and ENABLE is written in the first pclk cycle after the release, with ``pclk`` at 3.4 core clock periods (0.6 in top_reset_apb_enable_first_fast). The layers are committed during the first frame
      - Immediate take of the reset copy, its frame background 0 with no underflow, the next frame produced from the committed layers against the model, FRAMES 2
@@ -560,6 +568,7 @@ The specification leaves the following points open, and the testbench takes the 
 - A core reset leaves the stream's position unknown until the next line 0, and no slot is checked before it.
 - The take's work after an immediate take ends after the APB write of ENABLE and at most T_TAKE plus 16 cycles later, the 16 cycles allowing for the crossing of ENABLE. Slice 0's window is expected to open within one cycle per line between the take and the boundary's line, plus the placement slack of the pose window check. The next frame is taken as produced when the window opens after that bound, and as skipped when it opens before the APB write. Between the two, the window decides. A window that opens must then be placed as in every produced frame, the frame is checked as produced, and the window of its slice 1 must open too. Where that window stays closed, an error is reported, the pose handed over in slice 0's window is not latched and the frame's pixels are not checked. No window means a skipped frame, checked as such. Produced or skipped, that frame has its take point at line H, and the frame after it is expected from the committed copy of that moment, with one more take counted in FRAMES. After a core reset released before the core has measured a line, the next frame is not checked and the same take is expected at its line H.
 - A take at the take point that an APB reset overtakes while ENABLE is written again a few pclk cycles later gives no frame from the reset copy. The test accepts TAKE_DISCARDED or none where FRAMES is unchanged, for the same reason as below.
+- A producing engine whose next frame no take armed, because ENABLE was low at the take point or the take was discarded or cancelled, is taken as running until that frame's slice 0 boundary. It stops there, and with ENABLE high by then it takes the committed copy of that moment at once and skips that frame. A skipped frame stops the engine at its own take point.
 - No pose is taken in the first cycle after a core reset, because no window can be open before the core has seen a line start.
 - A take is in its handshake while STATUS reads see TAKE_BUSY. A test places a COMMIT in the middle of the span that such reads saw at the previous take point. APB resets start six cycles after the first read that saw it and come two cycles earlier at each further take, until one is discarded.
 - An APB reset a few cycles after ENABLE rises may find the take past its handshake with the copy that software committed. Such a take is valid and its frame is checked as produced. FRAMES tells it apart, because the reset may have cleared FRAME. Where FRAMES is unchanged, TAKE_DISCARDED is not required, because a take that had not begun leaves nothing to discard.
