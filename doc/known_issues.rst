@@ -45,8 +45,12 @@ Every failing test, missed target, open check and missing feature is listed in t
        The read master's earlier rule, which served the eye whose transforms were written last first for 6,144 cycles, gave 95, 405 and 141 cycles in the left eye and 703 to 793 in the right eye on the same rows, so it was taken out. ``top_full_width`` runs the same scene with ``+margin_unchecked`` in ``make test``, and reports the margins without holding them to the target.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
      - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because a top-level build under coverage takes about 7 minutes of processor time. ``make coverage-full`` runs the whole suite and has not been run. The figures of the CI set are given in ``doc/test_plan.rst``.
-   * - The forced split of the take's unit test no longer occurs (``cfg_take``)
-     - The test forces the take's state register to keep its old next state at the edge where an APB reset reaches it, as a flop sampling an asynchronous level may do. The state and the level table now read the same synchronized APB alive level, so that edge no longer changes the state, and the test reports the split forced in 0 of 24 rounds. It found the fault on the earlier RTL, and on this RTL it checks only that every take across an APB reset completes or is discarded with nothing changed.
+   * - A counter read can load a value under a withdrawn request after an APB reset shorter than a core cycle
+     - With ``pclk`` faster than the core clock, a ``presetn`` pulse shorter than one core cycle leaves the core's request synchronizer high while the next read loads its counter index. The core can then load its value register under the withdrawn request less than a core period after the index moved (``cfg_counters_fast`` counts such loads, 14 in its run, and does not fail on them). The value is never delivered, because the core's acknowledge waits for the synchronized APB alive level, which the reset has cleared, and the next read loads it again. Closing it needs a reset handshake from the core back to the register side.
+   * - A produced frame can take beats from a display still in its previous mode
+     - Software may take a new DISPLAY_SIZE at once with the engine stopped while the display still runs its previous, taller mode until its next line 0. Where the first produced frame's slice 0 then has its pixels ready before the display's last active line of the old mode, the display takes the prepared pixels of row 0 in those lines, and the frame is shifted by as many slots with nothing counted. A stand-alone bench of the stream output showed it (copy 48 x 96 stopped, 48 x 32 taken at line 5, frame produced from the display's next line 0 with LEAD_LINES 8 at V_TOTAL 100: 9 slots). Software avoids it by writing ENABLE after the display has switched to the new mode. No top-level test covers it.
+   * - A stream placed after the last line start before a produced line 0 loses slot (0, 0) or its first rows
+     - A stand-alone bench of the stream output, driving frame control's outputs by hand, gave slot (0, 0) the background with an underflow counted when a core reset ends in the last line of the frame and the take follows that line's start, and 77 background slots when the old copy is taller than the display's V_TOTAL and the take follows the last line start. Frame control produces such a frame only with LEAD_LINES 1 and a take whose work ends within LEAD_CYCLES - POSE_WINDOW, which was not simulated at the top level.
    * - Events of one bit can merge across an APB reset
      - The requesting half of each event crossing is reset about three core cycles after ``presetn`` falls, which the proof of the handshake pair does not assume. An event that was crossing when the reset fell can then be merged with the next event of the same bit, or set IRQ_STATUS after the reset ends. Events carry no data and the bits are sticky, so no count is lost, and the counters are kept on the core side.
    * - Two mutants are waived (``make mutants``)
