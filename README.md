@@ -69,7 +69,7 @@ The results in the following table were measured by the make target named in eac
 | Full-width slices on rows 800 to 927 and 928 to 1,055 | as on rows 576 to 703 | 0 underflow cycles in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 543 cycles left and 462 right on rows 800 to 927, 264 left and 371 right (both missed) on rows 928 to 1,055, at revision 64dffaf, before the read master's request queues | `make test-top_full_width_row800`, `make test-top_full_width_row928` |
 | Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | left eye written at 1,042 cycles, both at 1,045 | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
-| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +31 ps estimated slack, -320 ps with wires, 199 ps with pin loads alone, 3.13 million cells, every line of the block constraints run | `make synth-top` |
+| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +63 ps estimated slack, -388 ps with wires, 180 ps with pin loads alone, 3.14 million cells, every line of the block constraints run | `make synth-top` |
 | Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation and proved equal to the RTL of this revision, with border budgets that add up to one period and a border hold split at the sender's clock-to-output delay; least slack 17 ps setup (transform table, slow) and 5 ps hold (texel fetch, fast) | `make pnr`, `make pnr-<unit>` |
 | Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.5% of lines, 98.4% of branches, every cover point of the test plan reached or excused with its reason | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent, at most two waived | 28 caught (one of them by a later test), 2 waived | `make mutants` |
