@@ -818,10 +818,10 @@ The runs of the target are listed in the following table.
      - Result
    * - gates_reset_from_x
      - ``tb_reset_from_x``, as ``top_reset_from_x``
-     - Passed on the netlist of revision e1fe61b in 9 s, and on that of revision 147ab0e in 51 s. Every control output was known from the first sampled cycle of reset on, with the values of the next table. An earlier netlist, synthesized before the stream output reset TUSER and TLAST, left those four unknown.
+     - Passed on the netlist of revision 095f49c in 5 s. Every control output was known from the first sampled cycle of reset on, with the values of the next table.
    * - gates_world_panels
      - ``tb_top_uc1_world_panels`` at seed 6 with the parameters of ``top_uc1_smallest``
-     - Passed on the netlist of revision e1fe61b in 1,497 s (1,797 s of processor time): 131,072 pixels compared, all within 1 LSB with the largest error 1 LSB, no underflow, every counter as expected. It also passed on the netlist of revision 147ab0e in 3,216 s (3,090 s of processor time, 4.7 GB at the peak). Three earlier runs on that netlist were ended by the kernel, out of memory on the shared machine, after 354 s, 527 s and 258 s, so the passing run was started alone through its result target once 10 GB were free.
+     - Passed on the netlist of revision 095f49c in 1,743 s (1,517 s of processor time), beside a whole-block synthesis and other tests: 131,072 pixels compared, all within 1 LSB with the largest error 1 LSB, no underflow and no background slot, every counter as expected.
 
 The control outputs of the reset run on the netlist are given in the following table, sampled on the falling clock edge in the last cycle of reset and 2,000 cycles after its release, with the display model giving line strobes and every other port idle. The RTL run ``top_reset_from_x`` gives the same values.
 
@@ -842,7 +842,7 @@ The control outputs of the reset run on the netlist are given in the following t
      - 1
    * - left_tvalid, right_tvalid
      - 0
-     - 0
+     - 1
    * - left_tuser, right_tuser
      - 0
      - 0
@@ -859,4 +859,4 @@ The control outputs of the reset run on the netlist are given in the following t
      - 0
      - 0
 
-The current netlist was synthesized by ``make gates`` at revision e1fe61b, after the fixes of the ray generator's issue stage, the pixel buffer's runs and the flight rule after a stall. It holds 2,098,741 cells, 572,316 of them registers, in 364,779 um\ :sup:`2`, from 1,534 s of synthesis on two threads beside other jobs (491 s of processor time and 6.5 GB at the peak, as synthesis reports them), and ``make gates-sim`` passed on it. The netlist of revision 147ab0e held 2,093,928 cells, 572,321 of them registers, in 364,199 um\ :sup:`2`, from 671 s of synthesis. ``dv/report_gates.sh build/gates`` found the netlist, both results and every figure line, and passed. The previous netlist, of revision 54fbb8c, held 2,076,387 cells and passed both runs (the top-level one in 1,580 s), and an earlier one of 1,529,069 cells, synthesized before the binner grew to its present size, passed them too.
+The current netlist was synthesized by ``make gates`` at revision 095f49c. It holds 2,052,093 cells in 355,778 um\ :sup:`2`, from 596 s of synthesis beside other runs, and ``make gates-sim`` passed on it. ``dv/report_gates.sh build/gates`` found the netlist, both results and every figure line, and passed.
