@@ -197,20 +197,20 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
 
 ``.ci/run`` installs the Debian packages that it and the Makefile need (among them python3, ccache and git) if any of their commands is missing, stops with a clear message if one of the preinstalled design tools or of the open proof and coverage tools is absent, and runs ``make -k`` on ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in turn, so every step runs even after another one has failed. It prints the time of each step and of the whole run, works with an empty or unset ``HOME``, exits with a non-zero status on any failure and repeats the test totals (``N passed, M failed``) as its last line.
 
-CI must finish well within two hours on a 2-core machine, so its processor time, not its wall time, is the figure that counts. The figures of the last measured run are given in the following table. The run was made on a clean clone at revision 0354b0d with an empty ``HOME`` by ``/usr/bin/time .ci/run`` on 8 cores, with a whole-block synthesis, a gate-level simulation and a full-size frame running beside it. Its RTL and tests are those of this revision, which changed documents and constraints after it.
+CI must finish well within two hours on a 2-core machine, so its processor time, not its wall time, is the figure that counts. The figures of the last measured run are given in the following table. The run was made on a clean clone at revision 45b3e8a with an empty ``HOME`` by ``/usr/bin/time .ci/run`` on 8 cores, with a gate-level simulation, 19 tests of the long list and a full-size frame running beside it, so the machine carried about twice as many jobs as cores. Its RTL and tests are those of this revision, which changed documents after it.
 
 ========  =============  ==========================================================
 Step      Wall time (s)  Result
 ========  =============  ==========================================================
-lint      95             passed
-test      1,235          178 passed, 0 failed, 8 known failures, 7,759 s processor
-elab      3              passed
-coverage  1,134          passed, 99.5% of lines, 98.4% of branches, 4,271 s processor
-formal    139            10 of 10 proofs
-mutants   18             30 of 30 rows caught, known or waived
-Whole     2,624          12,743 s of processor time (12,197 s user, 545 s system)
+lint      82             passed
+test      1,673          194 passed, 0 failed, 6 known failures, 9,928 s processor
+elab      4              passed
+coverage  984            passed, 99.5% of lines, 98.5% of branches, 5,787 s processor
+formal    155            10 of 10 proofs
+mutants   20             30 of 30 rows caught, known or waived
+Whole     2,918          16,517 s of processor time (16,066 s user, 451 s system)
 ========  =============  ==========================================================
 
-Two cores were not measured. From the processor time of this run they need at least about 6,400 s, over the 75 minutes that CI aims at on two cores and within its limit of two hours.
+Two cores were not measured. The processor time of this run, which the load beside it inflates, would give about 8,300 s on two cores, over the 75 minutes that CI aims at and over its limit of two hours. The run before it, at revision 0354b0d with 186 tests and a lighter load, used 12,743 s.
 
 Each test compiles in the simulator on one thread, because more threads add processor time when every core already runs a test, and the coverage builds carry points in the design alone (section 4.3). Further seeds, builds and display starts of the newer tests run from ``dv/tests_long.list`` and not in CI (``doc/test_plan.rst``).

@@ -611,7 +611,7 @@ Three further measures of the tests run in continuous integration. Their mechani
      - ``make mutants``
      - Every row caught or proved equivalent, except the rows of ``dv/mutants_known.tsv``
 
-The figures in the following table were measured by ``make coverage`` in continuous integration at revision e1fe61b, over every unit test of ``COVER_TESTS`` and the top-level tests ``top_quad_world``, ``top_limits_levels``, ``top_limits_wide`` and ``top_limits_small`` of ``COVER_TOP_TESTS``, with the cover points merged over the suite. 18 line and branch points remain missed, listed in ``build/coverage/report.txt`` and, by behaviour, in the table further below.
+The figures in the following table were measured by ``make coverage`` in continuous integration at revision 45b3e8a, over every unit test of ``COVER_TESTS`` and the top-level tests ``top_quad_world``, ``top_limits_levels``, ``top_limits_wide`` and ``top_limits_small`` of ``COVER_TOP_TESTS``, with the cover points merged over the suite. 27 line and branch points remain missed, listed in ``build/coverage/report.txt`` and, by behaviour, in the table further below.
 
 .. list-table::
    :header-rows: 1
@@ -621,10 +621,10 @@ The figures in the following table were measured by ``make coverage`` in continu
      - Measured
    * - Line coverage of ``rtl/``
      - 90%
-     - 99.7% (1,063 of 1,066 points)
+     - 99.5% (1,116 of 1,122 points)
    * - Branch coverage of ``rtl/``
      - 90%
-     - 98.8% (1,261 of 1,276 points)
+     - 98.5% (1,345 of 1,366 points)
 
 The case arms that return from the eye position word function of ``slv_regs.sv`` and the constant operand function of ``slv_setup_operand.sv`` are excluded. Verilator counts such an arm's line after the return statement, so the point stays at zero whichever arm runs, as a small test case run under the same Verilator showed. The arms are exercised by ``regs_cdc``, which reads back every eye position word, and by ``setup_layers16``, whose transforms use every constant.
 
@@ -719,6 +719,14 @@ Gaps in coverage are closed with tests. The binner tests of the table above were
      - 131, 149, 152
      - A slice job offered in the cycle that another one starts, with and without a job queued behind it
      - No test yet. ``binner_queued_rows`` releases the grid rows of a waiting job from 5 cycles before to 4 cycles after the next offer and did not reach them. Lines 124 and 142, a job offered while another waits, are now reached by it.
+   * - slv_frame_ctrl.sv
+     - 707, 709, 720, 726, 727, 733, 742, 745
+     - Frame-state arms: a take discarded or cancelled while the frame is taken, declined or skipped, a skipped frame's take point with ENABLE low, a take point in the cycle of slice 0's boundary, a take discarded while no frame is produced, and the default arm
+     - No test in the coverage set yet. The top-level tests of the enable and reset groups reach the discard and cancel arms (``top_enable_after_reset``, ``top_enable_reset_take_point``), but they are not among ``COVER_TOP_TESTS``. The default arm is defensive, because every encoding of the state is named.
+   * - slv_cfg_counters.sv
+     - 196
+     - A counter read launched while the core is seen in reset, answered with zero at once
+     - No test in the coverage set yet. ``top_reset_core`` reads counters across a core reset and is not among ``COVER_TOP_TESTS``.
    * - slv_binner.sv
      - 528, 529
      - Both tangent clamps of a grown cell bound

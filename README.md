@@ -71,7 +71,7 @@ The results in the following table were measured by the make target named in eac
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
 | Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +63 ps estimated slack, -388 ps with wires, 180 ps with pin loads alone, 3.14 million cells, every line of the block constraints run | `make synth-top` |
 | Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation and proved equal to the RTL of this revision, with border budgets that add up to one period and a border hold split at the sender's clock-to-output delay; least slack 17 ps setup (transform table, slow) and 5 ps hold (texel fetch, fast) | `make pnr`, `make pnr-<unit>` |
-| Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.5% of lines, 98.4% of branches, every cover point of the test plan reached or excused with its reason | `make coverage` |
+| Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.5% of lines, 98.5% of branches, every cover point of the test plan reached or excused with its reason | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent, at most two waived | 28 caught (one of them by a later test), 2 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
 | Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | pass on the netlist of revision 095f49c (2.05 million cells), which has the RTL of this revision: every control output known in and after reset, test passed with 100.0% of 131,072 pixels within 1 LSB and no underflow | `make gates` |
@@ -106,7 +106,7 @@ The block is laid out unit by unit. Its 3.14 million cells and over 350 macros w
 
 The test command is `make -k lint test elab coverage formal mutants`, which `.ci/run` runs one step at a time to time each. The tools that run each step and their versions are listed in `tools/README.rst`.
 
-`.ci/run` took 2,624 s on eight cores at revision 0354b0d, with other runs beside it, and used 12,743 s of processor time (7,759 s in `make test`, 4,271 s in `make coverage`). Two cores were not measured, and from that processor time they would need at least about 1 hour 46 minutes. The step times are given in `doc/build.rst`, section 6.
+`.ci/run` took 2,918 s on eight cores at revision 45b3e8a, with about as many other jobs beside it, and used 16,517 s of processor time (9,928 s in `make test`, 5,787 s in `make coverage`). Two cores were not measured, and from that processor time they would need about 2 hours 18 minutes, or about 1 hour 46 minutes by the 12,743 s of the previous run, which carried a lighter load. The step times are given in `doc/build.rst`, section 6.
 
 | Target | Step |
 | --- | --- |
