@@ -722,11 +722,11 @@ Gaps in coverage are closed with tests. The binner tests of the table above were
    * - slv_frame_ctrl.sv
      - 707, 709, 720, 726, 727, 733, 742, 745
      - Frame-state arms: a take discarded or cancelled while the frame is taken, declined or skipped, a skipped frame's take point with ENABLE low, a take point in the cycle of slice 0's boundary, a take discarded while no frame is produced, and the default arm
-     - No test in the coverage set yet. The top-level tests of the enable and reset groups reach the discard and cancel arms (``top_enable_after_reset``, ``top_enable_reset_take_point``), but they are not among ``COVER_TOP_TESTS``. The default arm is defensive, because every encoding of the state is named.
+     - No test in the coverage set yet. The top-level tests that discard and cancel takes (``top_enable_after_reset``, ``top_enable_reset_take_point``) are not among ``COVER_TOP_TESTS``, so this run did not count them, and whether they reach these arms was not measured. The default arm is defensive, because every encoding of the state is named.
    * - slv_cfg_counters.sv
      - 196
      - A counter read launched while the core is seen in reset, answered with zero at once
-     - No test in the coverage set yet. ``top_reset_core`` reads counters across a core reset and is not among ``COVER_TOP_TESTS``.
+     - No test in the coverage set yet. ``top_reset_core`` reads counters across a core reset, but it is not among ``COVER_TOP_TESTS`` and whether it reaches this arm was not measured.
    * - slv_binner.sv
      - 528, 529
      - Both tangent clamps of a grown cell bound
