@@ -63,8 +63,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - At 16 lines the fill unit's order queue moves to RAM storage, and the proof's induction step at that size gave no answer within 20 minutes. 8 lines is the largest size proved (``make formal``, ``doc/formal.rst`` section 2), so the RAM form of the queue is covered by simulation only.
    * - Top-level tests take 3 to 225 s of processor time each, 74 s at the median (``make test``)
      - The testbench's aim is under a minute per test. A one-frame test simulates about 105,000 core cycles with eight FP32 lanes, and the simulator's compile takes close to half of its processor time. Tests that run two to four frames take the longest. This sets the CI time of the next item.
-   * - Some figures are of earlier revisions (``make test-top_full_frame``, ``make synth-<unit>``)
-     - The full-size frame is of revision 4467a5c and was not repeated. Its RTL differs from this revision in frame control's take after an APB reset, the configuration crossing's ENABLE and counter read, and the stream output's beats while no frame is in production, none of which a frame that runs from its first take without a reset reaches. The unit synthesis figures of ``doc/synthesis.rst`` section 6.1 and the README's rows for the worst texel density and the full-width rows 800 to 1,055 are of the earlier revisions named there.
+   * - Some figures are of earlier revisions (``make synth-<unit>``, ``make test-top_uc4_dense_load``, ``make test-top_full_width_row800``)
+     - The unit synthesis figures of ``doc/synthesis.rst`` section 6.1 and the README's rows for the worst texel density and the full-width rows 800 to 1,055 are of the earlier revisions named there, and were not repeated at this revision.
    * - Paths straight through a unit are met only by their border shares (``make pnr``)
      - Seven paths run from an input port straight to an output port: in the stream output (``fetch_out_head_tag`` to ``out_fetch_ready``, and the frame parity to ``out_raygen_slot``), the ray generator (the listed bank to the grid and binner reads), the lane (the ray generator's job to the table read), frame control (take done to take request) and the crossing (count request to acknowledge). Each is timed by the shares of its two borders in ``syn/slv_unit.sdc`` (``doc/synthesis.rst``, section 3). The loop from the texel fetch through the stream output and back is the tightest, with 40 ps of routed setup slack in the stream output, so a floorplan that lengthens the wires between the two units can break it.
    * - Units laid out alone, no floorplan of the block
