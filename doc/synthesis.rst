@@ -221,7 +221,7 @@ The synthesis results at 2,350 ps are given in the following table. The first ro
 ===================  =========  ==========  ====================  ===============  ==============  ========
 Design               Cells      Area (um2)  Estimated slack (ps)  Wire slack (ps)  Pin slack (ps)  Revision
 ===================  =========  ==========  ====================  ===============  ==============  ========
-``slv_top``          3,138,770  581,915     63                    -388             180             84f2fb2
+``slv_top``          3,138,770  581,915     63                    -388             180             437e5ed
 ``slv_setup``        17,334     5,511       53                    -66              284             db41347
 ``slv_frame_ctrl``   3,420      557         140                   68               262             db41347
 ``slv_lane``         140,972    24,885      13                    -308             62              41829e6
