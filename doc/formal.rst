@@ -97,6 +97,8 @@ The proofs, their sizes and their results are listed in the following table. Run
      - PASS
      - 109 s
 
+In the CI run of ``doc/build.rst`` section 6, with the stream output's rule for beats while no frame is in production, ``slv_stream_out.order`` took 154 s and ``slv_stream_out.prove`` 2 s, within a target of 155 s.
+
 The tag pipeline is proved at 4 and 8 lines, below the smallest shipped slice of 16. The pipeline has the same structure at every size, and 4 lines already let a lookup, a hit on a pending line, an allocation and a release meet on one line in one cycle. At 16 lines and more the order queue of the fill unit moves to RAM storage, and the harness then adds invariants on the head queue, the read under way and the RAM contents. Without i_head_refill and i_head_ready the induction step at depth 2 failed in 232 s from a state that cannot be reached, with the head queue empty, one entry in the RAM, no read under way and the last beat of a fill due. These two invariants exclude it, because the RAM read starts as soon as the head empties and refills it before the first beat of the next fill. With them the induction step ran for 20 minutes on a loaded machine without an answer and was stopped. 8 lines is therefore the largest size proved, and the proof is not run at 16 lines in CI. ``slv_fifo.ram`` proves the RAM variant of the queue on its own.
 
 3. Properties
