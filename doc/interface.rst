@@ -138,7 +138,7 @@ Each reset may be asserted asynchronously and must be released synchronously to 
 
 A core reset (``rst_n`` low) clears all core state (caches, FIFOs, transform tables and counters) and returns the active configuration to the reset values of the registers. While ``rst_n`` is low, ``pose_ready``, ``axi_arvalid``, ``axi_rready``, ``left_tvalid`` and ``right_tvalid`` are low and the core accepts no transfer. The memory slave and interconnect must be reset with the core, as AXI requires. The register file keeps its contents. After the reset ends, the core fetches the committed configuration at once (section 7.3) and resumes with the first frame that it can produce whole (section 8.2).
 
-An APB reset (``presetn`` low) returns every register, the pending copy and the committed copy to their reset values, which clear ENABLE. ``apb_pready`` is high and no transfer completes while ``presetn`` is low. The core is not reset. It finishes the frame in production and then stops, because ENABLE has fallen. A configuration copy that was in progress when ``presetn`` fell is discarded (section 7.3).
+An APB reset (``presetn`` low) returns every register, the pending copy and the committed copy to their reset values, which clear ENABLE. ``apb_pready`` is high and no transfer completes while ``presetn`` is low. The core is not reset. It finishes the frame in production and then stops, because ENABLE has fallen. A take that has not held its captured copy for five cycles when ``presetn`` falls is discarded (section 7.3).
 
 Both clock-domain crossings use four-phase request and acknowledge handshakes. A requester raises a new request only after the synchronized acknowledge of the previous one has fallen, so a reset of either side alone returns both sides to idle. An access in the first cycle after either reset ends is served normally.
 
@@ -417,12 +417,12 @@ While a take is reading the committed copy (STATUS.TAKE_BUSY), a write to COMMIT
 7.3 Take
 --------
 
-A take requests the committed copy through the four-phase handshake, captures it, and keeps the request up until the acknowledge has been seen high for seven further core cycles. An APB reset that falls before the capture or within the first five of those cycles discards the captured copy, raises TAKE_DISCARDED, and no frame starts from it. A later APB reset lets the take complete with the copy captured before it. A take that succeeds replaces the active copy, raises FRAME and increments FRAMES.
+A take requests the committed copy through the four-phase handshake, captures it, and keeps the request up until the acknowledge has been seen high for seven further core cycles. An APB reset that falls before the capture or within the first five of those cycles discards the captured copy, raises TAKE_DISCARDED, and no frame starts from it. A later APB reset lets the take complete with the copy captured before it. A take asked for while the APB side is in reset, or after an APB reset before ENABLE is seen high again, is discarded in the same way, so no take completes from a committed copy that an APB reset wrote after the ENABLE rise that caused the take. A take that succeeds replaces the active copy, raises FRAME and increments FRAMES.
 
 Takes occur at these times:
 
 - At the take point of every frame while ENABLE is high (section 8.2).
-- At once when the core leaves reset with ENABLE high, and at once when the engine is stopped with ENABLE high. After a discarded or cancelled take, ENABLE must be seen low while the engine is stopped before another immediate take.
+- At once when the core leaves reset with ENABLE high, and at once whenever the engine is stopped with ENABLE high. ENABLE written after an APB reset is a new request, so an engine that stops with ENABLE high after such a reset takes the committed copy as it then stands, which holds the reset values if software has committed nothing since.
 
 The engine is stopped after a core reset, after a take that is discarded while no frame is in production, from the take point of a skipped frame at which ENABLE is low, and from slice 0's boundary of a frame that no take armed.
 
@@ -509,7 +509,7 @@ The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start 
 
 With this lead, a pose window of up to 1,540 cycles keeps the handshake-to-pixel time of section 8.3 within 5,000 cycles (1,541 cycles where the window begins in its boundary's own line).
 
-The head start assumes that the first row pair is produced at one pixel per clock. Where the row pair misses the texel caches on most of its lines, it is produced more slowly and needs a longer head start. In the full-width tests (1,920 pixels wide, a wall and a translucent panel, ``make test-top_full_width``, ``make test-top_full_width_row800`` and ``make test-top_full_width_row928``) the first row pair took 4,219 to 4,993 cycles from its first pixel, and the first pixel came 304 to 634 cycles after the first cell list. Both eyes then end their first row pairs in time at a lead of 4,500 cycles.
+The head start assumes that the first row pair is produced at one pixel per clock. A frame's first row pair misses the texel caches on all its lines, because the caches are invalidated at each take point, so it is produced more slowly. Software therefore sets a lead of at least 4,500 cycles, which covers a first row pair that misses on all its lines. In the full-width tests (1,920 pixels wide, a wall and a translucent panel, ``make test-top_full_width``, ``make test-top_full_width_row800`` and ``make test-top_full_width_row928``) the first row pair took 4,219 to 4,993 cycles from its first pixel, and the first pixel came 304 to 634 cycles after the first cell list. Both eyes then end their first row pairs in time at a lead of 4,500 cycles.
 
 9. Geometry
 ===========
@@ -686,7 +686,9 @@ A line 0 that comes while the stream is still behind in the previous frame resta
 
 While the engine produces no frame (ENABLE low, or a frame skipped after an immediate take), every slot receives the background colour, with TUSER and TLAST as in a produced frame, and nothing is counted.
 
-Until the first take after a core reset, the active copy holds the reset values (section 7.1). Before the first line 0 the stream then answers each TREADY with background 0 in the next cycle, without TUSER and TLAST. From that line 0 it frames the display as 256 x 256 pixels with TLAST on column 255, and every slot carries background 0. From the first line start after the take, the stream is placed by the new active copy as described above. A display of another size may raise TREADY in lines that the stream takes for blanking, and each such slot receives the background one cycle after its TREADY and is not counted. A display of another width may also end an active line while the stream still offers a beat for a slot beyond it. That beat stays on the port and goes to the next slot that the display asks for. If that slot is slot (0, 0) of a produced frame, the stream restarts at line 0 as described above.
+While no frame is in production, the stream offers a beat ahead of TREADY only for a slot that the display is known to ask for, because the display may run another size than DISPLAY_SIZE during a mode change and a beat left on the port would go to slot (0, 0) of the next produced frame. The first slot of each line receives its beat one cycle after its TREADY, so a line that the display does not show receives none. The further slots of the line are offered ahead only up to the display's line width, which the stream counts as the transfers between two line strobes of an earlier line. In line 0 that width may be the display's previous mode's, and a slot past it receives its beat one cycle after its TREADY. After the first take, slots past the active copy's width receive the background without TUSER and TLAST. A display of the size of DISPLAY_SIZE therefore waits one cycle for the first slot of each line of a frame that is not produced.
+
+Until the first take after a core reset, the active copy holds the reset values (section 7.1). Before the first line 0 the stream then answers each TREADY with background 0 in the next cycle, without TUSER and TLAST. From that line 0 it frames the display as 256 x 256 pixels with TLAST on column 255, and every slot carries background 0. From the first line start after the take, the stream is placed by the new active copy as described above. A display of another size may raise TREADY in lines that the stream takes for blanking, and each such slot receives the background one cycle after its TREADY and is not counted.
 
 15. Requests That Meet
 ======================

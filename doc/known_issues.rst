@@ -45,10 +45,12 @@ Every failing test, missed target, open check and missing feature is listed in t
        The read master's earlier rule, which served the eye whose transforms were written last first for 6,144 cycles, gave 95, 405 and 141 cycles in the left eye and 703 to 793 in the right eye on the same rows, so it was taken out. ``top_full_width`` runs the same scene with ``+margin_unchecked`` in ``make test``, and reports the margins without holding them to the target.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
      - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because a top-level build under coverage takes about 7 minutes of processor time. ``make coverage-full`` runs the whole suite and has not been run. The figures of the CI set are given in ``doc/test_plan.rst``.
-   * - An APB reset in the cycle of a take point fails its scoreboard check (``top_enable_reset_take_point`` and ``top_enable_reset_take_point_stall``, known failures)
-     - Both tests pass at every delay from 5 to 50 core cycles after the take point and fail at delay 0. There the scoreboard takes the engine as stopped from the take point at which it sees ENABLE low, and expects an immediate take from the reset committed copy when ENABLE is written again 24 cycles later. By section 7.3 of the specification the engine stops only at the next slice 0 boundary, and after the cancelled take it waits for ENABLE to be seen low, so the block shows the background of its active copy in that frame. The scoreboard is wrong and has not been mended.
-   * - The forced split of the take's unit test no longer occurs (``cfg_take``)
-     - The test forces the take's state register to keep its old next state at the edge where an APB reset reaches it, as a flop sampling an asynchronous level may do. The state and the level table now read the same synchronized APB alive level, so that edge no longer changes the state, and the test reports the split forced in 0 of 24 rounds. It found the fault on the earlier RTL, and on this RTL it checks only that every take across an APB reset completes or is discarded with nothing changed.
+   * - A counter read can load a value under a withdrawn request after an APB reset shorter than a core cycle
+     - With ``pclk`` faster than the core clock, a ``presetn`` pulse shorter than one core cycle leaves the core's request synchronizer high while the next read loads its counter index. The core can then load its value register under the withdrawn request less than a core period after the index moved (``cfg_counters_fast`` counts such loads, 14 in its run, and does not fail on them). The value is never delivered, because the core's acknowledge waits for the synchronized APB alive level, which the reset has cleared, and the next read loads it again. Closing it needs a reset handshake from the core back to the register side.
+   * - A produced frame can take beats from a display still in its previous mode
+     - Software may take a new DISPLAY_SIZE at once with the engine stopped while the display still runs its previous, taller mode until its next line 0. Where the first produced frame's slice 0 then has its pixels ready before the display's last active line of the old mode, the display takes the prepared pixels of row 0 in those lines, and the frame is shifted by as many slots with nothing counted. A stand-alone bench of the stream output showed it (copy 48 x 96 stopped, 48 x 32 taken at line 5, frame produced from the display's next line 0 with LEAD_LINES 8 at V_TOTAL 100: 9 slots). Software avoids it by writing ENABLE after the display has switched to the new mode. No top-level test covers it.
+   * - A stream placed after the last line start before a produced line 0 loses slot (0, 0) or its first rows
+     - A stand-alone bench of the stream output, driving frame control's outputs by hand, gave slot (0, 0) the background with an underflow counted when a core reset ends in the last line of the frame and the take follows that line's start, and 77 background slots when the old copy is taller than the display's V_TOTAL and the take follows the last line start. Frame control produces such a frame only with LEAD_LINES 1 and a take whose work ends within LEAD_CYCLES - POSE_WINDOW, which was not simulated at the top level.
    * - Events of one bit can merge across an APB reset
      - The requesting half of each event crossing is reset about three core cycles after ``presetn`` falls, which the proof of the handshake pair does not assume. An event that was crossing when the reset fell can then be merged with the next event of the same bit, or set IRQ_STATUS after the reset ends. Events carry no data and the bits are sticky, so no count is lost, and the counters are kept on the core side.
    * - Two mutants are waived (``make mutants``)
@@ -56,13 +58,13 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, while they meet it with pin loads alone and by the layout estimate. The unit's worst wire-estimate paths, at -534 ps, are the normalizing stages of its multiply-adds. The routed binner meets the clock at both corners (``make pnr-slv_binner``).
    * - Negative wire slack in the datapath units
-     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -308, -145, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). The worst paths of the lane and the filter are an FP32 multiply fed from the lane's ports and the filter's premultiply, and the filter's vertical weights have -69 ps. Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -320 ps, worst in a filter's product register (``make synth-top`` at revision c30e151, +31 ps estimated). Routed, the lane has 184 ps, the filter 237 ps, the ray generator 334 ps, the blend 279 ps and the slice setup 528 ps of setup slack at the slow corner (``make pnr``).
+     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -308, -145, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). The worst paths of the lane and the filter are an FP32 multiply fed from the lane's ports and the filter's premultiply, and the filter's vertical weights have -69 ps. Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -388 ps, worst in a filter's product register (``make synth-top`` at revision 437e5ed, +63 ps estimated). Routed, the lane has 184 ps, the filter 237 ps, the ray generator 334 ps, the blend 279 ps and the slice setup 528 ps of setup slack at the slow corner (``make pnr``).
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
      - At 16 lines the fill unit's order queue moves to RAM storage, and the proof's induction step at that size gave no answer within 20 minutes. 8 lines is the largest size proved (``make formal``, ``doc/formal.rst`` section 2), so the RAM form of the queue is covered by simulation only.
    * - Top-level tests take 3 to 225 s of processor time each, 74 s at the median (``make test``)
      - The testbench's aim is under a minute per test. A one-frame test simulates about 105,000 core cycles with eight FP32 lanes, and the simulator's compile takes close to half of its processor time. Tests that run two to four frames take the longest. This sets the CI time of the next item.
-   * - Gate-level runs and some figures are of earlier revisions (``make gates``, ``make test-top_full_frame``, ``make synth-<unit>``)
-     - The gate-level runs are of revision 0dacaca and the full-size frame of revision 4467a5c. Their RTL differs from this revision only by frame control's immediate take flag, which was removed after them as redundant, and neither was repeated. The unit synthesis figures of ``doc/synthesis.rst`` section 6.1 and the README's rows for the worst texel density and the full-width rows 800 to 1,055 are of the earlier revisions named there.
+   * - Some figures are of earlier revisions (``make synth-<unit>``, ``make test-top_uc4_dense_load``, ``make test-top_full_width_row800``)
+     - The unit synthesis figures of ``doc/synthesis.rst`` section 6.1 and the README's rows for the worst texel density and the full-width rows 800 to 1,055 are of the earlier revisions named there, and were not repeated at this revision.
    * - Paths straight through a unit are met only by their border shares (``make pnr``)
      - Seven paths run from an input port straight to an output port: in the stream output (``fetch_out_head_tag`` to ``out_fetch_ready``, and the frame parity to ``out_raygen_slot``), the ray generator (the listed bank to the grid and binner reads), the lane (the ray generator's job to the table read), frame control (take done to take request) and the crossing (count request to acknowledge). Each is timed by the shares of its two borders in ``syn/slv_unit.sdc`` (``doc/synthesis.rst``, section 3). The loop from the texel fetch through the stream output and back is the tightest, with 40 ps of routed setup slack in the stream output, so a floorplan that lengthens the wires between the two units can break it.
    * - Units laid out alone, no floorplan of the block
@@ -77,8 +79,8 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Some top-level runs print a note of the simulator starting anew after an internal fault, and then take twice their processor time or more. It has been seen only on a machine loaded well beyond its core count. Tests have a limit of 1,800 s, which leaves room for a restart. The cause lies in the simulator and is not known.
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
-   * - CI takes about 1 hour 46 minutes on two cores, a figure derived and not measured (``.ci/run``)
-     - ``.ci/run`` at revision 0354b0d took 2,624 s on 8 cores, with other runs beside it, and used 12,743 s of processor time, 7,759 s of it in the test step (178 tests) and 4,271 s in coverage (``doc/build.rst``, section 6). Two cores therefore need at least about 6,400 s, within the two-hour limit but over the 75 minutes that CI aims at. Two cores were not measured.
+   * - CI may take over two hours on two cores, a figure derived and not measured (``.ci/run``)
+     - ``.ci/run`` at revision 45b3e8a took 2,918 s on 8 cores, with about as many other jobs beside it, and used 16,517 s of processor time, 9,928 s of it in the test step (200 tests) and 5,787 s in coverage (``doc/build.rst``, section 6). Two cores would therefore need about 8,300 s, over the 75 minutes that CI aims at and over its limit of two hours. The previous run, at revision 0354b0d with 186 tests and a lighter load, used 12,743 s, or about 6,400 s on two cores. The load beside the run raises its processor time, and neither figure was measured on two cores.
    * - A layer that fits the texel cache can be read up to 7% more than once per line (``fetch_reread``, a known failure)
      - Section 12.2 of the specification says that a layer whose row pairs fit the slice is read once per line, within 5%. In the rolled-layer phase of the texel fetch test the layer at 0 degrees touches 224 lines and was read 236 times (1.054 per line) at seed 1 (``make test-fetch_reread``), and 233 to 239 times at other seeds, also before the texel fractions were widened. Under Verilator, which draws other footprints, it was read 1.07 times per line. The cost is a few percent more bus traffic than the specification states for such a layer. ``fetch_default`` runs the same phase with ``+reread_unchecked`` and reports the reads without holding them to the limit, so that the test's other checks and the mutant rows that rely on them still count.
    * - A quad's cell listing is not conservative where the eye lies very close to an edge line or to the quad's plane far from the layer origin (``binner_limits_unbounded``, a known failure)

@@ -217,6 +217,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Four layers over every pixel of both eyes at 0.87 level-0 texels per pixel (LOD -0.21, level 0) through a rectilinear lens, rolled 0, 15, 30 and 45 degrees, RGBA8 and RGB10A2, the other layers behind the head, latency 100 to 425, ARREADY withheld 20% and R idle 10% of cycles
      - Zero underflow cycles at the worst texel density, bytes per pixel, bus occupancy over the frame and the busiest 32 lines, most outstanding reads
      - Use case 4, R1
+   * - top_uc4_dense_lead4500
+     - The scene of top_uc4_dense_load at 0.73 level-0 texels per pixel (290 texels a side), V_TOTAL 280, LEAD_LINES 14, LEAD_CYCLES 382 and POSE_WINDOW 400, so the lead is 4,500 cycles at lines of 348.7 cycles
+     - Zero underflow cycles on row 0, whose row pair misses the caches on all its lines, and on every other row, every pixel against the model
+     - Lead of a frame's first row pair, section 8.4
    * - top_uc4_fifth_layer
      - Five overlapping translucent panels
      - Lowest layer dropped where five are listed, drops counted, no hang
@@ -286,13 +290,21 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - No frame from the take (FRAMES unchanged, FRAME not raised), or a take of the copy that software committed before the reset with its frame against the model. No read outside the grids and textures that software gave. After a new commit and ENABLE written 0 and then 1, the next frame is produced against the model
      - S5, R15, APB reset after ENABLE
    * - top_enable_reset_take_point
-     - As top_enable_reset_apb, but ``pclk`` at 3.4 core clock periods. Each case starts with a core reset at line H with ENABLE high, so the next frame is produced. In that frame ``presetn`` is asserted for 2 pclk cycles from 0, 5, 10 and so on to 40 core cycles after the strobe of line H, and ENABLE is written again 3 pclk cycles after the release, without a COMMIT
-     - A take that completed before the reset gives its frame against the model and raises no TAKE_DISCARDED. Otherwise FRAMES is unchanged, FRAME is not raised and the next frame is background. No read outside the grids and textures that software gave, so no frame from the reset copy. After a new commit and ENABLE written 0 and then 1, the next frame is produced against the model
+     - As top_enable_reset_apb, but ``pclk`` at 3.4 core clock periods. Each case starts with a core reset at line H with ENABLE high, so the next frame is produced. In that frame ``presetn`` is asserted for 2 pclk cycles from 0, 5, 10 and so on to 40 core cycles after the strobe of line H. ENABLE is written again 3 pclk cycles after the release, and then the configuration with another background and a COMMIT
+     - A take that completed before the reset gives its frame against the model and raises no TAKE_DISCARDED. Otherwise FRAMES is unchanged when read before slice 0's boundary and FRAME is not raised. The engine then stops at that boundary with ENABLE high and takes the new copy at once, so the next frame is skipped with the new background and the take at its line H counts in FRAMES. No read outside the grids and textures that software gave, so no frame from the reset copy. After a new commit and ENABLE written 0 and then 1 before that line H, the frame after it is produced against the model
      - S5, R15, ENABLE falling mid-frame
    * - top_enable_reset_take_point_stall
      - As top_enable_reset_take_point at delays of 0 to 50 core cycles in steps of 10, with AR held back for 3,000 cycles from line 95 before the frame, so that the frame is still being produced at line H and its take waits for the end of production or the next line
      - As top_enable_reset_take_point. A take decided at line H that has not begun when ENABLE is seen low is cancelled, so FRAMES is unchanged and TAKE_DISCARDED is not required
      - S5, R15, ENABLE falling mid-frame
+   * - top_enable_after_reset
+     - At the default build, a 32 x 32 display of 140 lines with 58 slots per line at one slot per core cycle, LEAD_LINES 40 and ``pclk`` at 3.4 core clock periods. Frames are produced with ENABLE high and poses offered. ``presetn`` is asserted for 3 pclk cycles from 13 core cycles after the strobe of line H, accesses follow in the first pclk cycle after the release, and 180 core cycles after the assertion software writes the configuration with another background, COMMIT and ENABLE
+     - The take of line H is discarded, with FRAMES unchanged before slice 0's boundary. The engine stops at that boundary with ENABLE high and takes the new copy at once, so that frame is skipped with the new background and no pose window, and the take at its line H gives the frame after it. By that frame's line 0 FRAMES has risen by two and FRAME is raised. The frame is produced against the model, with its pose window open, the pose offered after the reset taken and grid rows read
+     - S5, R15, first access after a reset, ENABLE after an APB reset
+   * - top_enable_after_reset_stall
+     - As top_enable_after_reset, with AR held back from line 102 before the frame to line 30, so that the frame is still in production at line H and its take waits
+     - As top_enable_after_reset, except that the take of line H is cancelled when ENABLE is seen low, so TAKE_DISCARDED is not required
+     - S5, R15, ENABLE after an APB reset
    * - top_reset_apb_enable_first, top_reset_apb_enable_first_fast
      - At 4 layers, 2 lanes, 8 KiB and 256 pixels, a display of the registers' reset size, V_TOTAL, lead and pose window (lines of 680 slots). The engine is stopped, ``presetn`` is asserted for 2 pclk cycles in blanking, and ENABLE is written in the first pclk cycle after the release, with ``pclk`` at 3.4 core clock periods (0.6 in top_reset_apb_enable_first_fast). The layers are committed during the first frame
      - Immediate take of the reset copy, its frame background 0 with no underflow, the next frame produced from the committed layers against the model, FRAMES 2
@@ -365,6 +377,14 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - As top_ctl_skip_pose_window, but ENABLE is cleared in the skipped frame, so the engine stops at the take point of the produced frame, and is written again in that frame's blanking. top_ctl_take_in_window sets LEAD_CYCLES 700 and POSE_WINDOW 3,100, a window longer than the take's work, and writes ENABLE once slice 0's window must have begun, about 13 lines before its boundary, so the take's work ends inside that window and the next frame is skipped. It first runs with POSE_WINDOW 500 and widens the window in the commit before the second take. top_ctl_take_in_window_reset makes the first take after reset the one inside the window, at LEAD_CYCLES 900, with the display started at line 128 so that the window's line is placed from a measured line. Handshake to first pixel stays within 5,000 cycles. top_ctl_take_near_window writes ENABLE 1,500 cycles earlier at the default window, so the window decides, and stops the engine in the first frame produced after it
      - As top_ctl_skip_pose_window. In top_ctl_take_in_window the take's work bound (T_TAKE after the take) comes before slice 0's boundary. In top_ctl_take_near_window a window that opens is placed as in every produced frame and followed by production
      - Immediate take inside or near slice 0's window
+   * - top_ctl_mode_change_wider, top_ctl_mode_change_narrower
+     - Lines of 118 core cycles at one slot per core cycle, V_TOTAL 132, LEAD_LINES 40, LEAD_CYCLES 85 and POSE_WINDOW 300, two panels over an opaque back layer. The engine runs 64 x 64 (96 x 64 in top_ctl_mode_change_narrower, at 8 layers, 3 lanes, 16 KiB and 256 pixels), and ENABLE is cleared at line 10, so the next frame is not produced. The display changes to 96 x 32 (32 x 32) at its next line 0, where the stream is still placed by the old copy. The new size and grids are committed, and ENABLE rises at line 34, in blanking of the new mode but in active lines of the old one
+     - Every slot of the stopped frame carries the background, with TUSER and TLAST checked only where the display's size matches the active copy. The next frame is produced from slot (0, 0), which carries pixel (0, 0) with TUSER. No underflow is counted or raised, and every pixel is compared with the model
+     - Display mode change while stopped, section 14
+   * - top_ctl_take_near_boundary, top_ctl_take_late_lead24
+     - At 8 layers, 3 lanes and 64 KiB, a 64 x 32 display with 100 slots per line at one slot per core cycle, LEAD_LINES 30 and V_TOTAL 63, so slice 0's boundary comes LEAD_CYCLES after the line that follows the take point. POSE_WINDOW is 11. One frame from an immediate take, then two from running takes, then ENABLE is cleared. At LEAD_CYCLES 36 the take's copy completes two cycles before the boundary, so the frame starts in the cycle before TIMING_ERROR. top_ctl_take_late_lead24 runs at LEAD_CYCLES 24
+     - The run completes with no assertion fired, TIMING_ERRORS 2, FRAMES 3, no underflow cycle and every pixel within 1 LSB. LATE_SLICES may count the late slice 0 of each running take
+     - Take's work past slice 0's boundary, section 8.2
 
 The stream output's unit testbench has a restart mode, selected by the plusarg ``+restart=N``. Slots passed over by the display leave the stream behind, so the next line 0 restarts it, and the next frame's first N rows are produced too late for their slots. The testbench records when each pixel reaches the stream. A slot reached inside a run must carry its pixel if the pixel was there four cycles before the slot was reached, and the background if it came four cycles after or later. The restart tests are listed in the following table.
 
@@ -560,6 +580,7 @@ The specification leaves the following points open, and the testbench takes the 
 - A core reset leaves the stream's position unknown until the next line 0, and no slot is checked before it.
 - The take's work after an immediate take ends after the APB write of ENABLE and at most T_TAKE plus 16 cycles later, the 16 cycles allowing for the crossing of ENABLE. Slice 0's window is expected to open within one cycle per line between the take and the boundary's line, plus the placement slack of the pose window check. The next frame is taken as produced when the window opens after that bound, and as skipped when it opens before the APB write. Between the two, the window decides. A window that opens must then be placed as in every produced frame, the frame is checked as produced, and the window of its slice 1 must open too. Where that window stays closed, an error is reported, the pose handed over in slice 0's window is not latched and the frame's pixels are not checked. No window means a skipped frame, checked as such. Produced or skipped, that frame has its take point at line H, and the frame after it is expected from the committed copy of that moment, with one more take counted in FRAMES. After a core reset released before the core has measured a line, the next frame is not checked and the same take is expected at its line H.
 - A take at the take point that an APB reset overtakes while ENABLE is written again a few pclk cycles later gives no frame from the reset copy. The test accepts TAKE_DISCARDED or none where FRAMES is unchanged, for the same reason as below.
+- A producing engine whose next frame no take armed, because ENABLE was low at the take point or the take was discarded or cancelled, is taken as running until that frame's slice 0 boundary. It stops there, and with ENABLE high by then it takes the committed copy of that moment at once and skips that frame. A skipped frame stops the engine at its own take point.
 - No pose is taken in the first cycle after a core reset, because no window can be open before the core has seen a line start.
 - A take is in its handshake while STATUS reads see TAKE_BUSY. A test places a COMMIT in the middle of the span that such reads saw at the previous take point. APB resets start six cycles after the first read that saw it and come two cycles earlier at each further take, until one is discarded.
 - An APB reset a few cycles after ENABLE rises may find the take past its handshake with the copy that software committed. Such a take is valid and its frame is checked as produced. FRAMES tells it apart, because the reset may have cleared FRAME. Where FRAMES is unchanged, TAKE_DISCARDED is not required, because a take that had not begun leaves nothing to discard.
@@ -590,7 +611,7 @@ Three further measures of the tests run in continuous integration. Their mechani
      - ``make mutants``
      - Every row caught or proved equivalent, except the rows of ``dv/mutants_known.tsv``
 
-The figures in the following table were measured by ``make coverage`` in continuous integration at revision e1fe61b, over every unit test of ``COVER_TESTS`` and the top-level tests ``top_quad_world``, ``top_limits_levels``, ``top_limits_wide`` and ``top_limits_small`` of ``COVER_TOP_TESTS``, with the cover points merged over the suite. 18 line and branch points remain missed, listed in ``build/coverage/report.txt`` and, by behaviour, in the table further below.
+The figures in the following table were measured by ``make coverage`` in continuous integration at revision 45b3e8a, over every unit test of ``COVER_TESTS`` and the top-level tests ``top_quad_world``, ``top_limits_levels``, ``top_limits_wide`` and ``top_limits_small`` of ``COVER_TOP_TESTS``, with the cover points merged over the suite. 27 line and branch points remain missed, listed in ``build/coverage/report.txt`` and, by behaviour, in the table further below.
 
 .. list-table::
    :header-rows: 1
@@ -600,10 +621,10 @@ The figures in the following table were measured by ``make coverage`` in continu
      - Measured
    * - Line coverage of ``rtl/``
      - 90%
-     - 99.7% (1,063 of 1,066 points)
+     - 99.5% (1,116 of 1,122 points)
    * - Branch coverage of ``rtl/``
      - 90%
-     - 98.8% (1,261 of 1,276 points)
+     - 98.5% (1,345 of 1,366 points)
 
 The case arms that return from the eye position word function of ``slv_regs.sv`` and the constant operand function of ``slv_setup_operand.sv`` are excluded. Verilator counts such an arm's line after the return statement, so the point stays at zero whichever arm runs, as a small test case run under the same Verilator showed. The arms are exercised by ``regs_cdc``, which reads back every eye position word, and by ``setup_layers16``, whose transforms use every constant.
 
@@ -698,6 +719,14 @@ Gaps in coverage are closed with tests. The binner tests of the table above were
      - 131, 149, 152
      - A slice job offered in the cycle that another one starts, with and without a job queued behind it
      - No test yet. ``binner_queued_rows`` releases the grid rows of a waiting job from 5 cycles before to 4 cycles after the next offer and did not reach them. Lines 124 and 142, a job offered while another waits, are now reached by it.
+   * - slv_frame_ctrl.sv
+     - 707, 709, 720, 726, 727, 733, 742, 745
+     - Frame-state arms: a take discarded or cancelled while the frame is taken, declined or skipped, a skipped frame's take point with ENABLE low, a take point in the cycle of slice 0's boundary, a take discarded while no frame is produced, and the default arm
+     - No test in the coverage set yet. The top-level tests that discard and cancel takes (``top_enable_after_reset``, ``top_enable_reset_take_point``) are not among ``COVER_TOP_TESTS``, so this run did not count them, and whether they reach these arms was not measured. The default arm is defensive, because every encoding of the state is named.
+   * - slv_cfg_counters.sv
+     - 196
+     - A counter read launched while the core is seen in reset, answered with zero at once
+     - No test in the coverage set yet. ``top_reset_core`` reads counters across a core reset, but it is not among ``COVER_TOP_TESTS`` and whether it reaches this arm was not measured.
    * - slv_binner.sv
      - 528, 529
      - Both tangent clamps of a grown cell bound
@@ -797,10 +826,10 @@ The runs of the target are listed in the following table.
      - Result
    * - gates_reset_from_x
      - ``tb_reset_from_x``, as ``top_reset_from_x``
-     - Passed on the netlist of revision e1fe61b in 9 s, and on that of revision 147ab0e in 51 s. Every control output was known from the first sampled cycle of reset on, with the values of the next table. An earlier netlist, synthesized before the stream output reset TUSER and TLAST, left those four unknown.
+     - Passed on the netlist of revision 095f49c in 5 s. Every control output was known from the first sampled cycle of reset on, with the values of the next table.
    * - gates_world_panels
      - ``tb_top_uc1_world_panels`` at seed 6 with the parameters of ``top_uc1_smallest``
-     - Passed on the netlist of revision e1fe61b in 1,497 s (1,797 s of processor time): 131,072 pixels compared, all within 1 LSB with the largest error 1 LSB, no underflow, every counter as expected. It also passed on the netlist of revision 147ab0e in 3,216 s (3,090 s of processor time, 4.7 GB at the peak). Three earlier runs on that netlist were ended by the kernel, out of memory on the shared machine, after 354 s, 527 s and 258 s, so the passing run was started alone through its result target once 10 GB were free.
+     - Passed on the netlist of revision 095f49c in 1,743 s (1,517 s of processor time), beside a whole-block synthesis and other tests: 131,072 pixels compared, all within 1 LSB with the largest error 1 LSB, no underflow and no background slot, every counter as expected.
 
 The control outputs of the reset run on the netlist are given in the following table, sampled on the falling clock edge in the last cycle of reset and 2,000 cycles after its release, with the display model giving line strobes and every other port idle. The RTL run ``top_reset_from_x`` gives the same values.
 
@@ -821,7 +850,7 @@ The control outputs of the reset run on the netlist are given in the following t
      - 1
    * - left_tvalid, right_tvalid
      - 0
-     - 0
+     - 1
    * - left_tuser, right_tuser
      - 0
      - 0
@@ -838,4 +867,4 @@ The control outputs of the reset run on the netlist are given in the following t
      - 0
      - 0
 
-The current netlist was synthesized by ``make gates`` at revision e1fe61b, after the fixes of the ray generator's issue stage, the pixel buffer's runs and the flight rule after a stall. It holds 2,098,741 cells, 572,316 of them registers, in 364,779 um\ :sup:`2`, from 1,534 s of synthesis on two threads beside other jobs (491 s of processor time and 6.5 GB at the peak, as synthesis reports them), and ``make gates-sim`` passed on it. The netlist of revision 147ab0e held 2,093,928 cells, 572,321 of them registers, in 364,199 um\ :sup:`2`, from 671 s of synthesis. ``dv/report_gates.sh build/gates`` found the netlist, both results and every figure line, and passed. The previous netlist, of revision 54fbb8c, held 2,076,387 cells and passed both runs (the top-level one in 1,580 s), and an earlier one of 1,529,069 cells, synthesized before the binner grew to its present size, passed them too.
+The current netlist was synthesized by ``make gates`` at revision 095f49c. It holds 2,052,093 cells in 355,778 um\ :sup:`2`, from 596 s of synthesis beside other runs, and ``make gates-sim`` passed on it. ``dv/report_gates.sh build/gates`` found the netlist, both results and every figure line, and passed.

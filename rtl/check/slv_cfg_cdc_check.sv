@@ -16,6 +16,7 @@ module slv_cfg_cdc_check
     input logic                               take_ack,
     input logic                               take_hold,
     input logic                               apb_alive,
+    input logic                               cdc_frame_enable,
     input logic                               cdc_regs_take_busy,
     input logic                               cdc_frame_take_done,
     input logic                               cdc_frame_take_valid,
@@ -26,6 +27,7 @@ module slv_cfg_cdc_check
     input logic                               core_down,
     input logic                               count_ack,
     input logic                               count_hold,
+    input logic                               count_armed,
     input logic                               regs_cdc_count_req,
     input logic                               cdc_regs_count_ack,
     input logic [IRQ_BITS-1:0]                event_req,
@@ -102,6 +104,12 @@ module slv_cfg_cdc_check
   a_take_valid_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) cdc_frame_take_valid |-> cdc_frame_take_done)
   else $error("%m: take valid without done");
+
+  // ENABLE and the take read one alive level, so ENABLE is never seen high
+  // while the take counts the APB side as down
+  a_enable_with_apb_up :
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_frame_enable |-> apb_alive)
+  else $error("%m: ENABLE high while the take counts the APB side as down");
 
   a_take_busy_covers_ack :
   assert property (@(posedge pclk) disable iff (!presetn) take_ack |-> cdc_regs_take_busy)
@@ -204,7 +212,7 @@ module slv_cfg_cdc_check
   always_ff @(posedge clk or negedge clk_cross_rst_n) begin
     if (!clk_cross_rst_n) begin
       count_wait_q <= '0;
-    end else if (!fetch_req || count_ack) begin
+    end else if (!fetch_req || count_ack || !count_armed) begin
       count_wait_q <= '0;
     end else if (count_wait_q <= ACK_WAIT_W'(ACK_LIMIT)) begin
       count_wait_q <= count_wait_q + ACK_WAIT_W'(1);
@@ -229,6 +237,7 @@ bind slv_cfg_cdc slv_cfg_cdc_check u_cfg_cdc_check (
     .take_ack(u_take.pclk_take_ack),
     .take_hold(u_take.pclk_take_hold),
     .apb_alive(!u_take.apb_reset_seen),
+    .cdc_frame_enable(cdc_frame_enable),
     .cdc_regs_take_busy(cdc_regs_take_busy),
     .cdc_frame_take_done(cdc_frame_take_done),
     .cdc_frame_take_valid(cdc_frame_take_valid),
@@ -239,6 +248,7 @@ bind slv_cfg_cdc slv_cfg_cdc_check u_cfg_cdc_check (
     .core_down(u_counters.core_down),
     .count_ack(u_counters.core_regs_ack),
     .count_hold(u_counters.core_hold),
+    .count_armed(u_counters.core_fetch_armed_q),
     .regs_cdc_count_req(regs_cdc_count_req),
     .cdc_regs_count_ack(cdc_regs_count_ack),
     .event_req({

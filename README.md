@@ -64,19 +64,19 @@ The results in the following table were measured by the make target named in eac
 | Mixed random scene: quads and cylinders of every format and alpha mode, world- and head-locked, stacked to four and five per cell, random poses, latency 100 to 425 cycles with read backpressure | at least 99.9% of pixels within 1 LSB, no underflow at four lanes | 100.0% of 131,072 pixels within 1 LSB, no underflow; at two and three lanes, where cells of more layers than lanes run at half rate and the streams underflow, every pixel of the slots not filled with the background within 1 LSB (81,364 and 103,773 pixels) | `make test-top_mixed_random` (and `_lanes2`, `_lanes3`) |
 | Underflow cycles at full load (16 layers, 256 x 256, latency 100 to 425 cycles, read backpressure) | 0 | 0, at 3.32 bytes per pixel and 14.1% bus occupancy | `make test-top_uc4_full_load` |
 | Underflow cycles at the worst texel density (4 layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0 to 45 degrees, same memory) | 0 | 99 (missed), 43,765 of 131,072 pixels kept, at 18.46 bytes per slot, 78.6% bus occupancy, 128 reads outstanding, at revision b507b1b | `make test-top_uc4_dense_load KNOWN_TIMEOUT=900` |
-| Full-size frame, 1920 x 1920 per eye on the 2,000 x 1,950 timing, a wall over both eyes and a translucent panel over half of each eye's width, latency 100 to 425 cycles, POSE_WINDOW 400 | at least 99.9% of pixels within 1 LSB, 0 underflow cycles, no background slot, pose to first pixel at most 5,000 cycles per eye | 100.0% of 7,372,800 pixels within 1 LSB, 0 underflow cycles and 0 background slots in both eyes, pose to first pixel 4,597 to 4,900 cycles in each eye, 10.60 bytes per pixel and 51.7% bus occupancy, 1,831 s of processor time, at revision 4467a5c | `make test-top_full_frame` (outside `make test`) |
+| Full-size frame, 1920 x 1920 per eye on the 2,000 x 1,950 timing, a wall over both eyes and a translucent panel over half of each eye's width, latency 100 to 425 cycles, POSE_WINDOW 400 | at least 99.9% of pixels within 1 LSB, 0 underflow cycles, no background slot, pose to first pixel at most 5,000 cycles per eye | 100.0% of 7,372,800 pixels within 1 LSB, 0 underflow cycles and 0 background slots in both eyes, pose to first pixel 4,597 to 4,900 cycles in each eye, 10.60 bytes per pixel and 51.7% bus occupancy, 2,300 s of processor time beside other runs, at revision 45b3e8a | `make test-top_full_frame` (outside `make test`) |
 | Full-width slices, the full-size frame's scene on rows 576 to 703, same lead, pose window and memory | 0 underflow cycles, each slice's first row pair ends at least 400 cycles before its first row's last slot in both eyes | 0 in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 348 cycles in the left eye and 306 in the right (both missed) | `make test-top_full_width`, `make test-top_full_width_margin KNOWN_TIMEOUT=1800` |
 | Full-width slices on rows 800 to 927 and 928 to 1,055 | as on rows 576 to 703 | 0 underflow cycles in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 543 cycles left and 462 right on rows 800 to 927, 264 left and 371 right (both missed) on rows 928 to 1,055, at revision 64dffaf, before the read master's request queues | `make test-top_full_width_row800`, `make test-top_full_width_row928` |
 | Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | left eye written at 1,042 cycles, both at 1,045 | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
-| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +31 ps estimated slack, -320 ps with wires, 199 ps with pin loads alone, 3.13 million cells, every line of the block constraints run | `make synth-top` |
+| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +63 ps estimated slack, -388 ps with wires, 180 ps with pin loads alone, 3.14 million cells, every line of the block constraints run | `make synth-top` |
 | Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation and proved equal to the RTL of this revision, with border budgets that add up to one period and a border hold split at the sender's clock-to-output delay; least slack 17 ps setup (transform table, slow) and 5 ps hold (texel fetch, fast) | `make pnr`, `make pnr-<unit>` |
-| Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.5% of lines, 98.4% of branches, every cover point of the test plan reached or excused with its reason | `make coverage` |
+| Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.5% of lines, 98.5% of branches, every cover point of the test plan reached or excused with its reason | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent, at most two waived | 28 caught (one of them by a later test), 2 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
-| Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | pass on the netlist of revision 0dacaca (2.05 million cells), whose RTL differs from this revision only by frame control's redundant flag: every control output known in and after reset, test passed with 100.0% of 131,072 pixels within 1 LSB and no underflow | `make gates` |
+| Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | pass on the netlist of revision 095f49c (2.05 million cells), which has the RTL of this revision: every control output known in and after reset, test passed with 100.0% of 131,072 pixels within 1 LSB and no underflow | `make gates` |
 
-The block is laid out unit by unit. Its 3.13 million cells and over 350 macros would make every layout run of a change a long one, while a unit takes minutes, and most of the block is made of repeated units (two eyes, each with four lanes and four filters). Each distinct unit is therefore placed, routed and checked for equivalence with its RTL alone, with its ports timed as wires to its neighbours. `make pnr-<unit>` runs one unit and `make pnr` runs all of them.
+The block is laid out unit by unit. Its 3.14 million cells and over 350 macros would make every layout run of a change a long one, while a unit takes minutes, and most of the block is made of repeated units (two eyes, each with four lanes and four filters). Each distinct unit is therefore placed, routed and checked for equivalence with its RTL alone, with its ports timed as wires to its neighbours. `make pnr-<unit>` runs one unit and `make pnr` runs all of them.
 
 ## Build Parameters
 
@@ -106,7 +106,7 @@ The block is laid out unit by unit. Its 3.13 million cells and over 350 macros w
 
 The test command is `make -k lint test elab coverage formal mutants`, which `.ci/run` runs one step at a time to time each. The tools that run each step and their versions are listed in `tools/README.rst`.
 
-`.ci/run` took 2,624 s on eight cores at revision 0354b0d, with other runs beside it, and used 12,743 s of processor time (7,759 s in `make test`, 4,271 s in `make coverage`). Two cores were not measured, and from that processor time they would need at least about 1 hour 46 minutes. The step times are given in `doc/build.rst`, section 6.
+`.ci/run` took 2,918 s on eight cores at revision 45b3e8a, with about as many other jobs beside it, and used 16,517 s of processor time (9,928 s in `make test`, 5,787 s in `make coverage`). Two cores were not measured, and from that processor time they would need about 2 hours 18 minutes, or about 1 hour 46 minutes by the 12,743 s of the previous run, which carried a lighter load. The step times are given in `doc/build.rst`, section 6.
 
 | Target | Step |
 | --- | --- |
