@@ -509,7 +509,7 @@ The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start 
 
 With this lead, a pose window of up to 1,540 cycles keeps the handshake-to-pixel time of section 8.3 within 5,000 cycles (1,541 cycles where the window begins in its boundary's own line).
 
-The head start assumes that the first row pair is produced at one pixel per clock. A frame's first row pair misses the texel caches on all its lines, because the caches are invalidated at each take point, so it is produced more slowly. Software therefore sets a lead of at least 4,500 cycles, which covers a first row pair that misses on all its lines. On a 256 x 256 display with four layers over every pixel at 0.73 texels per pixel and memory latency of 100 to 425 cycles with read backpressure, that lead gives no underflow (``make test-top_uc4_dense_lead4500``), while a lead of 3,057 cycles left slots of row 0 in both eyes with the background. In the full-width tests (1,920 pixels wide, a wall and a translucent panel, ``make test-top_full_width``, ``make test-top_full_width_row800`` and ``make test-top_full_width_row928``) the first row pair took 4,219 to 4,993 cycles from its first pixel, and the first pixel came 304 to 634 cycles after the first cell list. Both eyes then end their first row pairs in time at a lead of 4,500 cycles.
+The head start assumes that the first row pair is produced at one pixel per clock. A frame's first row pair misses the texel caches on all its lines, because the caches are invalidated at each take point, so it is produced more slowly. Software therefore sets a lead of at least 4,500 cycles, which covers a first row pair that misses on all its lines. On a 256 x 256 display with four layers over every pixel at 0.73 texels per pixel and memory latency of 100 to 425 cycles with read backpressure, that lead gives no underflow (``make test-top_uc4_dense_lead4500``). In the full-width tests (1,920 pixels wide, a wall and a translucent panel, ``make test-top_full_width``, ``make test-top_full_width_row800`` and ``make test-top_full_width_row928``) the first row pair took 4,219 to 4,993 cycles from its first pixel, and the first pixel came 304 to 634 cycles after the first cell list. Both eyes then end their first row pairs in time at a lead of 4,500 cycles.
 
 9. Geometry
 ===========
