@@ -445,6 +445,31 @@ module slv_tb_env
     return base;
   endfunction
 
+  // Two panels over an opaque back layer that fills the view
+  task automatic write_light_scene();
+    tb_layer_t back;
+    tb_layer_t panel;
+    tb_layer_t glass;
+    back = quad(pose_facing(3.0, 0.0, 0.0, 0.0, 0.0, 0.0), 12.0, 12.0, 256, 256, 71);
+    panel = quad(pose_facing(2.0, 6.0, 3.0, 15.0, -10.0, 5.0), 1.2, 0.9, 120, 90, 72);
+    glass = quad(
+        pose_facing(
+            1.6, -5.0, -4.0, -10.0, 20.0, -8.0
+        ),
+        0.9,
+        0.8,
+        96,
+        80,
+        73,
+        FMT_RGBA8_SRGB,
+        1'b1,
+        1'b0
+    );
+    write_layer(0, back);
+    write_layer(1, panel);
+    write_layer(MAX_LAYERS - 1, glass);
+  endtask
+
   task automatic write_layer(input int n, input tb_layer_t layer);
     logic      [APB_ADDR_W-1:0] base;
     slv_pose_t                  bits;

@@ -698,6 +698,24 @@ package slv_tb_sb_pkg;
       else row_filled[key] = 1;
     endfunction
 
+    // Slots filled with the background, per produced frame and eye
+    function void report_filled();
+      longint key;
+      if (!frame_filled.first(key)) return;
+      do
+      $display(
+          "FIGURE frame %0d eye %0d: %0d slots filled, the first at (%0d, %0d)",
+          key / 2,
+          key % 2,
+          frame_filled[key],
+          first_filled[key] % 4096,
+          first_filled[key] / 4096
+      );
+      while (frame_filled.next(
+          key
+      ));
+    endfunction
+
     function int filled_in_frame(input int eye, input int frame);
       longint key;
       key = longint'(frame) * 2 + eye;

@@ -24,24 +24,6 @@ module tb_top_ctl_display_size #(
 
   localparam int V_TOTAL = 276;
 
-  // Slots filled with the background, per produced frame and eye
-  function automatic void report_filled();
-    longint key;
-    if (!sb.frame_filled.first(key)) return;
-    do
-    $display(
-        "FIGURE frame %0d eye %0d: %0d slots filled, the first at (%0d, %0d)",
-        key / 2,
-        key % 2,
-        sb.frame_filled[key],
-        sb.first_filled[key] % 4096,
-        sb.first_filled[key] / 4096
-    );
-    while (sb.frame_filled.next(
-        key
-    ));
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Take at the take point of a running engine
   // ---------------------------------------------------------------------------
@@ -52,31 +34,6 @@ module tb_top_ctl_display_size #(
   localparam int RUN_LEAD_CYCLES = 85;
   localparam int RUN_POSE_WINDOW = 1262;
   localparam int RUN_FIRST_LINE = 40;
-
-  // Two panels over an opaque back layer that fills the view
-  task automatic build_light_scene();
-    tb_layer_t back;
-    tb_layer_t panel;
-    tb_layer_t glass;
-    back = u_env.quad(pose_facing(3.0, 0.0, 0.0, 0.0, 0.0, 0.0), 12.0, 12.0, 256, 256, 71);
-    panel = u_env.quad(pose_facing(2.0, 6.0, 3.0, 15.0, -10.0, 5.0), 1.2, 0.9, 120, 90, 72);
-    glass = u_env.quad(
-        pose_facing(
-            1.6, -5.0, -4.0, -10.0, 20.0, -8.0
-        ),
-        0.9,
-        0.8,
-        96,
-        80,
-        73,
-        FMT_RGBA8_SRGB,
-        1'b1,
-        1'b0
-    );
-    u_env.write_layer(0, back);
-    u_env.write_layer(1, panel);
-    u_env.write_layer(MAX_LAYERS - 1, glass);
-  endtask
 
   // The new size, grids and V_TOTAL are committed at line 2 of a produced
   // frame, so its take point at line H copies them. The display keeps the
@@ -104,7 +61,7 @@ module tb_top_ctl_display_size #(
     u_env.u_display.rate_den = 1;
     u_env.set_optics();
     u_env.set_background(30'h0312_0A40);
-    build_light_scene();
+    u_env.write_light_scene();
     u_env.commit();
     u_env.u_pose.max_angle = 2.0;
     u_env.u_pose.max_shift = 0.01;
@@ -136,7 +93,7 @@ module tb_top_ctl_display_size #(
     // Two frames at the new size, every slot carrying its own pixel
     u_env.wait_frames(1);
     u_env.stop();
-    report_filled();
+    sb.report_filled();
     for (int e = 0; e < EYES; e++) begin
       $display("FIGURE eye %0d: %0d underflow cycles, %0d background slots", e,
                sb.underflow_cycles[e], sb.background_slots[e]);
@@ -196,7 +153,7 @@ module tb_top_ctl_display_size #(
     // The first frame produced at the new size, with nothing filled
     u_env.wait_frames(3);
     u_env.stop();
-    report_filled();
+    sb.report_filled();
     for (int e = 0; e < EYES; e++) begin
       $display("FIGURE eye %0d: %0d underflow cycles, %0d background slots", e,
                sb.underflow_cycles[e], sb.background_slots[e]);

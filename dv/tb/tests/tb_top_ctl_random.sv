@@ -409,24 +409,6 @@ module tb_top_ctl_random #(
     note("display size");
   endtask
 
-  // Slots filled with the background, per produced frame and eye
-  function automatic void report_filled();
-    longint key;
-    if (!sb.frame_filled.first(key)) return;
-    do
-    $display(
-        "FIGURE frame %0d eye %0d: %0d slots filled, the first at (%0d, %0d)",
-        key / 2,
-        key % 2,
-        sb.frame_filled[key],
-        sb.first_filled[key] % 4096,
-        sb.first_filled[key] / 4096
-    );
-    while (sb.frame_filled.next(
-        key
-    ));
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
@@ -496,7 +478,7 @@ module tb_top_ctl_random #(
     check_irq();
     check_irq();
     foreach (actions[name]) $display("FIGURE action %-24s %0d", name, actions[name]);
-    report_filled();
+    sb.report_filled();
     u_env.check_counters(0, 1 << 20);
     sb.check_accuracy(2 * 128 * 128);
     u_env.finish();
