@@ -233,7 +233,7 @@ The stream is locked to the display's slots. While no frame is in production the
 
 Up to 256 pixels in the skid buffer and 512 in the latency FIFO lie between the ray generator and the stream. When the texel fetch falls behind the display, this backlog drains at the fetch's rate, so a row pair whose first slot has not yet passed when it is started can still arrive rows too late. A skip that only compares the pair with the stream's next slot therefore lets the engine produce, fetch and discard pair after pair. In ``make test-top_uc4_dense_load`` that rule lost the whole frame after the first late row pair, with 910 of 131,072 pixels kept and the bus 87% busy.
 
-The stream therefore measures the flight of one row pair at a time (``slv_stream_flight``), from the pair's first pixel at the ray generator to the last pixel of its top row at the texel fetch head, in slots that the stream decided meanwhile. That span holds both the backlog ahead of the pair and the pair's own production. While the eye is behind, the skip slot is the next slot advanced by that flight less W - 1 slots, and the ray generator skips a pair whose first slot comes before it. The walk judges the pair when it reads its cell lists, and the issue stage judges it again at the first cell, because up to four cells wait in the record queue between the two. The issue stage also drops, unissued, any cell whose slots have all passed.
+The stream therefore measures the flight of one row pair at a time (``slv_stream_flight``), from the pair's first pixel at the ray generator to the last pixel of its top row at the texel fetch head, in slots that the stream decided meanwhile. That span holds both the backlog ahead of the pair and the pair's own production. While the eye is behind, the skip slot is the next slot advanced by that flight less W - 1 slots, and the ray generator skips a pair whose first slot comes before it. The walk judges the pair when it reads its cell lists, and the issue stage judges it again at the first cell, because up to four cells wait in the record queue between the two. The issue stage also drops, unissued, any cell whose slots have all passed. The walk also releases the cell list bank of a slice whose remaining row pairs have all passed, and the binner may then finish listing that slice into the released bank, which nothing reads before the next slice start on it.
 
 The projection applies only while the eye is behind. An eye that is ahead holds pixels at the latency FIFO head until their row is within three rows of the stream, so its flights are long although no pixel is late, and projecting them would skip pairs that are on time. A pair is always skipped whole, and a cell is dropped only once its slots have passed, so that no hole opens ahead of the stream. The issue stage therefore begins a record only in the cycle after its late and skip flags were formed. The pixel buffer tracks each row as the run of adjacent columns written last, and a write that jumps past some columns starts a new run. A hole ahead of the stream then costs the background in its own slots and in the unread slots of the run before it, and the buffer never shows the older row that its locations still hold.
 
