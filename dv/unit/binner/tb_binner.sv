@@ -979,6 +979,31 @@ module tb_binner #(
   int unsigned pending_cycle = 0;
   int unsigned offer_cycle = 0;
 
+  // Slices given up before their last cell, as the ray generator does with a
+  // slice whose remaining row pairs have passed
+  bit          release_early;
+  int unsigned release_frame = 0;
+  int unsigned early_releases = 0;
+  int unsigned released_writes = 0;
+  int unsigned reused_cells = 0;
+  bit          bank_released_early [2] = '{1'b0, 1'b0};
+
+  // Cells read before the early release, every third slice read whole
+  function automatic int unsigned release_cut(int unsigned slice, int unsigned cells);
+    int unsigned step;
+    step = 4 * release_frame + slice;
+    if (!release_early || step % 3 == 2) return cells;
+    return (3 * step) % cells;
+  endfunction
+
+  task automatic wait_listed(int unsigned slice, int unsigned cells);
+    int unsigned bank;
+    bank = slice % 2;
+    while (bank_slice[bank] == SLICE_W'(slice) && bank_listed[bank] != (CELL_W + 1)'(cells)) begin
+      @(negedge clk);
+    end
+  endtask
+
   task automatic offer_slice(int unsigned slice);
     ready = 1'b1;
     ready_slice = SLICE_W'(slice);
@@ -1006,7 +1031,21 @@ module tb_binner #(
       int unsigned start;
       int unsigned last_listed_cycle;
       int unsigned bank;
+      int unsigned cut;
+      bit          reused;
       bank = slice % 2;
+      cut = release_cut(slice, cells);
+      reused = bank_released_early[bank];
+      bank_released_early[bank] = 1'b0;
+
+      // The table model has one bank, so a moving eye waits for the slice before
+      if (slice != 0) begin
+        bit any_moving;
+        any_moving = 1'b0;
+        for (int layer = 0; layer < LAYERS; layer++) any_moving |= moving[layer];
+        if (any_moving) wait_listed(slice - 1, cells);
+      end
+
       // The table model and the reference both read the moved origin
       for (int layer = 0; layer < LAYERS; layer++) begin
         if (moving[layer]) begin
@@ -1041,7 +1080,7 @@ module tb_binner #(
         rows_loaded = (SLICE_W + 1)'(slice + 2);
       end
       last_listed_cycle = 0;
-      for (int unsigned cell_index = 0; cell_index < cells; cell_index++) begin
+      for (int unsigned cell_index = 0; cell_index < cut; cell_index++) begin
         int unsigned guard;
         int unsigned dropped;
         guard = 0;
@@ -1054,8 +1093,8 @@ module tb_binner #(
             return;
           end
         end
-        if (queue_gap != 0) begin
-          // Latencies are not measured behind a queued job
+        if (queue_gap != 0 || release_early) begin
+          // Latencies are not measured behind a queued job or a slice still listed
         end else if (cell_index == 0) begin
           first_cell_latency = cycle - start;
           if (first_cell_latency > worst_first_cell) worst_first_cell = first_cell_latency;
@@ -1070,6 +1109,26 @@ module tb_binner #(
         list_read = 1'b0;
         dropped   = cell_drops[bank][cell_index];
         check_cell(slice, cell_index, cell_list, dropped);
+        if (reused) reused_cells++;
+      end
+
+      // A slice given up before any cell is listed is still held first
+      if (cut == 0) begin
+        int unsigned guard;
+        guard = 0;
+        while (!(bank_valid[bank] && bank_slice[bank] == slice)) begin
+          @(negedge clk);
+          guard++;
+          if (guard > 20000) begin
+            $error("slice %0d never started", slice);
+            errors++;
+            return;
+          end
+        end
+      end
+      if (cut < cells && bank_listed[bank] != (CELL_W + 1)'(cells)) begin
+        early_releases++;
+        bank_released_early[bank] = 1'b1;
       end
       release_pulse  = 1'b1;
       release_bank   = 1'(bank);
@@ -1077,6 +1136,14 @@ module tb_binner #(
       @(negedge clk);
       release_pulse = 1'b0;
     end
+
+    // The configuration of the next frame must not reach a slice still listed.
+    // The last cell's drops show one cycle after its listing.
+    if (release_early) begin
+      wait_listed(slices - 1, cells);
+      repeat (2) @(negedge clk);
+    end
+    release_frame++;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1642,6 +1709,7 @@ module tb_binner #(
     list_bank = 1'b0;
     list_cell = '0;
     clear_layers();
+    release_early = $test$plusargs("release_early");
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
@@ -1875,6 +1943,15 @@ module tb_binner #(
       $error("a cell took %0d cycles, limit 64", worst_cell_cycles);
       errors++;
     end
+    if (release_early) begin
+      $display(
+          "early releases %0d, lists written after release %0d, cells read from such banks %0d",
+          early_releases, released_writes, reused_cells);
+      if (early_releases == 0 || released_writes == 0 || reused_cells == 0) begin
+        $error("no list written to a released bank and read after its next slice start");
+        errors++;
+      end
+    end
     if (errors == 0) $display("PASS tb_binner lanes %0d", LANES);
     else $display("FAIL tb_binner lanes %0d: %0d errors", LANES, errors);
     $finish;
@@ -1986,6 +2063,11 @@ module tb_binner #(
         busy_slices++;
       end
     end
+  end
+
+  // Lists the binner finishes after the ray generator side gave up the slice
+  always @(posedge clk) begin
+    if (u_dut.list_write && !bank_valid[u_dut.bank_q]) released_writes++;
   end
 
 endmodule
