@@ -436,6 +436,28 @@ A stall must fill slots in at least two row pairs (one for the short stalls), no
      - A whole row pair after the first filled one in each overloaded frame, counters and events per frame, the third frame clean
      - R10
 
+The skip test runs ``tb_top_behind_slices`` on a 128 x 96 display whose lines last 146 core cycles at one slot a cycle, with LEAD_LINES 3 and V_TOTAL 112. Three cylinders around the head cover the view at about 1.7 level-0 texels per pixel, and a LOD bias of -1 keeps every sample at level 0. The back cylinder is opaque, so a filled slot is told apart from a produced pixel. Reads keep their latency of 100 to 425 cycles, with ARREADY withheld in 50% and R idle in 72% of cycles. Both eyes then fall behind at the start of the first frame and skip most row pairs. Because the short lead leaves each slice's listing to the last lines before it, an eye can pass a whole slice while its cell lists are still being written. At that frame's take point the LOD bias is cleared, the backpressure ends and the display slows to one slot in five cycles, so the second frame must fill no slot and sample every row pair.
+
+In the loaded frame a row pair with no lane sample must carry the background in all 2 W of its slots, and a sampled row pair's first lane sample may follow its first slot by no more than the 700-cycle pipeline allowance. The test prints each slice's row pairs as skipped or sampled, with the row pairs skipped whole, the slices that end in two or more skipped row pairs and the slices skipped whole. An eye with no slice that ends in two skipped row pairs fails the test, because the load did not reach the case. Each UNDERFLOW counter must equal the slots that its stream filled, read after each frame, and every produced pixel is compared with the model to the use case 1 tolerance. The tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Configuration
+     - What it checks
+     - Covers
+   * - top_behind_slices
+     - MAX_LAYERS 8, LANES_PER_EYE 3 and CACHE_KIB 64, seed 1
+     - Skipped row pairs filled whole, sampled row pairs begun in time, slices passed whole in both eyes, UNDERFLOW counters per frame, the slow frame clean
+     - R10
+   * - top_behind_slices_default
+     - The default build, seed 2
+     - As above
+     - R10
+
+In both runs each eye skipped 41 of the loaded frame's 48 row pairs and slices 1 and 2 whole, and the loaded frame kept no pixel, although the bus was busy in only 7% of its cycles (``make test-top_behind_slices``). The specification does not bound the pixels kept, so the test reports them and does not check them.
+
 The tests in the following table are registered in ``dv/tests_long.list``, which ``make test`` does not read. Each runs alone with ``make test-NAME``. The long list also holds further seeds, builds and display starts of the geometry, control and full-width tests of the tables below (top_full_width_row800, top_geo_binner_scene_s2, _lanes2 and _layers8, top_geo_display_narrow_lens, _start_active, _vtotal290, _enable_before_take_point, _start_last_enable_late, _enable_after_take_point, _start_last_frames2, _vtotal300_start_last, _vtotal300_idle_frames, _enable_after_idle_frames and _tall_start_active, top_geo_uc1_hits_layers4, top_ctl_random_s3 to _s8, top_ctl_skip_pose_window_early and top_ctl_reset_apb), which add about 5,800 s of processor time and are kept out of CI for its time on two cores. Of these, ``make test-top_ctl_random_s4`` to ``_s8`` took 298 to 363 s each and ``make test-top_ctl_skip_pose_window_early`` 92 s. Each of them passed when it was registered, or after the fix of the fault it found.
 
 .. list-table::
