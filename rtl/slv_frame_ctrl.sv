@@ -223,23 +223,36 @@ module slv_frame_ctrl
   // The line after each strobe is decoded ahead, so a boundary at LEAD_CYCLES 0
   // needs only an index compare in the strobe cycle. The window is due in the
   // line whose distance to the next boundary line is at most its lines back.
+  // A take that completes decodes the next line again with the new copy, but
+  // keeps the lines back and offset of the first decode.
   localparam int unsigned ROW_SLICE_W = COORD_W - SLICE_SHIFT + 1;
 
-  logic [     COORD_W-1:0] next_line_q;
-  logic [             1:0] decode_step_q;
-  logic [       SUM_W-1:0] boundary_sum_q;
-  logic [     COORD_W-1:0] boundary_row_q;
-  logic [     COORD_W-1:0] boundary_height_q;
-  logic                    next_valid_q;
-  logic                    next_boundary_q;
-  logic [     SLICE_W-1:0] next_boundary_slice_q;
-  logic [BACK_LINES_W-1:0] next_window_lines_q;
-  logic [     CYCLE_W-1:0] next_window_offset_q;
-  logic                    next_window_due_q;
-  logic                    next_window_exact_q;
-  logic [     SLICE_W-1:0] next_window_slice_q;
-  logic                    line_predicted;
-  logic [     SLICE_W-1:0] frame_slices;
+  typedef enum logic [2:0] {
+    DECODE_IDLE   = 3'd0,
+    DECODE_SUM    = 3'd1,
+    DECODE_ROW    = 3'd2,
+    DECODE_WINDOW = 3'd3,
+    DECODE_CHECK  = 3'd4,
+    DECODE_AGAIN  = 3'd5
+  } decode_step_e;
+
+  logic         [     COORD_W-1:0] next_line_q;
+  decode_step_e                    decode_step_q;
+  logic         [       SUM_W-1:0] boundary_sum_q;
+  logic         [     COORD_W-1:0] boundary_row_q;
+  logic         [     COORD_W-1:0] boundary_height_q;
+  logic                            next_valid_q;
+  logic                            next_boundary_q;
+  logic         [     SLICE_W-1:0] next_boundary_slice_q;
+  logic         [BACK_LINES_W-1:0] next_window_lines_q;
+  logic         [     CYCLE_W-1:0] next_window_offset_q;
+  logic                            next_window_due_q;
+  logic                            next_window_exact_q;
+  logic         [     SLICE_W-1:0] next_window_slice_q;
+  logic         [     COORD_W-1:0] next_window_distance_q;
+  logic                            line_predicted;
+  logic                            take_done_ok;
+  logic         [     SLICE_W-1:0] frame_slices;
 
   assign frame_slices = SLICE_W'(cdc_frame_global.height >> SLICE_SHIFT);
 
@@ -259,29 +272,34 @@ module slv_frame_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_line_q           <= '0;
-      decode_step_q         <= '0;
-      boundary_sum_q        <= '0;
-      boundary_row_q        <= '0;
-      boundary_height_q     <= '0;
-      next_valid_q          <= 1'b0;
-      next_boundary_q       <= 1'b0;
-      next_boundary_slice_q <= '0;
-      next_window_lines_q   <= '0;
-      next_window_offset_q  <= '0;
-      next_window_due_q     <= 1'b0;
-      next_window_exact_q   <= 1'b0;
-      next_window_slice_q   <= '0;
+      next_line_q            <= '0;
+      decode_step_q          <= DECODE_IDLE;
+      boundary_sum_q         <= '0;
+      boundary_row_q         <= '0;
+      boundary_height_q      <= '0;
+      next_valid_q           <= 1'b0;
+      next_boundary_q        <= 1'b0;
+      next_boundary_slice_q  <= '0;
+      next_window_lines_q    <= '0;
+      next_window_offset_q   <= '0;
+      next_window_due_q      <= 1'b0;
+      next_window_exact_q    <= 1'b0;
+      next_window_slice_q    <= '0;
+      next_window_distance_q <= '0;
     end else if (disp_line_start) begin
       next_line_q   <= (32'(disp_line_index) + 1 >= 32'(v_total_q)) ? '0 : disp_line_index + 1'b1;
-      decode_step_q <= 2'd1;
+      decode_step_q <= DECODE_SUM;
       next_valid_q  <= 1'b0;
-    end else if (decode_step_q == 2'd1) begin
-      boundary_sum_q       <= SUM_W'(next_line_q) + SUM_W'(cdc_frame_global.lead_lines);
-      next_window_lines_q  <= window_lines_q;
-      next_window_offset_q <= window_offset_q;
-      decode_step_q        <= 2'd2;
-    end else if (decode_step_q == 2'd2) begin
+    end else if (take_done_ok) begin
+      decode_step_q <= DECODE_AGAIN;
+    end else if ((decode_step_q == DECODE_SUM) || (decode_step_q == DECODE_AGAIN)) begin
+      boundary_sum_q <= SUM_W'(next_line_q) + SUM_W'(cdc_frame_global.lead_lines);
+      if (decode_step_q == DECODE_SUM) begin
+        next_window_lines_q  <= window_lines_q;
+        next_window_offset_q <= window_offset_q;
+      end
+      decode_step_q <= DECODE_ROW;
+    end else if (decode_step_q == DECODE_ROW) begin
       logic [  SUM_W-1:0] boundary_row;
       logic [COORD_W-1:0] boundary_height;
       boundary_row = wrap_line(boundary_sum_q, v_total_q);
@@ -295,8 +313,8 @@ module slv_frame_ctrl
       next_boundary_q       <= slice_line(boundary_row, boundary_height);
       next_boundary_slice_q <= SLICE_W'(boundary_row >> SLICE_SHIFT);
       next_valid_q          <= (next_line_q < v_total_q);
-      decode_step_q         <= 2'd3;
-    end else if (decode_step_q == 2'd3) begin
+      decode_step_q         <= DECODE_WINDOW;
+    end else if (decode_step_q == DECODE_WINDOW) begin
       logic [SLICE_SHIFT-1:0] slice_lines;
       logic [ROW_SLICE_W-1:0] upcoming_slice;
       logic [    COORD_W-1:0] frame_lines;
@@ -306,15 +324,19 @@ module slv_frame_ctrl
 
       // Lines to the next slice row of this frame, or else to row 0
       if (upcoming_slice < ROW_SLICE_W'(boundary_height_q >> SLICE_SHIFT)) begin
-        next_window_due_q   <= (slice_lines <= next_window_lines_q);
-        next_window_exact_q <= (slice_lines == next_window_lines_q);
-        next_window_slice_q <= SLICE_W'(upcoming_slice);
+        next_window_due_q      <= (slice_lines <= next_window_lines_q);
+        next_window_exact_q    <= (slice_lines == next_window_lines_q);
+        next_window_slice_q    <= SLICE_W'(upcoming_slice);
+        next_window_distance_q <= COORD_W'(slice_lines);
       end else begin
-        next_window_due_q   <= (frame_lines <= COORD_W'(next_window_lines_q));
-        next_window_exact_q <= (frame_lines == COORD_W'(next_window_lines_q));
-        next_window_slice_q <= '0;
+        next_window_due_q      <= (frame_lines <= COORD_W'(next_window_lines_q));
+        next_window_exact_q    <= (frame_lines == COORD_W'(next_window_lines_q));
+        next_window_slice_q    <= '0;
+        next_window_distance_q <= frame_lines;
       end
-      decode_step_q <= 2'd0;
+      decode_step_q <= DECODE_CHECK;
+    end else if (decode_step_q == DECODE_CHECK) begin
+      decode_step_q <= DECODE_IDLE;
     end
   end
 
@@ -358,26 +380,31 @@ module slv_frame_ctrl
   // ---------------------------------------------------------------------------
   // Boundary and window timers
   // ---------------------------------------------------------------------------
-  logic               boundary_armed_q;
-  logic [CYCLE_W-1:0] boundary_count_q;
-  logic [SLICE_W-1:0] boundary_slice_q;
-  logic               boundary_now;
-  logic [SLICE_W-1:0] boundary_now_slice;
-  logic               window_armed_q;
-  logic [CYCLE_W-1:0] window_count_q;
-  logic [SLICE_W-1:0] window_slice_q;
-  logic               window_open_q;
-  logic               window_first_q;
-  logic               window_placed_q;
-  logic [CYCLE_W-1:0] window_start_offset;
-  logic               window_engaged;
-  logic               window_live;
-  logic               engine_running;
-  logic               frame_armed;
-  logic               window_begins;
-  logic [SLICE_W-1:0] window_begins_slice;
-  logic               strobe_boundary;
-  logic               strobe_window;
+  logic                    boundary_armed_q;
+  logic [     CYCLE_W-1:0] boundary_count_q;
+  logic [     SLICE_W-1:0] boundary_slice_q;
+  logic                    boundary_now;
+  logic [     SLICE_W-1:0] boundary_now_slice;
+  logic                    window_armed_q;
+  logic [     CYCLE_W-1:0] window_count_q;
+  logic [     SLICE_W-1:0] window_slice_q;
+  logic                    window_open_q;
+  logic                    window_first_q;
+  logic                    window_placed_q;
+  logic [     SLICE_W-1:0] window_placed_slice_q;
+  logic [BACK_LINES_W-1:0] window_placed_lines_q;
+  logic                    window_kept;
+  logic                    window_stale;
+  logic                    line_start_q;
+  logic [     CYCLE_W-1:0] window_start_offset;
+  logic                    window_engaged;
+  logic                    window_live;
+  logic                    engine_running;
+  logic                    frame_armed;
+  logic                    window_begins;
+  logic [     SLICE_W-1:0] window_begins_slice;
+  logic                    strobe_boundary;
+  logic                    strobe_window;
 
   assign strobe_boundary = line_predicted && next_boundary_q;
   assign strobe_window = line_predicted && next_window_due_q && !window_placed_q;
@@ -386,13 +413,44 @@ module slv_frame_ctrl
   // N_S can cause, opens at once, so that no boundary loses its window.
   assign window_start_offset = next_window_exact_q ? next_window_offset_q : '0;
 
+  // A placed window blocks a second one only for its own boundary. The last
+  // step of each decode checks the next line against the slice and distance
+  // of that boundary, and where a take has removed or moved it the window is
+  // stale. The stale window is dropped with its timer, so the window of the
+  // next boundary is placed as usual.
+  assign window_kept = next_valid_q && (next_window_slice_q == window_placed_slice_q) &&
+      (next_window_distance_q == COORD_W'(window_placed_lines_q));
+  assign window_stale = (decode_step_q == DECODE_CHECK) && window_placed_q && !window_kept;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_placed_q <= 1'b0;
     end else if (line_predicted) begin
-      window_placed_q <= !next_boundary_q && (window_placed_q || strobe_window);
-    end else if (blind_arm) begin
+      window_placed_q <= !next_boundary_q && ((window_placed_q && !window_stale) || strobe_window);
+    end else if (blind_arm || window_stale) begin
       window_placed_q <= 1'b0;
+    end
+  end
+
+  // Lines from the line being decoded to the placed window's boundary line,
+  // counted down in the cycle after each strobe to keep the strobe's load low
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_start_q <= 1'b0;
+    end else begin
+      line_start_q <= disp_line_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_placed_slice_q <= '0;
+      window_placed_lines_q <= '0;
+    end else if (strobe_window) begin
+      window_placed_slice_q <= next_window_slice_q;
+      window_placed_lines_q <= BACK_LINES_W'(next_window_distance_q);
+    end else if (line_start_q && (window_placed_lines_q != '0)) begin
+      window_placed_lines_q <= window_placed_lines_q - 1'b1;
     end
   end
 
@@ -452,7 +510,7 @@ module slv_frame_ctrl
       window_count_q <= blind_window_offset - CYCLE_W'(BLIND_DELAY + 1);
       window_slice_q <= '0;
     end else if (window_armed_q) begin
-      window_armed_q <= (window_count_q != '0);
+      window_armed_q <= (window_count_q != '0) && !window_stale;
       window_count_q <= window_count_q - 1'b1;
     end
   end
@@ -462,6 +520,9 @@ module slv_frame_ctrl
       window_open_q  <= 1'b0;
       window_first_q <= 1'b0;
     end else if (boundary_now) begin
+      window_open_q <= 1'b0;
+    end else if (window_stale && !boundary_armed_q) begin
+      // An armed boundary owns the open window, which is not the stale one
       window_open_q <= 1'b0;
     end else if (window_begins && window_engaged) begin
       window_open_q  <= 1'b1;
@@ -553,7 +614,6 @@ module slv_frame_ctrl
   logic                    frame_decide;
   logic                    take_point;
   logic                    frame_start;
-  logic                    take_done_ok;
   logic                    take_discarded;
   logic                    take_cancel;
   logic                    take_ask;
