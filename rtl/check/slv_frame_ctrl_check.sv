@@ -4,33 +4,43 @@
 
 module slv_frame_ctrl_check
   import slv_pkg::*;
-(
-    input logic               clk,
-    input logic               rst_n,
-    input logic               frame_cdc_take_req,
-    input logic               cdc_frame_take_done,
-    input logic               cdc_frame_take_valid,
-    input logic               pose_ready,
-    input logic               boundary_now,
-    input logic               boundary_q,
-    input logic [SLICE_W-1:0] boundary_slice_index_q,
-    input logic               setup_busy_q,
-    input logic               frame_setup_frame_start,
-    input logic               frame_setup_slice_start,
-    input logic [SLICE_W-1:0] frame_setup_slice_index,
-    input logic               frame_setup_slice_bank,
-    input logic [  SLICE_W:0] next_setup_q,
-    input logic [  SLICE_W:0] slices_due_q,
-    input logic [  SLICE_W:0] frame_slices_q,
-    input logic               dispatch_open_q,
-    input logic               frame_eye_frame_start,
-    input logic               frame_eye_abandon,
-    input logic               frame_eye_running,
-    input logic               boundary_first,
-    input logic               frame_taken,
-    input logic               enable_q,
-    input logic               frame_event_late_slice,
-    input logic               frame_event_timing_error
+#(
+    parameter int unsigned BACK_LINES_W = 5
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    disp_line_start,
+    input logic                    line_predicted,
+    input logic                    strobe_boundary,
+    input logic [BACK_LINES_W-1:0] next_window_lines_q,
+    input logic [            15:0] pose_window,
+    input logic                    take_done_ok,
+    input logic                    window_stale,
+    input logic                    boundary_engaged,
+    input logic                    frame_cdc_take_req,
+    input logic                    cdc_frame_take_done,
+    input logic                    cdc_frame_take_valid,
+    input logic                    pose_ready,
+    input logic                    boundary_now,
+    input logic                    boundary_q,
+    input logic [     SLICE_W-1:0] boundary_slice_index_q,
+    input logic                    setup_busy_q,
+    input logic                    frame_setup_frame_start,
+    input logic                    frame_setup_slice_start,
+    input logic [     SLICE_W-1:0] frame_setup_slice_index,
+    input logic                    frame_setup_slice_bank,
+    input logic [       SLICE_W:0] next_setup_q,
+    input logic [       SLICE_W:0] slices_due_q,
+    input logic [       SLICE_W:0] frame_slices_q,
+    input logic                    dispatch_open_q,
+    input logic                    frame_eye_frame_start,
+    input logic                    frame_eye_abandon,
+    input logic                    frame_eye_running,
+    input logic                    boundary_first,
+    input logic                    frame_taken,
+    input logic                    enable_q,
+    input logic                    frame_event_late_slice,
+    input logic                    frame_event_timing_error
 );
 
   // Slice index of the previous setup
@@ -58,6 +68,60 @@ module slv_frame_ctrl_check
     end
   end
 
+  // Line starts in a row that were predicted, and line starts since the last
+  // copy, both saturating
+  localparam int unsigned RUN_W = BACK_LINES_W + 1;
+
+  logic [RUN_W-1:0] predicted_run_q;
+  logic [RUN_W-1:0] copy_run_q;
+  logic             window_fits_q;
+  logic             window_rose_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      predicted_run_q <= '0;
+    end else if (disp_line_start) begin
+      predicted_run_q <= !line_predicted ? '0 : predicted_run_q + RUN_W'(predicted_run_q != '1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_run_q <= '0;
+    end else if (take_done_ok) begin
+      copy_run_q <= '0;
+    end else if (disp_line_start) begin
+      copy_run_q <= copy_run_q + RUN_W'(copy_run_q != '1);
+    end
+  end
+
+  // A boundary's window fits where the lines from the one it begins in were
+  // all predicted and the copy was already active in the line before it.
+  // Section 8.3 then places it, so it is open in the cycle before the boundary.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_fits_q <= 1'b0;
+    end else if (strobe_boundary) begin
+      window_fits_q <= (pose_window != '0) &&
+          (predicted_run_q >= RUN_W'(next_window_lines_q)) &&
+          (copy_run_q > RUN_W'(next_window_lines_q));
+    end else if (disp_line_start && !line_predicted) begin
+      window_fits_q <= 1'b0;
+    end
+  end
+
+  // A window rose since the last boundary. A window dropped because its
+  // boundary moved away is not counted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_rose_q <= 1'b0;
+    end else if (boundary_now || window_stale) begin
+      window_rose_q <= 1'b0;
+    end else if (pose_ready && !ready_q) begin
+      window_rose_q <= 1'b1;
+    end
+  end
+
   a_take_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       frame_cdc_take_req |=> frame_cdc_take_req || cdc_frame_take_done)
@@ -71,11 +135,12 @@ module slv_frame_ctrl_check
   assert property (@(posedge clk) disable iff (!rst_n) boundary_now |-> !pose_ready)
   else $error("%m: pose port ready in a boundary cycle");
 
-  // A discarded take closes the window of the frame it armed
+  // A discarded take closes the window of the frame it armed, and a take
+  // that moved the window's boundary away closes it as stale
   a_ready_held_to_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
       pose_ready |=> pose_ready || boundary_now || $past(
-      cdc_frame_take_done && !cdc_frame_take_valid
+      (cdc_frame_take_done && !cdc_frame_take_valid) || window_stale
   ))
   else $error("%m: pose window closed before its boundary");
 
@@ -93,6 +158,16 @@ module slv_frame_ctrl_check
       boundary_q && window_ended_q && (boundary_slice_index_q == '0)
   ) |-> frame_eye_running)
   else $error("%m: pose window of slice 0 open for a frame not produced");
+
+  a_window_before_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (boundary_q && boundary_engaged && window_fits_q) |-> window_ended_q)
+  else $error("%m: no pose window before the boundary of slice %0d", boundary_slice_index_q);
+
+  a_one_window_per_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pose_ready && !ready_q && !boundary_now) |-> !window_rose_q)
+  else $error("%m: second pose window before one boundary");
 
   a_frame_decided :
   assert property (@(posedge clk) disable iff (!rst_n) boundary_first |-> !frame_taken)
@@ -178,9 +253,19 @@ module slv_frame_ctrl_check
 
 endmodule
 
-bind slv_frame_ctrl slv_frame_ctrl_check u_frame_ctrl_check (
+bind slv_frame_ctrl slv_frame_ctrl_check #(
+    .BACK_LINES_W(BACK_LINES_W)
+) u_frame_ctrl_check (
     .clk                     (clk),
     .rst_n                   (rst_n),
+    .disp_line_start         (disp_line_start),
+    .line_predicted          (line_predicted),
+    .strobe_boundary         (strobe_boundary),
+    .next_window_lines_q     (next_window_lines_q),
+    .pose_window             (cdc_frame_global.pose_window),
+    .take_done_ok            (take_done_ok),
+    .window_stale            (window_stale),
+    .boundary_engaged        (boundary_engaged),
     .frame_cdc_take_req      (frame_cdc_take_req),
     .cdc_frame_take_done     (cdc_frame_take_done),
     .cdc_frame_take_valid    (cdc_frame_take_valid),
