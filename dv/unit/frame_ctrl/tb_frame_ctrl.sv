@@ -2204,6 +2204,209 @@ module tb_frame_ctrl;
              start_error_count);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Takes that remove or move the boundary of a placed window
+  // ---------------------------------------------------------------------------
+  // Lines of 197 cycles, LEAD_CYCLES 61 and POSE_WINDOW 71 place every window
+  // one line before its boundary's line, from exactly b - 71.
+  localparam int unsigned MOVE_LINE = 197;
+  localparam int unsigned MOVE_LEAD_CYCLES = 61;
+  localparam int unsigned MOVE_WINDOW = 71;
+
+  // Ready cycles and window rises up to a given cycle
+  task automatic watch_windows(int unsigned until_cycle, output int unsigned ready,
+                               output int unsigned rises, output int first, output int last);
+    ready = 0;
+    rises = 0;
+    first = -1;
+    last  = -1;
+    while (cycle < until_cycle) begin
+      @(negedge clk);
+      if (pose_ready) begin
+        if (!pose_ready_q) rises++;
+        if (first < 0) first = int'(cycle);
+        last = int'(cycle);
+        ready++;
+      end
+    end
+  endtask
+
+  // Checks the single window before boundary b and the slice 0 setup it feeds
+  task automatic check_moved_window(int unsigned boundary, int unsigned window, int unsigned ready,
+                                    int unsigned rises, int first, int last);
+    if ((rises != 1) || (ready != window) || (first != int'(boundary - window)) ||
+        (last != int'(boundary) - 1))
+      fail($sformatf(
+           "%0d windows, ready for %0d cycles from %0d to %0d, expected one from %0d to %0d",
+           rises,
+           ready,
+           first,
+           last,
+           boundary - window,
+           boundary - 1
+           ));
+  endtask
+
+  // The engine is stopped on a 64 x 128 copy with V_TOTAL 170 and LEAD_LINES
+  // 24, so slice 1's boundary is in line 8 and its window begins in line 7,
+  // or in line 6 where POSE_WINDOW 268 puts it two lines back. ENABLE rises
+  // at the end of line 5 with a committed 64 x 32 copy and V_TOTAL 74, which
+  // has no slice 1. The copy completes 35 cycles after the start of line 6,
+  // after the decode of line 7 was made with the old copy. Slice 0's window of
+  // the new copy must open exactly, and the frame after it must be produced
+  // with the pose of cycle b - 1.
+  task automatic scenario_take_removes_boundary();
+    int unsigned window;
+    int unsigned back;
+    int unsigned boundary;
+    int unsigned ready;
+    int unsigned rises;
+    int          first;
+    int          last;
+    int unsigned late;
+    int unsigned starts;
+    int unsigned takes;
+    int          copy_delay;
+    scenario             = "take_removes_boundary";
+    line_length          = MOVE_LINE;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 170;
+    committed            = timing(128, 170, 24, MOVE_LEAD_CYCLES, MOVE_WINDOW);
+    enable               = 1'b1;
+    window               = MOVE_WINDOW;
+    void'($value$plusargs("window=%d", window));
+    back                  = (window - MOVE_LEAD_CYCLES + MOVE_LINE - 1) / MOVE_LINE;
+    committed.pose_window = 16'(window);
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+
+    // Stop after this frame and stay stopped into the next
+    enable = 1'b0;
+    wait_line(0);
+    wait_line(0);
+    if (eye_running) fail("engine not stopped");
+    wait_line(5);
+    @(negedge clk);
+    while (cycle + 7 < line_start_cycle[5] + MOVE_LINE) @(negedge clk);
+
+    // The copy is timed from the delay of the request after ENABLE
+    committed            = timing(32, 74, 24, MOVE_LEAD_CYCLES, window);
+    display_v_total      = 74;
+    display_next_v_total = 74;
+    take_cycles          = 38;
+    late                 = late_pose_count;
+    starts               = start_cycle.size();
+    takes                = take_count;
+    pose_stream          = 1'b1;
+    enable               = 1'b1;
+    wait_line(7);
+    copy_delay = take_done_cycle - int'(line_start_cycle[6]);
+    if ((take_count != takes + 1) || (copy_delay != 35))
+      fail($sformatf(
+           "copy done %0d cycles after the start of line 6, not the case intended", copy_delay));
+
+    // Slice 0's boundary of the new copy is in line 74 - 24
+    wait_line(50 - back);
+    @(negedge clk);
+    boundary = line_start_cycle[50-back] + back * MOVE_LINE + MOVE_LEAD_CYCLES;
+    watch_windows(boundary + 1, ready, rises, first, last);
+    check_moved_window(boundary, window, ready, rises, first, last);
+    wait_slice(0, 10000);
+    if ((start_cycle.size() != starts + 1) || (start_boundary[starts] != boundary))
+      fail($sformatf("slice 0 not set up for the boundary at %0d", boundary));
+    else if (start_pose[starts] !== make_pose(boundary - 1))
+      fail($sformatf("slice 0 did not take the pose of cycle %0d", boundary - 1));
+    if (!eye_running) fail("frame after the take not produced");
+    if (late_pose_count != late)
+      fail($sformatf("%0d late poses, expected none", late_pose_count - late));
+    pose_stream = 1'b0;
+    pose_valid  = 1'b0;
+    take_cycles = TAKE_CYCLES;
+    $display("tb_frame_ctrl: copy %0d cycles into line 6 removed slice 1, window %0d exact",
+             copy_delay, window);
+  endtask
+
+  // A running engine on the same timing takes a copy with LEAD_LINES 20 at
+  // its take point. The copy completes copy_delay cycles after the start of
+  // line 145, where the window of the old slice 0 boundary in line 146 was
+  // placed, and at a copy_delay of 188 has already opened. The boundary moves
+  // to line 150, the old window closes before line 146, and the window of the
+  // new boundary must open exactly.
+  task automatic scenario_take_moves_boundary();
+    int unsigned copy_delay;
+    int unsigned request_delay;
+    int unsigned boundary;
+    int unsigned ready;
+    int unsigned rises;
+    int          first;
+    int          last;
+    int unsigned late;
+    int unsigned errors_before;
+    int unsigned starts;
+    scenario             = "take_moves_boundary";
+    line_length          = MOVE_LINE;
+    line_fraction        = 0;
+    setup_frame_cycles   = 800;
+    take_cycles          = TAKE_CYCLES;
+    display_next_v_total = 170;
+    committed            = timing(128, 170, 24, MOVE_LEAD_CYCLES, MOVE_WINDOW);
+    enable               = 1'b1;
+    copy_delay           = 35;
+    void'($value$plusargs("copy_delay=%d", copy_delay));
+    wait_line(0);
+    core_reset();
+    wait_slice(0, 200000);
+
+    // Delay from the take point to the request, from a frame on the old timing
+    wait_line(130);
+    request_delay = take_request_cycle - line_start_cycle[128];
+    wait_slice(0, 200000);
+
+    // The copy of the next take point completes in line 145
+    committed = timing(128, 170, 20, MOVE_LEAD_CYCLES, MOVE_WINDOW);
+    wait_line(127);
+    @(negedge clk);
+    take_cycles   = (145 - 128) * MOVE_LINE + copy_delay - request_delay - 1;
+    late          = late_pose_count;
+    errors_before = timing_error_count;
+    pose_stream   = 1'b1;
+    wait_line(146);
+    if (take_done_cycle != int'(line_start_cycle[145] + copy_delay))
+      fail($sformatf(
+           "copy done %0d cycles after the start of line 145, not the case intended",
+           take_done_cycle - int'(line_start_cycle[145])
+           ));
+    take_cycles = TAKE_CYCLES;
+
+    // Slice 0's boundary moves from line 146 to line 150
+    starts = start_cycle.size();
+    boundary = line_start_cycle[145] + 5 * MOVE_LINE + MOVE_LEAD_CYCLES;
+    watch_windows(boundary + 1, ready, rises, first, last);
+    check_moved_window(boundary, MOVE_WINDOW, ready, rises, first, last);
+    wait_slice(3, 200000);
+    if (start_cycle.size() != starts + 4) begin
+      fail($sformatf("%0d slice starts after the take, expected 4", start_cycle.size() - starts));
+    end else begin
+      check_order(starts, 4);
+      check_starts(starts, 170, 1'b0);
+      if (start_boundary[starts] != boundary)
+        fail($sformatf(
+             "slice 0 set up for boundary %0d, expected %0d", start_boundary[starts], boundary));
+      if (start_pose[starts] !== make_pose(boundary - 1))
+        fail($sformatf("slice 0 did not take the pose of cycle %0d", boundary - 1));
+    end
+    if (late_pose_count != late)
+      fail($sformatf("%0d late poses, expected none", late_pose_count - late));
+    if (timing_error_count != errors_before) fail("timing error after the take");
+    pose_stream = 1'b0;
+    pose_valid  = 1'b0;
+    $display("tb_frame_ctrl: copy %0d cycles into line 145 moved slice 0 to line 150, window exact",
+             copy_delay);
+  endtask
+
   initial begin
     string only;
     committed = '0;
@@ -2224,6 +2427,8 @@ module tb_frame_ctrl;
         "blind_boundary": scenario_blind_boundary();
         "apb_reset": scenario_apb_reset();
         "start_timing_error": scenario_start_timing_error();
+        "take_removes_boundary": scenario_take_removes_boundary();
+        "take_moves_boundary": scenario_take_moves_boundary();
         default: fail($sformatf("no scenario %s", only));
       endcase
       if (errors == 0) $display("PASS tb_frame_ctrl");
