@@ -109,6 +109,8 @@ A take at the take point replaces the active copy while the blanking lines of th
 
 A take at the take point applies its V_TOTAL from the next line 0. Its copy can complete at or after that line 0 only in a frame that raises TIMING_ERROR. The held display height has then already ended, so the new V_TOTAL is loaded in the cycle in which the copy completes, and a copy that completes in the strobe cycle of line 0 is treated the same way. The frame after the take is then produced from its slice 0 boundary with the old copy's slice count, which the frame start replaces with the new one.
 
+Each line is decoded in the four cycles after the line start before it, and a take whose copy completes decodes the next line again with the new copy. A placed window records the slice of its boundary and the number of lines to that boundary's line. It blocks a second window only while each decode still finds that boundary ahead at the expected distance. Where a take has removed or moved the boundary, the window is dropped in the last step of the decode, its timer is stopped and, if it has opened, it is closed. The window of the boundary that the new copy gives is then placed as section 8.3 of the specification describes. A window that is due to open within about five cycles of the copy, or of the first line start after a copy that completes in the last four cycles of a line, can open before it is found stale. It is then closed again, and the frame decision made at its first cycle stands.
+
 A take decided at the take point waits for the frame in production before it asks the crossing for the copy. ENABLE seen low during that wait cancels it, so the armed frame is not produced and the engine stops at the next slice 0 boundary. A take already asked for is left to the crossing, which discards it after an APB reset. ENABLE written again after the reset while the engine still runs arms nothing, so the engine stops at the next slice 0 boundary and takes at once from there, because it is stopped with ENABLE high.
 
 4. Slice Setup

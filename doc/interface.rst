@@ -452,7 +452,7 @@ After an immediate take (section 7.3), the engine produces the frame that begins
 8.3 Pose Window
 ---------------
 
-``pose_ready`` is high in the POSE_WINDOW cycles that end at each boundary, the cycles b - POSE_WINDOW to b - 1 for a boundary at cycle b, and low in the boundary cycle and between windows. The last cycle of every window is exactly b - 1. A window that begins at or after the start of its boundary's own line (POSE_WINDOW at most LEAD_CYCLES) is counted from that line start, so its first cycle is exactly b - POSE_WINDOW. The first cycle of a window that begins earlier is placed as given below. Each handshake in the window overwrites the pending pose. At the boundary the newest pending pose becomes the slice pose. A pose offered after the window has closed waits for the next window. If no handshake came in the window, the previous slice pose is held, LATE_POSES is incremented and LATE_POSE is raised. Before the first pose after a core reset, the slice pose is the identity. The window opens only for slices of a frame that the engine produces, so nothing is counted as a late pose while the engine is stopped or skips a frame.
+``pose_ready`` is high in the POSE_WINDOW cycles that end at each boundary, the cycles b - POSE_WINDOW to b - 1 for a boundary at cycle b, and low in the boundary cycle and between windows. The last cycle of every window is exactly b - 1, except for a window whose boundary a take removes or moves after the window has opened, which closes at once. A window that begins at or after the start of its boundary's own line (POSE_WINDOW at most LEAD_CYCLES) is counted from that line start, so its first cycle is exactly b - POSE_WINDOW. The first cycle of a window that begins earlier is placed as given below. Each handshake in the window overwrites the pending pose. At the boundary the newest pending pose becomes the slice pose. A pose offered after the window has closed waits for the next window. If no handshake came in the window, the previous slice pose is held, LATE_POSES is incremented and LATE_POSE is raised. Before the first pose after a core reset, the slice pose is the identity. The window opens only for slices of a frame that the engine produces, so nothing is counted as a late pose while the engine is stopped or skips a frame.
 
 A window that begins before its boundary's own line start must open before the core has seen the line starts that fix cycle b. Its first cycle is therefore placed from the line lengths already measured, and cannot be exact when line lengths differ. Every line must last N_S or N_S + 1 core cycles, as it does when the pixel clock is not a divisor of the core clock and the strobe reaches the core after a fixed number of cycles. The core takes N_S as the shortest line it has measured since its reset, and a line more than one cycle longer than N_S is taken as new display timing, so its length becomes N_S. The window is counted from the start of the line in which it begins, j line starts before the boundary, where j is the smallest number for which j N_S is at least POSE_WINDOW - LEAD_CYCLES. It opens LEAD_CYCLES - POSE_WINDOW + j N_S cycles after that line start. Each of the j lines that lasts N_S + 1 cycles moves the first cycle one cycle earlier, so the window lasts POSE_WINDOW to POSE_WINDOW + j cycles. A window of one cycle at LEAD_CYCLES 0, for example, is high in the last cycle or the last two cycles of the line before its boundary.
 
