@@ -575,6 +575,7 @@ The specification leaves the following points open, and the testbench takes the 
 
 - RREADY may still be low at the first clock edge after a core reset is released, and must be high from the next one.
 - A slice boundary is checked against the core cycle in which the line-start strobe is sampled, plus LEAD_CYCLES.
+- A line start whose index is V_TOTAL or more, from a display still in a longer mode than the active copy, places no slice boundary.
 - Boundaries that pass while no frame is produced may or may not count as late poses, so LATE_POSES is checked as a range.
 - The lane sample's line address identifies its layer through the texture address ranges.
 - A core reset leaves the stream's position unknown until the next line 0, and no slot is checked before it.

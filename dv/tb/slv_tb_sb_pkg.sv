@@ -527,9 +527,11 @@ package slv_tb_sb_pkg;
         end
       end
 
-      // Slice boundaries
+      // Slice boundaries. A display still in a longer mode than the copy
+      // strobes lines past V_TOTAL, and none of them holds a boundary.
       slice_line = (line + timing.lead_lines) % timing.v_total;
-      if (slice_line % 32 == 0 && slice_line < timing.height && !core_in_reset) begin
+      if (slice_line % 32 == 0 && slice_line < timing.height && line < timing.v_total
+          && !core_in_reset) begin
         boundary_cycle = cycle + timing.lead_cycles;
         boundary_slice = slice_line / 32;
         boundary_frame = (line >= timing.height || line + timing.lead_lines >= timing.v_total)
