@@ -381,6 +381,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Lines of 118 core cycles at one slot per core cycle, V_TOTAL 132, LEAD_LINES 40, LEAD_CYCLES 85 and POSE_WINDOW 300, two panels over an opaque back layer. The engine runs 64 x 64 (96 x 64 in top_ctl_mode_change_narrower, at 8 layers, 3 lanes, 16 KiB and 256 pixels), and ENABLE is cleared at line 10, so the next frame is not produced. The display changes to 96 x 32 (32 x 32) at its next line 0, where the stream is still placed by the old copy. The new size and grids are committed, and ENABLE rises at line 34, in blanking of the new mode but in active lines of the old one
      - Every slot of the stopped frame carries the background, with TUSER and TLAST checked only where the display's size matches the active copy. The next frame is produced from slot (0, 0), which carries pixel (0, 0) with TUSER. No underflow is counted or raised, and every pixel is compared with the model
      - Display mode change while stopped, section 14
+   * - top_ctl_take_before_mode, top_ctl_take_before_mode_layers4
+     - Lines of 162 core cycles at one slot per core cycle, LEAD_LINES 29, LEAD_CYCLES 95 and POSE_WINDOW 30, a translucent panel over an opaque back layer (top_ctl_take_before_mode_layers4 at 4 layers, 2 lanes and 8 KiB). The engine runs 64 x 128 with V_TOTAL 178, ENABLE is cleared at line 10 and the next frame passes stopped. In line 2 of the frame after it, 64 x 32 with V_TOTAL 82 is committed and ENABLE written, so the take applies the new size at once, while the display keeps 64 x 128 until its next line 0. Slice 0's boundary then comes in line 53 of the old mode
+     - Every slot of the old-mode frame carries the background uncounted, TUSER only at (0, 0) of that frame and TLAST on column 63 in its first 32 rows. The first slot of each line of the two frames not produced, and every slot in rows 32 to 127, gets its beat exactly one cycle after the display asked for it. The frame from the display's next line 0 is produced from slot (0, 0) with TUSER, every pixel against the model, no underflow counted
+     - Immediate take before the display changes mode, section 14
    * - top_ctl_take_near_boundary, top_ctl_take_late_lead24
      - At 8 layers, 3 lanes and 64 KiB, a 64 x 32 display with 100 slots per line at one slot per core cycle, LEAD_LINES 30 and V_TOTAL 63, so slice 0's boundary comes LEAD_CYCLES after the line that follows the take point. POSE_WINDOW is 11. One frame from an immediate take, then two from running takes, then ENABLE is cleared. At LEAD_CYCLES 36 the take's copy completes two cycles before the boundary, so the frame starts in the cycle before TIMING_ERROR. top_ctl_take_late_lead24 runs at LEAD_CYCLES 24
      - The run completes with no assertion fired, TIMING_ERRORS 2, FRAMES 3, no underflow cycle and every pixel within 1 LSB. LATE_SLICES may count the late slice 0 of each running take
@@ -576,6 +580,7 @@ The specification leaves the following points open, and the testbench takes the 
 - RREADY may still be low at the first clock edge after a core reset is released, and must be high from the next one.
 - A slice boundary is checked against the core cycle in which the line-start strobe is sampled, plus LEAD_CYCLES.
 - A line start whose index is V_TOTAL or more, from a display still in a longer mode than the active copy, places no slice boundary.
+- A slot's TREADY is the cycle in which the display asks for that slot. A display at one slot per core cycle therefore expects a beat in every cycle of a line that the stream takes for blanking, each one cycle after its slot.
 - Boundaries that pass while no frame is produced may or may not count as late poses, so LATE_POSES is checked as a range.
 - The lane sample's line address identifies its layer through the texture address ranges.
 - A core reset leaves the stream's position unknown until the next line 0, and no slot is checked before it.
