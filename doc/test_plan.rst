@@ -385,6 +385,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - Lines of 162 core cycles at one slot per core cycle, LEAD_LINES 29, LEAD_CYCLES 95 and POSE_WINDOW 30, a translucent panel over an opaque back layer (top_ctl_take_before_mode_layers4 at 4 layers, 2 lanes and 8 KiB). The engine runs 64 x 128 with V_TOTAL 178, ENABLE is cleared at line 10 and the next frame passes stopped. In line 2 of the frame after it, 64 x 32 with V_TOTAL 82 is committed and ENABLE written, so the take applies the new size at once, while the display keeps 64 x 128 until its next line 0. Slice 0's boundary then comes in line 53 of the old mode
      - Every slot of the old-mode frame carries the background uncounted, TUSER only at (0, 0) of that frame and TLAST on column 63 in its first 32 rows. The first slot of each line of the two frames not produced, and every slot in rows 32 to 127, gets its beat exactly one cycle after the display asked for it. The frame from the display's next line 0 is produced from slot (0, 0) with TUSER, every pixel against the model, no underflow counted
      - Immediate take before the display changes mode, section 14
+   * - top_ctl_take_before_window, top_ctl_take_before_window_lead
+     - At 4 layers, 2 lanes and 8 KiB, lines of 197 core cycles at one slot per core cycle, LEAD_CYCLES 61 and POSE_WINDOW 71, so every window begins 187 cycles after the line start before its boundary's line. The old copy is taken after its slice 0 boundary, its frame is skipped and ENABLE is cleared in it, so the engine stops with the old copy active. In top_ctl_take_before_window the old copy is 64 x 128 with V_TOTAL 170 and LEAD_LINES 24, the display changes to 64 x 32 with 74 lines, and 64 x 32 with V_TOTAL 74 is committed. ENABLE is written 20 cycles before the strobe of line 6, so the copy completes in line 6, before slice 1's window of the old copy in line 7. top_ctl_take_before_window_lead keeps a 64 x 32 display with 80 lines, moves LEAD_LINES from 44 to 25 and writes ENABLE before the strobe of line 34, before slice 0's window of the old copy in line 35
+     - ``pose_ready`` high in exactly the cycles b - 71 to b - 1 of the new copy's slice 0 boundary b (line 50, or line 55, plus 61 cycles) and in no other cycle from the take on, the frame from the next line 0 produced with the pose latched in that window, every pixel against the model, LATE_POSES zero. The STATUS reads that saw TAKE_BUSY are printed against the strobe of the line after the take line
+     - Immediate take just before a window of the old copy, sections 8.2 and 8.3
    * - top_ctl_take_near_boundary, top_ctl_take_late_lead24
      - At 8 layers, 3 lanes and 64 KiB, a 64 x 32 display with 100 slots per line at one slot per core cycle, LEAD_LINES 30 and V_TOTAL 63, so slice 0's boundary comes LEAD_CYCLES after the line that follows the take point. POSE_WINDOW is 11. One frame from an immediate take, then two from running takes, then ENABLE is cleared. At LEAD_CYCLES 36 the take's copy completes two cycles before the boundary, so the frame starts in the cycle before TIMING_ERROR. top_ctl_take_late_lead24 runs at LEAD_CYCLES 24
      - The run completes with no assertion fired, TIMING_ERRORS 2, FRAMES 3, no underflow cycle and every pixel within 1 LSB. LATE_SLICES may count the late slice 0 of each running take
