@@ -115,6 +115,7 @@ module slv_stream_out
   logic                           first_line_q;
   logic                           line_open_q;
   logic                           row_closed_q;
+  logic                           line_prepare_q;
   logic                           idle_issue;
   logic                           idle_demand;
   logic                           idle_room;
@@ -502,6 +503,20 @@ module slv_stream_out
     end
   end
 
+  // An armed stream prepares beats ahead of TREADY only in a blanking line
+  // of the active copy that follows a line without TREADY. A display still
+  // in a taller mode after an immediate take asks for slots in the copy's
+  // blanking, and would take a prepared beat there. Its active lines run on
+  // from line 0, so the line after its last active line is the first safe
+  // one. The line cut short by a reset counts as asked.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_prepare_q <= 1'b0;
+    end else if (disp_line_start) begin
+      line_prepare_q <= line_whole_q && !line_asked_q && (disp_line_index >= line_height_q);
+    end
+  end
+
   // Rows follow lines only once the stream is placed at every line start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -515,10 +530,11 @@ module slv_stream_out
 
   // Within a run each missing slot takes the background as it is reached,
   // one per clock, so a lost row cannot overrun the line. An armed stream
-  // only prepares pixels that are already there, and only while TREADY is
-  // low. A TREADY before line 0 belongs to a slot that the stream did not
-  // place, such as one of a display larger than the active copy before the
-  // first take, and takes a filler. In a produced frame, a restart with
+  // only prepares pixels that are already there, only while TREADY is low,
+  // and only in a line that line_prepare_q allows and that the display has
+  // not asked in so far. A TREADY before line 0 belongs to a slot that the
+  // stream did not place, such as one of a display larger than the active
+  // copy, and takes a filler. In a produced frame, a restart with
   // nothing on the port gives slot (0, 0) the background at once. One that
   // keeps a beat leaves a missing pixel (1, 0) to the next cycle, because
   // slot (0, 0) already takes this cycle's underflow count.
@@ -549,7 +565,8 @@ module slv_stream_out
       issue_background = idle_demand;
     end else if (!line_event) begin
       issue_filler = (state != STREAM_ACTIVE) && axis_tready && !axis_tvalid;
-      issue_pixel  = (state == STREAM_ARMED) && buffer_out_present && queue_credit && !axis_tready;
+      issue_pixel  = (state == STREAM_ARMED) && line_prepare_q && !line_asked_q
+          && buffer_out_present && queue_credit && !axis_tready;
     end
   end
 
