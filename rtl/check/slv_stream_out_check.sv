@@ -49,6 +49,7 @@ module slv_stream_out_check
 );
 
   localparam logic [1:0] WAIT = 2'd0;
+  localparam logic [1:0] ARMED = 2'd2;
   localparam int unsigned BEATS = 4;
   localparam int unsigned BEAT_COUNT_W = 3;
   localparam int unsigned HOLD_LIMIT = 3;
@@ -62,6 +63,7 @@ module slv_stream_out_check
   logic [       BEATS-1:0] shadow_user;
   logic [       BEATS-1:0] shadow_last;
   logic [       BEATS-1:0] shadow_ahead;
+  logic [       BEATS-1:0] shadow_prepared;
   logic [BEAT_COUNT_W-1:0] shadow_count;
   logic [BEAT_COUNT_W-1:0] shadow_fill;
 
@@ -82,6 +84,10 @@ module slv_stream_out_check
   logic idle_ahead;
   assign idle_ahead = issue_active && !issue_live && !(axis_tready && !axis_tvalid);
 
+  // Pixels that an armed stream prepares for its line 0
+  logic armed_prepare;
+  assign armed_prepare = (state == ARMED) && issue_pixel && !issue_active && !restart;
+
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < BEATS; entry++) begin
       if ((issue_slot || issue_filler) && (shadow_fill == BEAT_COUNT_W'(entry))) begin
@@ -89,10 +95,12 @@ module slv_stream_out_check
             : (!flush && issue_slot && (issue_row == '0) && (issue_col == '0));
         shadow_last[entry] <= !flush && issue_slot && (issue_col == last_col);
         shadow_ahead[entry] <= idle_ahead;
+        shadow_prepared[entry] <= armed_prepare;
       end else if (beat_taken && (entry < BEATS - 1)) begin
-        shadow_user[entry]  <= shadow_user[entry+1];
-        shadow_last[entry]  <= shadow_last[entry+1];
+        shadow_user[entry] <= shadow_user[entry+1];
+        shadow_last[entry] <= shadow_last[entry+1];
         shadow_ahead[entry] <= shadow_ahead[entry+1] && !disp_line_start;
+        shadow_prepared[entry] <= shadow_prepared[entry+1];
       end else if (disp_line_start) begin
         shadow_ahead[entry] <= 1'b0;
       end
@@ -350,6 +358,40 @@ module slv_stream_out_check
         "%m: beat offered ahead with no frame in production left at the line end, %0d of %0d taken",
         taken_count,
         width_seen
+    );
+
+  // ---------------------------------------------------------------------------
+  // Armed stream: no prepared pixel where the display may still ask
+  // ---------------------------------------------------------------------------
+  // A display in another mode than the active copy may ask for slots in the
+  // copy's blanking. Its active lines follow line 0 without a gap, so a line
+  // is safe once neither it nor the line before has seen TREADY. The line cut
+  // short by a reset counts as asked.
+  logic line_asked;
+  logic line_before_asked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_asked        <= 1'b1;
+      line_before_asked <= 1'b1;
+    end else if (disp_line_start) begin
+      line_asked        <= axis_tready;
+      line_before_asked <= line_asked;
+    end else if (axis_tready) begin
+      line_asked <= 1'b1;
+    end
+  end
+
+  a_armed_prepared_unasked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((state == ARMED) && !line_zero && axis_tvalid && shadow_prepared[0])
+      |-> !axis_tready && !line_asked && !line_before_asked)
+  else
+    $error(
+        "%m: armed stream offers a prepared pixel in a line with TREADY (%b %b %b)",
+        axis_tready,
+        line_asked,
+        line_before_asked
     );
 
   // Beats of earlier slots are always among those held
