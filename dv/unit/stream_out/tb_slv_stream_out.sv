@@ -180,6 +180,12 @@ module tb_slv_stream_out;
   bit          extra_line_now = 1'b0;
   int unsigned extra_beats = 0;
 
+  // Display still in a taller mode than the active copy after an immediate
+  // take: lines from the copy's height on are blanking for the stream, and
+  // each of their slots takes a bare filler one cycle after its TREADY
+  bit          copy_lower = 1'b0;
+  int unsigned filler_lateness = 0;
+
   // Arrival cycle of every pixel at the stream, by frame and position. A slot
   // reached inside a run must show its pixel if it was there by then.
   localparam int PRESENT_MARGIN = 4;
@@ -355,6 +361,7 @@ module tb_slv_stream_out;
   task automatic display_line_run(input int line);
     int          start;
     int          due;
+    int          raised;
     int unsigned taken;
     @(negedge clk);
     disp_line_start <= 1'b1;
@@ -388,7 +395,8 @@ module tb_slv_stream_out;
     if (verbose) begin
       $display("tb_slv_stream_out: line %0d at cycle %0d", line, start);
     end
-    extra_line_now = (line >= display_height) && (line < display_height + extra_lines);
+    extra_line_now = ((line >= display_height) && (line < display_height + extra_lines))
+        || (copy_lower && (line >= active_height) && (line < display_height));
     if (extra_line_now) begin
       display_checked = 1'b0;
     end
@@ -412,6 +420,7 @@ module tb_slv_stream_out;
           continue;
         end
         taken       = transfers;
+        raised      = int'(cycle);
         axis_tready = 1'b1;
         @(negedge clk);
         if (display_lossy) begin
@@ -428,6 +437,9 @@ module tb_slv_stream_out;
         slot_lateness = int'(cycle) - 1 - due;
         if (display_checked && (slot_lateness > largest_lateness)) begin
           largest_lateness = slot_lateness;
+        end
+        if (extra_line_now && (int'(cycle) - 1 - raised > int'(filler_lateness))) begin
+          filler_lateness = int'(cycle) - 1 - raised;
         end
         axis_tready = 1'b0;
       end
@@ -845,6 +857,72 @@ module tb_slv_stream_out;
     check_counts("second produced frame after the mode change", 0, 0);
   endtask
 
+  // Immediate take of a lower display size two lines into a stopped frame,
+  // while the display keeps its taller mode until its next line 0. The first
+  // produced frame's pixels reach the stream in a line that the display
+  // still shows, and must wait there for slot (0, 0) of that line 0.
+  task automatic run_mode_taller(input int take_height);
+    int take_line;
+    int boundary_line;
+    take_line     = 2;
+    boundary_line = take_height + 4;
+
+    run_frame(1'b0);
+    check_counts("frame before the stop", 0, 0);
+    frame_eye_running = 1'b0;
+    run_frame(1'b0);
+    check_counts("stopped frame before the take", 0, 0);
+
+    // Production waits for slice 0's boundary in a line beyond the new height
+    extra_beats     = 0;
+    filler_lateness = 0;
+    copy_lower      = 1'b1;
+    for (int line = 0; line < V_TOTAL; line++) begin
+      if (line == take_line) begin
+        fork
+          begin
+            repeat (TAKE_DELAY) @(negedge clk);
+            active_height = take_height;
+            start_frame();
+            stall_until = cycle + longint'((boundary_line - take_line) * LINE_CYCLES);
+          end
+        join_none
+      end
+      if (line == boundary_line) begin
+        frame_eye_running = 1'b1;
+      end
+      display_line_run(line);
+    end
+    copy_lower = 1'b0;
+    extra_line_now = 1'b0;
+    check_counts($sformatf("stopped frame, copy at %0d lines after the take", take_height), 0, 0);
+    if (display_height != HEIGHT) begin
+      fail($sformatf("display showed %0d lines, expected %0d", display_height, HEIGHT));
+    end
+    if (extra_beats != (HEIGHT - take_height) * WIDTH) begin
+      fail($sformatf(
+           "%0d beats in the lines beyond the copy's height, expected %0d",
+           extra_beats,
+           (HEIGHT - take_height) * WIDTH
+           ));
+    end
+    if (filler_lateness > 1) begin
+      fail($sformatf(
+           "a slot beyond the copy's height served %0d cycles after its TREADY", filler_lateness));
+    end
+
+    run_frame(1'b1);
+    check_counts("first produced frame after the taller mode", 0, 0);
+    if (display_height != take_height) begin
+      fail($sformatf("display showed %0d lines, expected %0d", display_height, take_height));
+    end
+    if (relocks != 0) begin
+      fail($sformatf("%0d restarts at line 0 after the taller mode", relocks));
+    end
+    run_frame(1'b1);
+    check_counts("second produced frame after the taller mode", 0, 0);
+  endtask
+
   task automatic finish_test();
     if (overruns != 0) begin
       fail($sformatf("%0d lines overran", overruns));
@@ -864,6 +942,7 @@ module tb_slv_stream_out;
     int late_rows;
     int mode_width;
     int mode_height;
+    int take_height;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -888,6 +967,10 @@ module tb_slv_stream_out;
             "mode_height=%d", mode_height
         )) begin
       run_mode_change(mode_width, mode_height);
+      finish_test();
+    end
+    if ($value$plusargs("take_height=%d", take_height)) begin
+      run_mode_taller(take_height);
       finish_test();
     end
     if ($value$plusargs("restart=%d", late_rows)) begin
