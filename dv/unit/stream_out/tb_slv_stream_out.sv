@@ -14,7 +14,8 @@ module tb_slv_stream_out;
   // Core cycles per display slot, in hundredths
   parameter int unsigned SLOT_PACE = 121;
 
-  localparam int unsigned BLANK_LINES = 8;
+  // Blanking lines of every frame, at least 2
+  parameter int unsigned BLANK_LINES = 8;
   localparam int unsigned V_TOTAL = HEIGHT + BLANK_LINES;
   parameter int unsigned H_BLANK = 6 * WIDTH;
   localparam int unsigned LINE_CYCLES = (WIDTH * SLOT_PACE) / 100 + H_BLANK;
