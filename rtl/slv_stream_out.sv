@@ -443,10 +443,11 @@ module slv_stream_out
   // ---------------------------------------------------------------------------
   // A beat offered ahead can never be withdrawn, and a display of another
   // size than the active copy may leave it on the port into a produced
-  // frame. While stopped, the stream therefore answers a line's first slot
-  // only on its TREADY, and offers further beats ahead only up to the
-  // display's own line width, measured from the transfers of earlier lines.
-  // Beyond the copy's row the line gets fillers, never a beat of the next row.
+  // frame. While stopped, and in lines that an armed or waiting stream does
+  // not place, the stream therefore answers a line's first slot only on its
+  // TREADY, and offers further beats ahead only up to the display's own line
+  // width, measured from the transfers of earlier lines. Beyond the copy's
+  // row the line gets fillers, never a beat of the next row.
   //
   // The width measured before line 0 may belong to the display's previous
   // mode, so line 0 drops the bound once the display asks for a slot beyond
@@ -460,12 +461,13 @@ module slv_stream_out
   // The slot delay moves a line's transfers after its strobe, but they end
   // before the next strobe, so counting from strobe to strobe gives the
   // display's width. A line without transfers keeps the width, and the line
-  // cut short by a reset is not measured.
+  // cut short by a reset is not measured. Until a line has been measured
+  // nothing is offered ahead, except in line 0 once the display asks.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_whole_q    <= 1'b0;
       line_taken_q    <= '0;
-      display_width_q <= '1;
+      display_width_q <= '0;
     end else if (disp_line_start) begin
       line_whole_q <= 1'b1;
       line_taken_q <= COORD_W'(beat_taken);
@@ -534,8 +536,9 @@ module slv_stream_out
   // and only in a line that line_prepare_q allows and that the display has
   // not asked in so far. A TREADY before line 0 belongs to a slot that the
   // stream did not place, such as one of a display larger than the active
-  // copy, and takes a filler. In a produced frame, a restart with
-  // nothing on the port gives slot (0, 0) the background at once. One that
+  // copy. It takes a filler, and later slots of its line take fillers ahead
+  // by the idle rule, never a prepared pixel. In a produced frame, a restart
+  // with nothing on the port gives slot (0, 0) the background at once. One that
   // keeps a beat leaves a missing pixel (1, 0) to the next cycle, because
   // slot (0, 0) already takes this cycle's underflow count.
   always_comb begin
@@ -564,7 +567,7 @@ module slv_stream_out
     end else if (line_resync) begin
       issue_background = idle_demand;
     end else if (!line_event) begin
-      issue_filler = (state != STREAM_ACTIVE) && axis_tready && !axis_tvalid;
+      issue_filler = (state != STREAM_ACTIVE) && (idle_demand || idle_room);
       issue_pixel  = (state == STREAM_ARMED) && line_prepare_q && !line_asked_q
           && buffer_out_present && queue_credit && !axis_tready;
     end
