@@ -79,10 +79,12 @@ module slv_stream_out_check
     end
   end
 
-  // Beats offered ahead of TREADY with no frame in production are marked
-  // until the end of the line they were offered in
+  // Beats offered ahead of TREADY with no frame in production, and fillers
+  // offered ahead in lines the stream does not place, are marked until the
+  // end of the line they were offered in
   logic idle_ahead;
-  assign idle_ahead = issue_active && !issue_live && !(axis_tready && !axis_tvalid);
+  assign idle_ahead = ((issue_active && !issue_live) || issue_filler)
+      && !(axis_tready && !axis_tvalid);
 
   // Pixels that an armed stream prepares for its line 0
   logic armed_prepare;
@@ -341,7 +343,7 @@ module slv_stream_out_check
   // A line start never offers a beat ahead while no frame is in production
   a_idle_line_on_demand :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (disp_line_start && (issue_active || flush) && !issue_live && (issue_slot || issue_filler))
+      (disp_line_start && (((issue_active || flush) && !issue_live && issue_slot) || issue_filler))
       |-> axis_tready && !axis_tvalid)
   else $error("%m: beat offered ahead at a line start with no frame in production");
 
