@@ -183,9 +183,12 @@ module tb_slv_stream_out;
 
   // Display still in a taller mode than the active copy after an immediate
   // take: lines from the copy's height on are blanking for the stream, and
-  // each of their slots takes a bare filler one cycle after its TREADY
+  // each of their slots takes a bare filler one cycle after its TREADY.
+  // A display that holds TREADY from slot to slot must then keep its pace,
+  // one cycle behind its due slot at most.
   bit          copy_lower = 1'b0;
   int unsigned filler_lateness = 0;
+  int unsigned filler_pace = 0;
 
   // Arrival cycle of every pixel at the stream, by frame and position. A slot
   // reached inside a run must show its pixel if it was there by then.
@@ -441,6 +444,9 @@ module tb_slv_stream_out;
         end
         if (extra_line_now && (int'(cycle) - 1 - raised > int'(filler_lateness))) begin
           filler_lateness = int'(cycle) - 1 - raised;
+        end
+        if (extra_line_now && (slot_lateness > filler_pace)) begin
+          filler_pace = slot_lateness;
         end
         axis_tready = 1'b0;
       end
@@ -877,6 +883,7 @@ module tb_slv_stream_out;
     // Production waits for slice 0's boundary in a line beyond the new height
     extra_beats     = 0;
     filler_lateness = 0;
+    filler_pace     = 0;
     copy_lower      = 1'b1;
     for (int line = 0; line < V_TOTAL; line++) begin
       if (line == take_line) begin
@@ -896,6 +903,9 @@ module tb_slv_stream_out;
     end
     copy_lower = 1'b0;
     extra_line_now = 1'b0;
+    $display(
+        "tb_slv_stream_out: lines beyond the copy: %0d beats, at most %0d cycles after TREADY, %0d after the due cycle",
+        extra_beats, filler_lateness, filler_pace);
     check_counts($sformatf("stopped frame, copy at %0d lines after the take", take_height), 0, 0);
     if (display_height != HEIGHT) begin
       fail($sformatf("display showed %0d lines, expected %0d", display_height, HEIGHT));
@@ -910,6 +920,10 @@ module tb_slv_stream_out;
     if (filler_lateness > 1) begin
       fail($sformatf(
            "a slot beyond the copy's height served %0d cycles after its TREADY", filler_lateness));
+    end
+    if (filler_pace > 1) begin
+      fail($sformatf(
+           "a slot beyond the copy's height served %0d cycles after its due cycle", filler_pace));
     end
 
     run_frame(1'b1);
