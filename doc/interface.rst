@@ -686,11 +686,11 @@ A line 0 that comes while the stream is still behind in the previous frame resta
 
 While the engine produces no frame (ENABLE low, or a frame skipped after an immediate take), every slot receives the background colour, with TUSER and TLAST as in a produced frame, and nothing is counted.
 
-While no frame is in production, the stream offers a beat ahead of TREADY only for a slot that the display is known to ask for, because the display may run another size than DISPLAY_SIZE during a mode change and a beat left on the port would go to slot (0, 0) of the next produced frame. The first slot of each line receives its beat one cycle after its TREADY, so a line that the display does not show receives none. The further slots of the line are offered ahead only up to the display's line width, which the stream counts as the transfers between two line strobes of an earlier line. In line 0 that width may be the display's previous mode's, and a slot past it receives its beat one cycle after its TREADY. After the first take, slots past the active copy's width receive the background without TUSER and TLAST. A display of the size of DISPLAY_SIZE therefore waits one cycle for the first slot of each line of a frame that is not produced.
+While no frame is in production, the stream offers a beat ahead of TREADY only for a slot that the display is known to ask for, because the display may run another size than DISPLAY_SIZE during a mode change and a beat left on the port would go to slot (0, 0) of the next produced frame. The same rule paces every slot that the stream does not place, which are the slots before the first line 0 after a core reset, the slots of lines that the active copy takes for blanking, and the slots past the active copy's width after a frame's last slot. The first slot of each line receives its beat one cycle after its TREADY, so a line that the display does not show receives none. The further slots of the line are offered ahead, one per cycle, only up to the display's line width, which the stream counts as the transfers between two line strobes of an earlier line. Until such a line has been counted after a core reset, and in line 0 past a width that may be the display's previous mode's, each slot receives its beat one cycle after its TREADY. After the first take, slots past the active copy's width receive the background without TUSER and TLAST. A display of the size of DISPLAY_SIZE therefore waits one cycle for the first slot of each line of a frame that is not produced.
 
 Before a produced frame's line 0, its first pixels are offered ahead of TREADY only in a line that DISPLAY_SIZE takes for blanking, in which the display has raised no TREADY so far and whose previous line had none. The line in which a core reset ends counts as one with TREADY, and a display of the size of DISPLAY_SIZE finds pixel (0, 0) on the port from line H + 1 once it has been produced.
 
-Until the first take after a core reset, the active copy holds the reset values (section 7.1). Before the first line 0 the stream then answers each TREADY with background 0 in the next cycle, without TUSER and TLAST. From that line 0 it frames the display as 256 x 256 pixels with TLAST on column 255, and every slot carries background 0. From the first line start after the take, the stream is placed by the new active copy as described above. A display of another size may raise TREADY in lines that the stream takes for blanking, and each such slot receives the background one cycle after its TREADY and is not counted.
+Until the first take after a core reset, the active copy holds the reset values (section 7.1). Before the first line 0 every slot then receives background 0 without TUSER and TLAST. From that line 0 it frames the display as 256 x 256 pixels with TLAST on column 255, and every slot carries background 0. From the first line start after the take, the stream is placed by the new active copy as described above. A display of another size may raise TREADY in lines that the stream takes for blanking, and each such slot receives the background and is not counted.
 
 15. Requests That Meet
 ======================
