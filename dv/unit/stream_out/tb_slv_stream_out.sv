@@ -14,7 +14,8 @@ module tb_slv_stream_out;
   // Core cycles per display slot, in hundredths
   parameter int unsigned SLOT_PACE = 121;
 
-  localparam int unsigned BLANK_LINES = 8;
+  // Blanking lines of every frame, at least 2
+  parameter int unsigned BLANK_LINES = 8;
   localparam int unsigned V_TOTAL = HEIGHT + BLANK_LINES;
   parameter int unsigned H_BLANK = 6 * WIDTH;
   localparam int unsigned LINE_CYCLES = (WIDTH * SLOT_PACE) / 100 + H_BLANK;
@@ -179,6 +180,20 @@ module tb_slv_stream_out;
   int          extra_lines = 0;
   bit          extra_line_now = 1'b0;
   int unsigned extra_beats = 0;
+
+  // Display still in a taller mode than the active copy after an immediate
+  // take: lines from the copy's height on are blanking for the stream, and
+  // each of their slots takes a bare filler one cycle after its TREADY.
+  // A display that holds TREADY from slot to slot must then keep its pace,
+  // one cycle behind its due slot at most.
+  bit          copy_lower = 1'b0;
+  int unsigned filler_lateness = 0;
+  int unsigned filler_pace = 0;
+
+  // Lines after a core reset and before line 0, from this line on, where the
+  // stream waits for line 0 and must keep the pace of a display holding TREADY
+  int          reset_pace_from = -1;
+  int unsigned reset_pace = 0;
 
   // Arrival cycle of every pixel at the stream, by frame and position. A slot
   // reached inside a run must show its pixel if it was there by then.
@@ -355,6 +370,7 @@ module tb_slv_stream_out;
   task automatic display_line_run(input int line);
     int          start;
     int          due;
+    int          raised;
     int unsigned taken;
     @(negedge clk);
     disp_line_start <= 1'b1;
@@ -388,7 +404,8 @@ module tb_slv_stream_out;
     if (verbose) begin
       $display("tb_slv_stream_out: line %0d at cycle %0d", line, start);
     end
-    extra_line_now = (line >= display_height) && (line < display_height + extra_lines);
+    extra_line_now = ((line >= display_height) && (line < display_height + extra_lines))
+        || (copy_lower && (line >= active_height) && (line < display_height));
     if (extra_line_now) begin
       display_checked = 1'b0;
     end
@@ -412,6 +429,7 @@ module tb_slv_stream_out;
           continue;
         end
         taken       = transfers;
+        raised      = int'(cycle);
         axis_tready = 1'b1;
         @(negedge clk);
         if (display_lossy) begin
@@ -428,6 +446,16 @@ module tb_slv_stream_out;
         slot_lateness = int'(cycle) - 1 - due;
         if (display_checked && (slot_lateness > largest_lateness)) begin
           largest_lateness = slot_lateness;
+        end
+        if (extra_line_now && (int'(cycle) - 1 - raised > int'(filler_lateness))) begin
+          filler_lateness = int'(cycle) - 1 - raised;
+        end
+        if (extra_line_now && (slot_lateness > filler_pace)) begin
+          filler_pace = slot_lateness;
+        end
+        if ((reset_pace_from >= 0) && (line >= reset_pace_from) && !display_checked
+            && (slot_lateness > reset_pace)) begin
+          reset_pace = slot_lateness;
         end
         axis_tready = 1'b0;
       end
@@ -845,6 +873,80 @@ module tb_slv_stream_out;
     check_counts("second produced frame after the mode change", 0, 0);
   endtask
 
+  // Immediate take of a lower display size two lines into a stopped frame,
+  // while the display keeps its taller mode until its next line 0. The first
+  // produced frame's pixels reach the stream in a line that the display
+  // still shows, and must wait there for slot (0, 0) of that line 0.
+  task automatic run_mode_taller(input int take_height);
+    int take_line;
+    int boundary_line;
+    take_line     = 2;
+    boundary_line = take_height + 4;
+
+    run_frame(1'b0);
+    check_counts("frame before the stop", 0, 0);
+    frame_eye_running = 1'b0;
+    run_frame(1'b0);
+    check_counts("stopped frame before the take", 0, 0);
+
+    // Production waits for slice 0's boundary in a line beyond the new height
+    extra_beats     = 0;
+    filler_lateness = 0;
+    filler_pace     = 0;
+    copy_lower      = 1'b1;
+    for (int line = 0; line < V_TOTAL; line++) begin
+      if (line == take_line) begin
+        fork
+          begin
+            repeat (TAKE_DELAY) @(negedge clk);
+            active_height = take_height;
+            start_frame();
+            stall_until = cycle + longint'((boundary_line - take_line) * LINE_CYCLES);
+          end
+        join_none
+      end
+      if (line == boundary_line) begin
+        frame_eye_running = 1'b1;
+      end
+      display_line_run(line);
+    end
+    copy_lower = 1'b0;
+    extra_line_now = 1'b0;
+    $display(
+        "tb_slv_stream_out: lines beyond the copy: %0d beats, at most %0d cycles after TREADY, %0d after the due cycle",
+        extra_beats, filler_lateness, filler_pace);
+    check_counts($sformatf("stopped frame, copy at %0d lines after the take", take_height), 0, 0);
+    if (display_height != HEIGHT) begin
+      fail($sformatf("display showed %0d lines, expected %0d", display_height, HEIGHT));
+    end
+    if (extra_beats != (HEIGHT - take_height) * WIDTH) begin
+      fail($sformatf(
+           "%0d beats in the lines beyond the copy's height, expected %0d",
+           extra_beats,
+           (HEIGHT - take_height) * WIDTH
+           ));
+    end
+    if (filler_lateness > 1) begin
+      fail($sformatf(
+           "a slot beyond the copy's height served %0d cycles after its TREADY", filler_lateness));
+    end
+    if (filler_pace > 1) begin
+      fail($sformatf(
+           "a slot beyond the copy's height served %0d cycles after its due cycle", filler_pace));
+    end
+
+    run_frame(1'b1);
+    check_counts("first produced frame after the taller mode", 0, 0);
+    if (display_height != take_height) begin
+      fail($sformatf("display showed %0d lines, expected %0d", display_height, take_height));
+    end
+    if (relocks != 0) begin
+      fail($sformatf("%0d restarts at line 0 after the taller mode", relocks));
+    end
+    run_frame(1'b1);
+    check_counts("second produced frame after the taller mode", 0, 0);
+  endtask
+
   task automatic finish_test();
     if (overruns != 0) begin
       fail($sformatf("%0d lines overran", overruns));
@@ -864,6 +966,7 @@ module tb_slv_stream_out;
     int late_rows;
     int mode_width;
     int mode_height;
+    int take_height;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -888,6 +991,10 @@ module tb_slv_stream_out;
             "mode_height=%d", mode_height
         )) begin
       run_mode_change(mode_width, mode_height);
+      finish_test();
+    end
+    if ($value$plusargs("take_height=%d", take_height)) begin
+      run_mode_taller(take_height);
       finish_test();
     end
     if ($value$plusargs("restart=%d", late_rows)) begin
@@ -986,8 +1093,16 @@ module tb_slv_stream_out;
     run_frame(1'b1);
     check_counts("second frame after the restart", 0, 0);
 
-    // Reset in mid-frame, then the next frame from its take point
+    // Reset in mid-frame, then the next frame from its take point. The line
+    // after the reset's own is the first one measured, and from the next one
+    // on the remaining active lines must keep the display's pace.
+    reset_pace_from = HEIGHT / 2 + 2;
+    reset_pace = 0;
     run_frame(1'b1, -1, -1, HEIGHT / 2);
+    reset_pace_from = -1;
+    if (reset_pace > 1) begin
+      fail($sformatf("after the reset, a slot served %0d cycles after its due cycle", reset_pace));
+    end
     run_frame(1'b1);
     check_counts("frame after a reset", 0, 0);
 
