@@ -14,6 +14,7 @@ module tb_top_uc4_dense_load #(
   import slv_tb_sb_pkg::*;
 
   localparam int WIDTH = 256;
+  localparam int H_TOTAL = 288;
   localparam real HALF_FOV = 50.0;
   localparam int VISIBLE = 4;
 
@@ -26,7 +27,7 @@ module tb_top_uc4_dense_load #(
   localparam real SIDE_PER_METRE = 3.7;
   localparam int TEXELS = 344;
 
-  // Display timing of set_display unless a run gives its own lead
+  // Display timing of set_display unless a run gives its own
   localparam int V_TOTAL = 276;
   localparam int LEAD_LINES = 11;
   localparam int LEAD_CYCLES = 600;
@@ -92,6 +93,10 @@ module tb_top_uc4_dense_load #(
     int        lead_lines;
     int        lead_cycles;
     int        pose_window;
+    int        width;
+    int        height;
+    int        h_total;
+    int        first_line;
     real       line_length;
 
     if (!$value$plusargs("texels=%d", texels)) texels = TEXELS;
@@ -99,16 +104,19 @@ module tb_top_uc4_dense_load #(
     if (!$value$plusargs("lead_lines=%d", lead_lines)) lead_lines = LEAD_LINES;
     if (!$value$plusargs("lead_cycles=%d", lead_cycles)) lead_cycles = LEAD_CYCLES;
     if (!$value$plusargs("pose_window=%d", pose_window)) pose_window = POSE_WINDOW;
+    if (!$value$plusargs("width=%d", width)) width = WIDTH;
+    if (!$value$plusargs("height=%d", height)) height = width;
+    if (!$value$plusargs("h_total=%d", h_total)) h_total = H_TOTAL;
 
     u_env.reset_all();
-    u_env.set_display(WIDTH, WIDTH, 288, v_total, lead_lines, lead_cycles, pose_window);
+    u_env.set_display(width, height, h_total, v_total, lead_lines, lead_cycles, pose_window);
     u_env.set_optics(HALF_FOV);
 
     // Rectilinear lens in place of the distorted one, so that the texel
     // density is the same at every pixel
-    sb.memory.write_grid(u_env.GRID_BASE_LEFT, WIDTH, WIDTH, HALF_FOV, 0.04, 0.0, 0.0,
+    sb.memory.write_grid(u_env.GRID_BASE_LEFT, width, height, HALF_FOV, 0.04, 0.0, 0.0,
                          u_env.EYE_CANT);
-    sb.memory.write_grid(u_env.GRID_BASE_RIGHT, WIDTH, WIDTH, HALF_FOV, -0.04, 0.0, 0.0,
+    sb.memory.write_grid(u_env.GRID_BASE_RIGHT, width, height, HALF_FOV, -0.04, 0.0, 0.0,
                          -u_env.EYE_CANT);
     u_env.set_background(30'h0040_1004);
 
@@ -156,7 +164,7 @@ module tb_top_uc4_dense_load #(
       end
     end
     u_env.commit();
-    line_length = 288.0 * u_env.u_display.rate_den / u_env.u_display.rate_num;
+    line_length = real'(h_total) * u_env.u_display.rate_den / u_env.u_display.rate_num;
 
     // Slow memory with read backpressure
     u_env.u_mem.latency_min = 100;
@@ -167,7 +175,8 @@ module tb_top_uc4_dense_load #(
     void'($value$plusargs("ar_stall=%d", u_env.u_mem.ar_stall_percent));
     u_env.u_pose.max_angle = 0.5;
     u_env.u_pose.max_shift = 0.01;
-    u_env.start();
+    if (!$value$plusargs("first_line=%d", first_line)) first_line = 250;
+    u_env.start(first_line);
     u_env.wait_frames(1);
     u_env.stop();
 
@@ -181,7 +190,7 @@ module tb_top_uc4_dense_load #(
     $display(
         "FIGURE lead %0d cycles at lines of %0.2f cycles, %0d level-0 texels per side (%0.3f per pixel)",
         int'(lead_lines * line_length - lead_cycles), line_length, texels, texels * 2.0 * $tan
-        (HALF_FOV * 3.14159265 / 180.0) / (SIDE_PER_METRE * WIDTH));
+        (HALF_FOV * 3.14159265 / 180.0) / (SIDE_PER_METRE * width));
     for (int e = 0; e < EYES; e++) begin
       n = 0;
       for (int f = 0; f <= u_env.line_frame; f++) n += sb.filled_in_row(e, f, 0);
@@ -199,7 +208,7 @@ module tb_top_uc4_dense_load #(
     if (sb.underflow_cycles[0] + sb.underflow_cycles[1] != 0)
       sb.error($sformatf(
                "%0d underflow cycles, target 0", sb.underflow_cycles[0] + sb.underflow_cycles[1]));
-    sb.check_accuracy(2 * WIDTH * WIDTH);
+    sb.check_accuracy(2 * width * height);
     u_env.finish();
   end
 
