@@ -509,7 +509,31 @@ The lead, LEAD_LINES N_L - LEAD_CYCLES core cycles from a boundary to the start 
 
 With this lead, a pose window of up to 1,540 cycles keeps the handshake-to-pixel time of section 8.3 within 5,000 cycles (1,541 cycles where the window begins in its boundary's own line).
 
-The head start assumes that the first row pair is produced at one pixel per clock. A frame's first row pair misses the texel caches on all its lines, because the caches are invalidated at each take point, so it is produced more slowly. Software therefore sets a lead of at least 4,500 cycles, which covers a first row pair that misses on all its lines. On a 256 x 256 display with four layers over every pixel at 0.73 texels per pixel and memory latency of 100 to 425 cycles with read backpressure, that lead gives no underflow (``make test-top_uc4_dense_lead4500``). In the full-width tests (1,920 pixels wide, a wall and a translucent panel, ``make test-top_full_width``, ``make test-top_full_width_row800`` and ``make test-top_full_width_row928``) the first row pair took 4,219 to 4,993 cycles from its first pixel, and the first pixel came 304 to 634 cycles after the first cell list. Both eyes then end their first row pairs in time at a lead of 4,500 cycles.
+The head start assumes that the first row pair is produced at one pixel per clock. A frame's first row pair misses the texel caches on all its lines, because the caches are invalidated at each take point, so it is produced more slowly. On displays of 128 pixels and wider, software therefore sets a lead of at least 4,500 cycles, which covers a first row pair that misses on all its lines. On a 256 x 256 display with four layers over every pixel at 0.73 texels per pixel and memory latency of 100 to 425 cycles with read backpressure, that lead gives no underflow (``make test-top_uc4_dense_lead4500``). In the full-width tests (1,920 pixels wide, a wall and a translucent panel, ``make test-top_full_width``, ``make test-top_full_width_row800`` and ``make test-top_full_width_row928``) the first row pair took 4,219 to 4,993 cycles from its first pixel, and the first pixel came 304 to 634 cycles after the first cell list. Both eyes then end their first row pairs in time at a lead of 4,500 cycles.
+
+Slice k's boundary must also find slice k - 2 finished in both eyes, and an eye runs at most three rows and 768 pixels ahead of the display (section 14). LEAD_LINES must therefore be at most 34 + 768 / W, rounded down, or slices are late. On displays of 128 pixels and wider every lead within the 5,000 cycles of section 8.3 meets this bound, because the stream carries at most one pixel a cycle, so a line lasts at least W core cycles. A narrower display with short lines would break it at 4,500 cycles (a 64-pixel display with lines of 88 cycles, for example, where 4,500 cycles are 52 lines and slices 2 and 3 of every frame are late), but its first row pair is shorter. Such a display sets a lead of at least the cycles and at most the lead lines of the following table. Each figure was measured with the scene of ``top_uc4_dense_lead4500`` (four layers over every pixel at 0.73 texels per pixel, memory latency of 100 to 425 cycles with read backpressure) on a display of 128 lines, and one more lead line made two slices of every frame late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width (pixels)
+     - Lead, at least (cycles)
+     - LEAD_LINES, at most
+     - Make targets
+   * - 32
+     - 2,000
+     - 58
+     - ``make test-top_uc4_dense_w32_lead2000``, ``make test-top_uc4_dense_w32_lines58``
+   * - 64
+     - 2,250
+     - 46
+     - ``make test-top_uc4_dense_w64_lead2250``, ``make test-top_uc4_dense_w64_lines46``
+   * - 96
+     - 2,500
+     - 42
+     - ``make test-top_uc4_dense_w96_lead2500``, ``make test-top_uc4_dense_w96_lines42``
+
+On the 64-pixel display with lines of 88 cycles, for example, a lead of 46 lines (4,066 cycles) meets both rules.
 
 9. Geometry
 ===========

@@ -221,6 +221,10 @@ The tests are registered in ``dv/tests.list`` and run with ``make test``. They a
      - The scene of top_uc4_dense_load at 0.73 level-0 texels per pixel (290 texels a side), V_TOTAL 280, LEAD_LINES 14, LEAD_CYCLES 382 and POSE_WINDOW 400, so the lead is 4,500 cycles at lines of 348.7 cycles
      - Zero underflow cycles on row 0, whose row pair misses the caches on all its lines, and on every other row, every pixel against the model
      - Lead of a frame's first row pair, section 8.4
+   * - top_uc4_dense_w32_lead2000, _w64_lead2250, _w96_lead2500, _w32_lines58, _w64_lines46, _w96_lines42 (long list)
+     - The same scene on displays 32, 64 and 96 pixels wide and 128 lines high, with lines of 49.6, 88.4 and 121.1 cycles, at the shortest lead and at the most lead lines of section 8.4's table
+     - Zero underflow cycles, no late slice, every pixel against the model
+     - Lead on narrow displays, section 8.4
    * - top_uc4_fifth_layer
      - Five overlapping translucent panels
      - Lowest layer dropped where five are listed, drops counted, no hang
