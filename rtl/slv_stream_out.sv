@@ -536,11 +536,14 @@ module slv_stream_out
   // and only in a line that line_prepare_q allows and that the display has
   // not asked in so far. A TREADY before line 0 belongs to a slot that the
   // stream did not place, such as one of a display larger than the active
-  // copy. It takes a filler, and later slots of its line take fillers ahead
-  // by the idle rule, never a prepared pixel. In a produced frame, a restart
-  // with nothing on the port gives slot (0, 0) the background at once. One that
-  // keeps a beat leaves a missing pixel (1, 0) to the next cycle, because
-  // slot (0, 0) already takes this cycle's underflow count.
+  // copy. It takes a filler, and an armed stream gives later slots of its
+  // line fillers ahead by the idle rule, never a prepared pixel. A waiting
+  // stream has not been placed since the reset and answers each TREADY alone,
+  // because the display may still be catching up on the line the reset cut.
+  // In a produced frame, a restart with nothing on the port gives slot (0, 0)
+  // the background at once. One that keeps a beat leaves a missing pixel
+  // (1, 0) to the next cycle, because slot (0, 0) already takes this cycle's
+  // underflow count.
   always_comb begin
     issue_pixel      = 1'b0;
     issue_background = 1'b0;
@@ -567,7 +570,7 @@ module slv_stream_out
     end else if (line_resync) begin
       issue_background = idle_demand;
     end else if (!line_event) begin
-      issue_filler = (state != STREAM_ACTIVE) && (idle_demand || idle_room);
+      issue_filler = (state != STREAM_ACTIVE) && (idle_demand || (idle_room && (state == STREAM_ARMED)));
       issue_pixel  = (state == STREAM_ARMED) && line_prepare_q && !line_asked_q
           && buffer_out_present && queue_credit && !axis_tready;
     end

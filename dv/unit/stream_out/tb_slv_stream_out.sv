@@ -190,11 +190,6 @@ module tb_slv_stream_out;
   int unsigned filler_lateness = 0;
   int unsigned filler_pace = 0;
 
-  // Lines after a core reset and before line 0, from this line on, where the
-  // stream waits for line 0 and must keep the pace of a display holding TREADY
-  int          reset_pace_from = -1;
-  int unsigned reset_pace = 0;
-
   // Arrival cycle of every pixel at the stream, by frame and position. A slot
   // reached inside a run must show its pixel if it was there by then.
   localparam int PRESENT_MARGIN = 4;
@@ -452,10 +447,6 @@ module tb_slv_stream_out;
         end
         if (extra_line_now && (slot_lateness > filler_pace)) begin
           filler_pace = slot_lateness;
-        end
-        if ((reset_pace_from >= 0) && (line >= reset_pace_from) && !display_checked
-            && (slot_lateness > reset_pace)) begin
-          reset_pace = slot_lateness;
         end
         axis_tready = 1'b0;
       end
@@ -1093,16 +1084,8 @@ module tb_slv_stream_out;
     run_frame(1'b1);
     check_counts("second frame after the restart", 0, 0);
 
-    // Reset in mid-frame, then the next frame from its take point. The line
-    // after the reset's own is the first one measured, and from the next one
-    // on the remaining active lines must keep the display's pace.
-    reset_pace_from = HEIGHT / 2 + 2;
-    reset_pace = 0;
+    // Reset in mid-frame, then the next frame from its take point
     run_frame(1'b1, -1, -1, HEIGHT / 2);
-    reset_pace_from = -1;
-    if (reset_pace > 1) begin
-      fail($sformatf("after the reset, a slot served %0d cycles after its due cycle", reset_pace));
-    end
     run_frame(1'b1);
     check_counts("frame after a reset", 0, 0);
 
