@@ -365,19 +365,20 @@ module slv_stream_out
   // Pixel (c, r) may enter once slot (c, r - 3) has been read. A pixel of
   // another frame is late and is released only to be dropped, and so is one
   // of the finished frame while the stream waits for line 0.
+  //
+  // The head's tag arrives late from the texel fetch, so the limit is formed
+  // from registers alone and the tag meets one compare of row and column.
+  logic [2*COORD_W-1:0] release_limit;
+
+  assign release_limit = (state == STREAM_ACTIVE) ? {issue_row_ahead, issue_col}
+                                                  : {COORD_W'(PIXEL_BUFFER_ROWS), COORD_W'(0)};
+
   always_comb begin
     logic head_late;
     head_late = (fetch_out_head_tag.frame != current_frame)
         || (finished_live && (fetch_out_head_tag.frame == frame));
-    if (state != STREAM_ACTIVE) begin
-      out_fetch_ready = fetch_out_head_valid
-          && (head_late || (fetch_out_head_tag.row < COORD_W'(PIXEL_BUFFER_ROWS)));
-    end else begin
-      out_fetch_ready = fetch_out_head_valid
-          && (head_late || (fetch_out_head_tag.row < issue_row_ahead)
-              || ((fetch_out_head_tag.row == issue_row_ahead)
-                  && (fetch_out_head_tag.col < issue_col)));
-    end
+    out_fetch_ready = fetch_out_head_valid
+        && (head_late || ({fetch_out_head_tag.row, fetch_out_head_tag.col} < release_limit));
   end
 
   // ---------------------------------------------------------------------------
