@@ -47,10 +47,16 @@ Every failing test, missed target, open check and missing feature is listed in t
      - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because a top-level build under coverage takes about 7 minutes of processor time. ``make coverage-full`` runs the whole suite and has not been run. The figures of the CI set are given in ``doc/test_plan.rst``.
    * - A counter read can load a value under a withdrawn request after an APB reset shorter than a core cycle
      - With ``pclk`` faster than the core clock, a ``presetn`` pulse shorter than one core cycle leaves the core's request synchronizer high while the next read loads its counter index. The core can then load its value register under the withdrawn request less than a core period after the index moved (``cfg_counters_fast`` counts such loads, 14 in its run, and does not fail on them). The value is never delivered, because the core's acknowledge waits for the synchronized APB alive level, which the reset has cleared, and the next read loads it again. Closing it needs a reset handshake from the core back to the register side.
-   * - A produced frame can take beats from a display still in its previous mode
-     - Software may take a new DISPLAY_SIZE at once with the engine stopped while the display still runs its previous, taller mode until its next line 0. Where the first produced frame's slice 0 then has its pixels ready before the display's last active line of the old mode, the display takes the prepared pixels of row 0 in those lines, and the frame is shifted by as many slots with nothing counted. A stand-alone bench of the stream output showed it (copy 48 x 96 stopped, 48 x 32 taken at line 5, frame produced from the display's next line 0 with LEAD_LINES 8 at V_TOTAL 100: 9 slots). Software avoids it by writing ENABLE after the display has switched to the new mode. No top-level test covers it.
    * - A stream placed after the last line start before a produced line 0 loses slot (0, 0) or its first rows
      - A stand-alone bench of the stream output, driving frame control's outputs by hand, gave slot (0, 0) the background with an underflow counted when a core reset ends in the last line of the frame and the take follows that line's start, and 77 background slots when the old copy is taller than the display's V_TOTAL and the take follows the last line start. Frame control produces such a frame only with LEAD_LINES 1 and a take whose work ends within LEAD_CYCLES - POSE_WINDOW, which was not simulated at the top level.
+   * - A filler offered ahead before line 0 stays on the port if the display asks for fewer slots than the width measured before
+     - In lines that the stream does not place, such as the active copy's blanking lines while the display still runs a taller or wider mode, the stream offers fillers ahead up to the display's line width that it measured from earlier lines. A display that asks for fewer slots in such a line than that width leaves a filler on the port, which is not counted as a stale beat, so an armed stream keeps it at line 0 and the produced frame is shifted by one slot. No display mode seen in the tests does this, and the stream output checker (a_idle_ahead_taken) flags it in simulation.
+   * - The first whole line after a core reset is answered at one beat every two cycles
+     - The stream measures the display's line width from whole lines only, and offers nothing ahead before it has one, so a display that holds TREADY from slot to slot in the first whole line after a core reset, other than line 0, is answered one cycle after each TREADY. That line belongs to a frame that is not produced and its slots receive the background, so only the display's own pacing sees the delay.
+   * - A pose window placed from a decode made before a take's copy can open for a few cycles
+     - When a take's copy completes, frame control decodes the next line again with the new copy and drops a window whose boundary the take removed or moved. A window of the old copy that is due within about five cycles of the copy's completion, or in a line that starts within four cycles of it, can still open before it is dropped. The window then closes, but a handshake made in it stays the pending pose, and a taken frame that it decided stays decided. A take that changes only LEAD_CYCLES or POSE_WINDOW keeps the boundary's line and slice, so a window placed before the copy keeps its first cycle, which is then not exactly b - POSE_WINDOW, while its last cycle is still b - 1.
+   * - An eye that is behind on every row pair keeps no pixel
+     - In ``top_behind_slices`` (128 x 96 at one slot per cycle, three cylinders at 1.7 level-0 texels per pixel, read backpressure of 50% on AR and 72% on R) both eyes skip 41 of 48 row pairs and fill all 12,288 slots of each eye in the loaded frame with the background, although the bus is 7% busy, because each row pair that is issued reaches the stream 58 to 109 cycles after its first slot. The specification sets no figure for the pixels kept under a load that the engine cannot carry, so the test reports them without a bound.
    * - Events of one bit can merge across an APB reset
      - The requesting half of each event crossing is reset about three core cycles after ``presetn`` falls, which the proof of the handshake pair does not assume. An event that was crossing when the reset fell can then be merged with the next event of the same bit, or set IRQ_STATUS after the reset ends. Events carry no data and the bits are sticky, so no count is lost, and the counters are kept on the core side.
    * - Two mutants are waived (``make mutants``)
