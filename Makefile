@@ -16,7 +16,7 @@ LONG_LIST    := dv/tests_long.list
 TEST_TIMEOUT  ?= 1800
 # Known failures get a shorter limit, so that hung ones cannot stretch the run
 KNOWN_TIMEOUT ?= 30
-# Tests of the long list run one at a time, outside make test
+# Tests of the long list run outside CI, in make test-long or alone
 LONG_TIMEOUT  ?= 14400
 
 RTL_LIST   := rtl/slv_rtl.f
@@ -37,7 +37,7 @@ BUILD_lanes3   := MAX_LAYERS=16 LANES_PER_EYE=3 CACHE_KIB=32 MAX_WIDTH=1920
 BUILD_cache64  := MAX_LAYERS=16 LANES_PER_EYE=4 CACHE_KIB=64 MAX_WIDTH=1920
 ELAB_BUILDS    := default smallest
 
-.PHONY: all lint test unit coverage coverage-full mutants elab format model FORCE
+.PHONY: all lint test test-long unit coverage coverage-full mutants elab format model FORCE
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -90,6 +90,13 @@ test:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) \
 	  $(patsubst %,$(BUILD)/test/%/result,$(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS))) || true
 	@dv/report_tests.sh $(BUILD)/test $(TESTS)
+
+# The long list, in the same folders as make test but with its own summary,
+# so that a release can run make test test-long
+test-long:
+	@rm -rf $(LONG_TESTS:%=$(BUILD)/test/%)
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(LONG_TESTS:%=$(BUILD)/test/%/result) || true
+	@SUMMARY=summary_long dv/report_tests.sh $(BUILD)/test $(LONG_TESTS)
 
 test-%:
 	@$(if $(filter $*,$(TESTS) $(LONG_TESTS)),,echo "no test named $* in $(TEST_LIST) or $(LONG_LIST)"; exit 1)

@@ -2,14 +2,15 @@
 # =============================================================================
 # report_tests.sh : totals of a test run
 # =============================================================================
-# Usage: dv/report_tests.sh FOLDER NAME...
-# The closing line is also kept in FOLDER/summary. The line before it sums
+# Usage: [SUMMARY=FILE] dv/report_tests.sh FOLDER NAME...
+# The closing line is also kept in FOLDER/summary, or FOLDER/FILE. The line before it sums
 # the processor time that the tests' runs left in FOLDER/NAME/processor.
 # Known failures are listed apart and do not count as failed. Exits non-zero
 # when any other test failed or left no result.
 set -u
 
 folder=$1
+summary=$folder/${SUMMARY:-summary}
 shift
 
 passed=0
@@ -40,5 +41,5 @@ done | awk '$1 == "none" { missing++; next }
   END { printf "processor time %.0f s in all, longest test %.0f s", sum, most
         if (missing) printf ", %d tests without a figure", missing
         printf "\n" }'
-echo "$passed passed, $failed failed" | tee "$folder/summary"
+echo "$passed passed, $failed failed" | tee "$summary"
 [ "$failed" -eq 0 ]
