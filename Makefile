@@ -144,10 +144,10 @@ COVER_OPT_TOP    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_COVER  := verilator --binary --timing --assert --coverage-line --quiet \
                     -Wno-fatal -Wno-lint -Wno-style --prefix Vsim
 
-# test:build pairs
+# test:build pairs of both lists, since COVER_TOP_TESTS may name long tests
 COVER_BUILDS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { key = $$2 " " $$3; \
                   for (i = 6; i <= NF; i++) if ($$i !~ /^\+/) key = key " " $$i; \
-                  if (!(key in first)) first[key] = $$1; print $$1 ":" first[key] }' $(TEST_LIST))
+                  if (!(key in first)) first[key] = $$1; print $$1 ":" first[key] }' $(TEST_LIST) $(LONG_LIST))
 cover_build = $(patsubst $1:%,%,$(filter $1:%,$(COVER_BUILDS)))
 COVER_DIR   := $(BUILD)/coverage
 # A compile of a top-level build holds up to about 3.7 GB per job, so the
