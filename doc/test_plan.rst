@@ -164,7 +164,7 @@ The checks in the following table run in every top-level test. A check that fail
 4. Tests
 ========
 
-The tests are registered in ``dv/tests.list`` and run with ``make test``. They are listed in the following table with the requirement or review row that each covers. Review rows refer to the design review table.
+The tests are registered in ``dv/tests.list``, which CI runs with ``make test``, or in ``dv/tests_long.list``, which a release runs as well with ``make test-long``. Which top-level tests run in CI is given at the end of this section. They are listed in the following table with the requirement or review row that each covers. Review rows refer to the design review table.
 
 .. list-table::
    :header-rows: 1
@@ -436,7 +436,7 @@ A stall must fill slots in at least two row pairs (one for the short stalls), no
      - A whole row pair after the first filled one in each overloaded frame, counters and events per frame, the third frame clean
      - R10
 
-The tests in the following table are registered in ``dv/tests_long.list``, which ``make test`` does not read. Each runs alone with ``make test-NAME``. The long list also holds further seeds, builds and display starts of the geometry, control and full-width tests of the tables below (top_full_width_row800, top_geo_binner_scene_s2, _lanes2 and _layers8, top_geo_display_narrow_lens, _start_active, _vtotal290, _enable_before_take_point, _start_last_enable_late, _enable_after_take_point, _start_last_frames2, _vtotal300_start_last, _vtotal300_idle_frames, _enable_after_idle_frames and _tall_start_active, top_geo_uc1_hits_layers4, top_ctl_random_s3 to _s8, top_ctl_skip_pose_window_early and top_ctl_reset_apb), which add about 5,800 s of processor time and are kept out of CI for its time on two cores. Of these, ``make test-top_ctl_random_s4`` to ``_s8`` took 298 to 363 s each and ``make test-top_ctl_skip_pose_window_early`` 92 s. Each of them passed when it was registered, or after the fix of the fault it found.
+The tests in the following table run from the long list alone and have no row in the other tables.
 
 .. list-table::
    :header-rows: 1
@@ -507,6 +507,143 @@ The geometry tests of the following table take the block to the limits of its di
      - The scene of top_uc1_world_panels at seeds 8, 9 and 10, at the default build, at MAX_LAYERS 4, CACHE_KIB 16 and MAX_WIDTH 256 with four lanes, and at CACHE_KIB 8 with four lanes (a known failure, ``doc/known_issues.rst``)
      - Every check of section 3, with the texel position of every lane sample, every kept hit sampled
      - Use case 1, binner invariant, parameter ranges
+
+The top-level tests are split between CI and the long list as in the following table, and every unit test runs in CI. CI keeps the first run of each bench that a target of the requirements needs, while further seeds, builds, display starts and scenarios run from the long list. Benches that the table does not name run wholly in CI. The top-level tests of the long list that are also described in the tables above took 4,960 s of processor time in ``make test`` at revision 1d0f85e.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Bench
+     - In CI
+     - In the long list
+   * - ``tb_top_commit_held``
+     - None
+     - top_commit_held
+   * - ``tb_top_ctl_display_size``
+     - None
+     - top_ctl_display_size, top_ctl_enable_late, top_ctl_size_taller, top_ctl_size_taller_vtotal, top_ctl_size_shorter, top_ctl_size_wider
+   * - ``tb_top_ctl_mode_change``
+     - top_ctl_mode_change_wider
+     - top_ctl_mode_change_narrower
+   * - ``tb_top_ctl_random``
+     - top_ctl_random
+     - top_ctl_random_s3, top_ctl_random_s4, top_ctl_random_s5, top_ctl_random_s6, top_ctl_random_s7, top_ctl_random_s8, top_ctl_random_s2
+   * - ``tb_top_ctl_reset_points``
+     - None
+     - top_ctl_reset_apb, top_ctl_reset_core, top_ctl_reset_core_mid, top_ctl_reset_core_line41
+   * - ``tb_top_ctl_skip_pose_window``
+     - top_ctl_skip_pose_window
+     - top_ctl_skip_pose_window_early, top_ctl_take_in_window, top_ctl_take_in_window_reset, top_ctl_take_near_window
+   * - ``tb_top_ctl_take_near_boundary``
+     - top_ctl_take_near_boundary
+     - top_ctl_take_late_lead24
+   * - ``tb_top_cylinder_rim``
+     - None
+     - top_cylinder_rim
+   * - ``tb_top_cylinders_beside_stack``
+     - None
+     - top_cylinders_beside_stack
+   * - ``tb_top_enable_after_reset``
+     - top_enable_after_reset
+     - top_enable_after_reset_stall
+   * - ``tb_top_enable_reset``
+     - top_enable_reset_apb
+     - top_enable_reset_apb_late, top_enable_reset_take_point, top_enable_reset_take_point_stall
+   * - ``tb_top_enable_toggle``
+     - None
+     - top_enable_toggle
+   * - ``tb_top_full_frame``
+     - None
+     - top_full_frame
+   * - ``tb_top_full_width``
+     - top_full_width, top_full_width_margin
+     - top_full_width_row928, top_full_width_row800
+   * - ``tb_top_geo_binner_scene``
+     - top_geo_binner_scene
+     - top_geo_binner_scene_s2, top_geo_binner_scene_layers8, top_geo_binner_scene_lanes2, top_geo_binner_scene_layers4
+   * - ``tb_top_geo_display``
+     - top_geo_display_wide, top_geo_display_cell
+     - top_geo_display_narrow_lens, top_geo_display_start_active, top_geo_display_start_last_enable_late, top_geo_display_enable_after_take_point, top_geo_display_start_last_frames2, top_geo_display_vtotal290, top_geo_display_vtotal300_start_last, top_geo_display_enable_before_take_point, top_geo_display_enable_after_idle_frames, top_geo_display_vtotal300_idle_frames, top_geo_display_tall_start_active, top_geo_display_tall, top_geo_display_wide_lens, top_geo_display_wide_start_last, top_geo_display_start_last, top_geo_display_enable_after_idle_frame
+   * - ``tb_top_geo_texture``
+     - top_geo_texture, top_geo_texture_layers8
+     - top_geo_texture_sharp
+   * - ``tb_top_geo_uc1_hits``
+     - top_geo_uc1_hits, top_geo_uc1_hits_cache8
+     - top_geo_uc1_hits_layers4
+   * - ``tb_top_grid_change``
+     - None
+     - top_grid_change
+   * - ``tb_top_grid_errors``
+     - None
+     - top_grid_errors
+   * - ``tb_top_lanes2_overload``
+     - None
+     - top_lanes2_overload
+   * - ``tb_top_limits``
+     - None
+     - top_limits_levels, top_limits_window, top_limits_wide, top_limits_small
+   * - ``tb_top_mixed_random``
+     - top_mixed_random
+     - top_mixed_random_lanes2, top_mixed_random_lanes3
+   * - ``tb_top_quad_world``
+     - top_quad_world
+     - top_quad_world_min_blank
+   * - ``tb_top_recovery``
+     - top_recovery_stall_data, top_recovery_overload
+     - top_recovery_stall_address, top_recovery_end_before_pair, top_recovery_end_after_pair, top_recovery_stall_frame_end
+   * - ``tb_top_reset_apb``
+     - top_reset_apb
+     - top_reset_apb_enable_first, top_reset_apb_enable_first_fast
+   * - ``tb_top_take_discard``
+     - None
+     - top_take_discard, top_take_discard_early
+   * - ``tb_top_uc1_world_panels``
+     - top_uc1_world_panels, top_uc1_lanes2, top_uc1_lanes3, top_uc1_cache64, top_uc1_smallest
+     - top_uc1_world_panels_s2, top_uc1_layers8
+   * - ``tb_top_uc3_random_cylinders``
+     - top_uc3_random_cylinders
+     - top_uc3_random_cylinders_s2, top_uc3_random_cylinders_s3
+   * - ``tb_top_uc4_dense_load``
+     - top_uc4_dense_load
+     - top_uc4_dense_lead4500
+   * - ``tb_top_uc4_full_load``
+     - top_uc4_full_load
+     - top_uc4_full_load_cache16
+   * - ``tb_top_underflow``
+     - None
+     - top_underflow
+   * - ``tb_top_vtotal_switch``
+     - None
+     - top_vtotal_switch
+
+Every target of the requirements is still measured in CI by the tests in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Tests in CI
+   * - Use cases 1 to 4 and the mixed random scene
+     - top_uc1_world_panels, top_uc2_pose_latency, top_uc3_random_cylinders, top_uc4_full_load, top_uc4_fifth_layer, top_mixed_random
+   * - Corner cases
+     - top_quad_edge_behind (a quad in the eye's plane and one behind the eye), top_cylinders (eye outside the cylinder), top_late_pose, top_lod_clamp, top_reset_core (reset mid-frame)
+   * - MAX_LAYERS 4 to 16
+     - top_uc1_smallest (4), top_ctl_take_near_boundary (8), the other tests at the default build (16)
+   * - LANES_PER_EYE 2 to 4
+     - top_uc1_lanes2, top_uc1_lanes3, the other tests at the default build (4)
+   * - CACHE_KIB 8 to 64
+     - top_uc1_smallest (8), the tests at the default build (32), top_uc1_cache64 (64)
+   * - Backpressure
+     - top_uc4_full_load and top_mixed_random (AR and R backpressure), top_recovery_stall_data (R data withheld)
+   * - Errors
+     - top_axi_errors
+   * - Reset of each domain under traffic, access in the first cycle after it
+     - top_reset_core, top_reset_apb
+   * - Random initial state
+     - top_reset_from_x
+
+Where a row of the design review names a top-level test of the long list, the same row is covered in CI by the unit tests that it names beside it: grid_fetch for R8, frame_ctrl for R9, R12, R13, R14, V5 and V6, stream_out_small and stream_out_restart for R10, regs_cdc for S5, binner_lanes4 for R6 and V1, filter_formats for V9 and binner_limits for V11. Every cover point of section 5 is reached by the tests of CI.
 
 5. Cover Points
 ===============
@@ -760,7 +897,7 @@ The rows of the mutant table that are not expected to be caught are listed in th
 9. Run Time
 ===========
 
-A top-level test simulates one produced frame of 256 x 256 pixels per eye, or two to four frames where it changes something between them, at 349 core cycles per line. A one-frame test runs about 300 lines (105,000 core cycles): 24 lines of lead-in from the engine's enable, 256 active lines, and 20 lines of blanking and 4 lines of the next frame in which every slot must carry the background. Unit tests take seconds, and the 55 top-level tests take nearly all of the processor time of ``make test``.
+A top-level test simulates one produced frame of 256 x 256 pixels per eye, or two to four frames where it changes something between them, at 349 core cycles per line. A one-frame test runs about 300 lines (105,000 core cycles): 24 lines of lead-in from the engine's enable, 256 active lines, and 20 lines of blanking and 4 lines of the next frame in which every slot must carry the background. Unit tests take seconds, and the 43 top-level tests of CI take nearly all of the processor time of ``make test``.
 
 9.1 Where the Time Goes
 -----------------------
