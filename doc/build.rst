@@ -21,12 +21,14 @@ The make targets are listed in the following table.
      - Verilator (``-Wall``) and slang on each shipped build of ``slv_top``, then on the checker list bound into ``slv_top`` and into every library module
    * - ``test``
      - Runs every test of ``dv/tests.list`` in parallel and ends with the line ``N passed, M failed``
+   * - ``test-long``
+     - Runs every test of ``dv/tests_long.list`` in parallel and ends with its own line ``N passed, M failed``
    * - ``test-<name>``
-     - Runs one registered test
+     - Runs one registered test of either list
    * - ``unit UNIT=<name>``
      - The same as ``test-<name>``
    * - ``coverage``
-     - Runs every registered test in Verilator with line and branch coverage, reports each RTL file and fails below 90% or on an unreached cover point (section 4.3)
+     - Runs the unit tests and the top-level tests of ``COVER_TOP_TESTS`` in Verilator with line and branch coverage, reports each RTL file and fails below 90% or on an unreached cover point (section 4.3)
    * - ``formal``
      - Runs every proof of ``formal/`` (``doc/formal.rst``)
    * - ``mutants``
@@ -98,7 +100,7 @@ A test is registered by one line of ``dv/tests.list``. Lines that start with ``#
    * - 6 onwards
      - ``NAME=VALUE`` parameters of the top module and ``+plusargs``, if any
 
-Tests that run too long for every landing are registered in ``dv/tests_long.list`` in the same fields. ``make test`` does not read that list, and ``make test-<name>`` runs any test of either list. A test of the long list has a wall-clock limit of ``LONG_TIMEOUT``, 14,400 s by default, whether or not it is a known failure.
+Tests that CI leaves out for its processor time are registered in ``dv/tests_long.list`` in the same fields. ``make test`` does not read that list. ``make test-long`` runs every test of it in parallel, one per core, in the same folders as ``make test``, and keeps its closing line in ``build/test/summary_long``. A release runs ``make test test-long``, and ``make test-<name>`` runs any test of either list. A test of the long list has a wall-clock limit of ``LONG_TIMEOUT``, 14,400 s by default, whether or not it is a known failure.
 
 4.2 Results
 -----------
@@ -129,11 +131,11 @@ Each test runs in its own folder ``build/test/<name>/``, where its log is kept a
 4.3 Coverage
 ------------
 
-``make coverage`` runs every registered test again in Verilator with line and branch coverage points, with the same seed, arguments and parameters. Tests that share a top module, sources and parameters share one build, which is named after the first of them. A unit build is compiled at ``-O0`` on one job, because the C++ compiler takes most of its time and its run lasts seconds. A top-level build is compiled at ``-O1``, and at ``-O0`` for the code that runs once, on two jobs, because its run simulates a whole frame. The top-level builds start first. The builds run on as many jobs as there are cores, but on no more than the free memory holds at 3.5 GB each (``COVER_JOBS``), because the compile of a top-level build holds up to about 3.7 GB per job. ccache keeps the compiled Verilator runtime between builds in ``build/ccache``. The target prints the number, wall time and processor time of the builds and runs.
+``make coverage`` runs the tests of ``COVER_TESTS`` again in Verilator with line and branch coverage points, with the same seed, arguments and parameters. Tests that share a top module, sources and parameters share one build, which is named after the first of them. A unit build is compiled at ``-O0`` on one job, because the C++ compiler takes most of its time and its run lasts seconds. A top-level build is compiled at ``-O1``, and at ``-O0`` for the code that runs once, on two jobs, because its run simulates a whole frame. The top-level builds start first. The builds run on as many jobs as there are cores, but on no more than the free memory holds at 3.5 GB each (``COVER_JOBS``), because the compile of a top-level build holds up to about 3.7 GB per job. ccache keeps the compiled Verilator runtime between builds in ``build/ccache``. The target prints the number, wall time and processor time of the builds and runs.
 
 Coverage points are generated only where the report counts them. ``dv/coverage.vlt`` is passed to every build ahead of the sources and turns coverage off in ``dv/``, ``rtl/check/`` and ``syn/models/``, so the testbenches, the reference model, the checkers and the macro models carry no counters. The points of ``rtl/`` outside the checkers are the same with and without it, and the builds are smaller and faster.
 
-Each top-level build takes far longer than a unit build, so ``make coverage`` runs every unit test and only the top-level tests named in ``COVER_TOP_TESTS``, and ``make coverage-full`` runs every registered test. The cover points are read from the logs of the last ``make test`` (``build/test/<name>/sim.log``), which must therefore run first.
+Each top-level build takes far longer than a unit build, so ``make coverage`` runs the unit tests and only the top-level tests named in ``COVER_TOP_TESTS``, and ``make coverage-full`` runs every test of ``dv/tests.list``. The unit tests named in ``COVER_SKIP`` are left out as well, because their builds hold no point, hit or missed, that the rest of the set does not also hold and hit. This was measured at revision 1d0f85e, where leaving them out changed neither figure nor the list of missed points, and ``make coverage COVER_SKIP=`` runs them again. The cover points are read from the logs of the last ``make test`` (``build/test/<name>/sim.log``), which must therefore run first.
 
 ``dv/coverage.py`` merges the points of all runs. A point in ``rtl/`` outside ``rtl/check/`` counts as hit when any instance in any run reached it, and the report gives the line and branch figures of each RTL file and of the whole of ``rtl/``. It is written to ``build/coverage/report.txt`` with every missed point. The target fails when either figure is below 90%, when a run left no coverage file (a build that failed, a crash or a time-out), when a line of a coverage file cannot be parsed, when a cover point of the test plan was not reached, or when an exclusion matches no point. A test that fails under Verilator still contributes its points, and its result line is printed.
 
