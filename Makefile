@@ -138,14 +138,14 @@ COVER_CONTROL    := dv/coverage.vlt
 # tests of COVER_TOP_TESTS join the unit tests. coverage-full runs them all.
 # The limits tests share one build and reach points that no unit test can.
 COVER_TOP_TESTS  ?= top_limits_levels top_limits_wide top_limits_small
-# Builds whose every point, hit or missed, the rest of the set also holds and
-# hits, as measured by make coverage at 1d0f85e. Leaving them out changes
-# neither figure nor the missed list, and saves about half of the step's
-# processor time. make coverage COVER_SKIP= runs them again.
+# Unit tests whose builds hold no point, hit or missed, that the rest of the
+# set does not also hold and hit, as measured by make coverage at 1d0f85e.
+# Leaving them out changes neither figure nor the missed list, and saves
+# about half of the step's processor time. COVER_SKIP= runs them again.
 COVER_SKIP       ?= binner_lanes2 binner_lanes3 binner_layers4 binner_queued_layers4 \
                     fetch_default fetch_reread fetch_lanes3 fetch_largest \
                     lane_geometry lane_geometry_seed2 raygen regs_cdc \
-                    stream_out_wide stream_out_size_change_wide top_quad_world
+                    stream_out_wide stream_out_size_change_wide
 COVER_TESTS      ?= $(filter-out top_% $(COVER_SKIP),$(TESTS)) $(COVER_TOP_TESTS)
 COVER_OPT_UNIT   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 COVER_OPT_TOP    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1

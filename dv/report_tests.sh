@@ -3,8 +3,9 @@
 # report_tests.sh : totals of a test run
 # =============================================================================
 # Usage: [SUMMARY=FILE] dv/report_tests.sh FOLDER NAME...
-# The closing line is also kept in FOLDER/summary, or FOLDER/FILE. The line before it sums
-# the processor time that the tests' runs left in FOLDER/NAME/processor.
+# The closing line is also kept in FOLDER/summary, or in FOLDER/FILE. The
+# line before it sums the processor time that the tests' runs left in
+# FOLDER/NAME/processor.
 # Known failures are listed apart and do not count as failed. Exits non-zero
 # when any other test failed or left no result.
 set -u
