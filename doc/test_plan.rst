@@ -748,7 +748,7 @@ Three further measures of the tests run in continuous integration. Their mechani
      - ``make mutants``
      - Every row caught or proved equivalent, except the rows of ``dv/mutants_known.tsv``
 
-The figures in the following table were measured by ``make coverage`` in continuous integration at revision 45b3e8a, over every unit test of ``COVER_TESTS`` and the top-level tests ``top_quad_world``, ``top_limits_levels``, ``top_limits_wide`` and ``top_limits_small`` of ``COVER_TOP_TESTS``, with the cover points merged over the suite. 27 line and branch points remain missed, listed in ``build/coverage/report.txt`` and, by behaviour, in the table further below.
+The figures in the following table were measured by ``make coverage`` in continuous integration at revision ee4b7eb, over the unit tests of ``COVER_TESTS`` and the top-level tests ``top_limits_levels``, ``top_limits_wide`` and ``top_limits_small`` of ``COVER_TOP_TESTS``, with the cover points merged over the suite. 27 line and branch points remain missed, listed in ``build/coverage/report.txt`` and, by behaviour, in the table further below.
 
 .. list-table::
    :header-rows: 1
