@@ -16,7 +16,7 @@ LONG_LIST    := dv/tests_long.list
 TEST_TIMEOUT  ?= 1800
 # Known failures get a shorter limit, so that hung ones cannot stretch the run
 KNOWN_TIMEOUT ?= 30
-# Tests of the long list run one at a time, outside make test
+# Tests of the long list run outside CI, in make test-long or alone
 LONG_TIMEOUT  ?= 14400
 
 RTL_LIST   := rtl/slv_rtl.f
@@ -37,7 +37,7 @@ BUILD_lanes3   := MAX_LAYERS=16 LANES_PER_EYE=3 CACHE_KIB=32 MAX_WIDTH=1920
 BUILD_cache64  := MAX_LAYERS=16 LANES_PER_EYE=4 CACHE_KIB=64 MAX_WIDTH=1920
 ELAB_BUILDS    := default smallest
 
-.PHONY: all lint test unit coverage coverage-full mutants elab format model FORCE
+.PHONY: all lint test test-long unit coverage coverage-full mutants elab format model FORCE
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -91,6 +91,13 @@ test:
 	  $(patsubst %,$(BUILD)/test/%/result,$(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS))) || true
 	@dv/report_tests.sh $(BUILD)/test $(TESTS)
 
+# The long list, in the same folders as make test but with its own summary,
+# so that a release can run make test test-long
+test-long:
+	@rm -rf $(LONG_TESTS:%=$(BUILD)/test/%)
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(LONG_TESTS:%=$(BUILD)/test/%/result) || true
+	@SUMMARY=summary_long dv/report_tests.sh $(BUILD)/test $(LONG_TESTS)
+
 test-%:
 	@$(if $(filter $*,$(TESTS) $(LONG_TESTS)),,echo "no test named $* in $(TEST_LIST) or $(LONG_LIST)"; exit 1)
 	@$(MAKE) --no-print-directory $(BUILD)/test/$*/result
@@ -127,20 +134,28 @@ COVER_TARGET     := 90
 COVER_EXCLUSIONS := dv/coverage_exclusions.tsv
 COVER_POINTS     := dv/cover_points.tsv
 COVER_CONTROL    := dv/coverage.vlt
-# A top-level build takes about 7 minutes of processor time, so only the
+# A top-level build takes about 20 minutes of processor time, so only the
 # tests of COVER_TOP_TESTS join the unit tests. coverage-full runs them all.
 # The limits tests share one build and reach points that no unit test can.
-COVER_TOP_TESTS  ?= top_quad_world top_limits_levels top_limits_wide top_limits_small
-COVER_TESTS      ?= $(filter-out top_%,$(TESTS)) $(COVER_TOP_TESTS)
+COVER_TOP_TESTS  ?= top_limits_levels top_limits_wide top_limits_small
+# Unit tests whose builds hold no point, hit or missed, that the rest of the
+# set does not also hold and hit, as measured by make coverage at 1d0f85e.
+# Leaving them out changes neither figure nor the missed list, and saves
+# about half of the step's processor time. COVER_SKIP= runs them again.
+COVER_SKIP       ?= binner_lanes2 binner_lanes3 binner_layers4 binner_queued_layers4 \
+                    fetch_default fetch_reread fetch_lanes3 fetch_largest \
+                    lane_geometry lane_geometry_seed2 raygen regs_cdc \
+                    stream_out_wide stream_out_size_change_wide
+COVER_TESTS      ?= $(filter-out top_% $(COVER_SKIP),$(TESTS)) $(COVER_TOP_TESTS)
 COVER_OPT_UNIT   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 COVER_OPT_TOP    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_COVER  := verilator --binary --timing --assert --coverage-line --quiet \
                     -Wno-fatal -Wno-lint -Wno-style --prefix Vsim
 
-# test:build pairs
+# test:build pairs of both lists, since COVER_TOP_TESTS may name long tests
 COVER_BUILDS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { key = $$2 " " $$3; \
                   for (i = 6; i <= NF; i++) if ($$i !~ /^\+/) key = key " " $$i; \
-                  if (!(key in first)) first[key] = $$1; print $$1 ":" first[key] }' $(TEST_LIST))
+                  if (!(key in first)) first[key] = $$1; print $$1 ":" first[key] }' $(TEST_LIST) $(LONG_LIST))
 cover_build = $(patsubst $1:%,%,$(filter $1:%,$(COVER_BUILDS)))
 COVER_DIR   := $(BUILD)/coverage
 # A compile of a top-level build holds up to about 3.7 GB per job, so the

@@ -175,7 +175,7 @@ The plan was reviewed before design work by readers who had only the requirement
      - An immediate take whose work ends inside slice 0's window. The window opened because the frame was armed, but the frame was skipped at the boundary, so the pose handed over was discarded. A take arriving after the window had begun left it closed, and a late pose was counted for a produced frame.
      - Medium
      - Production of an immediately taken frame is decided in the first cycle of its slice 0 window, or at the boundary where POSE_WINDOW is 0 (section 8.2 of the specification). The first take after a core reset is not yet decided this way (``doc/known_issues.rst``).
-     - top_ctl_take_in_window, top_ctl_take_near_window, frame_ctrl, slv_frame_ctrl_check (a_ready_for_taken_frame, a_frame_decided), top_ctl_take_in_window_reset (known failure)
+     - top_ctl_take_in_window, top_ctl_take_near_window, frame_ctrl, slv_frame_ctrl_check (a_ready_for_taken_frame, a_frame_decided), top_ctl_take_in_window_reset
    * - V7
      - The full-size frame. The setup wrote the left eye's transforms at 871 cycles and the right eye's at 1,675, so the right eye's first row pair of a slice competed with the left eye's for the bus with 800 cycles less lead and underflowed (5 cycles, 463 background slots).
      - High
