@@ -44,7 +44,7 @@ Every failing test, missed target, open check and missing feature is listed in t
 
        The read master's earlier rule, which served the eye whose transforms were written last first for 6,144 cycles, gave 95, 405 and 141 cycles in the left eye and 703 to 793 in the right eye on the same rows, so it was taken out. ``top_full_width`` runs the same scene with ``+margin_unchecked`` in ``make test``, and reports the margins without holding them to the target.
    * - Line and branch coverage leaves out most top-level tests (``make coverage``)
-     - CI measures coverage over every unit test and the top-level tests of ``COVER_TOP_TESTS`` only, because a top-level build under coverage takes about 7 minutes of processor time. ``make coverage-full`` runs the whole suite and has not been run. The figures of the CI set are given in ``doc/test_plan.rst``.
+     - CI measures coverage over the unit tests and the top-level tests of ``COVER_TOP_TESTS`` only, because a top-level build under coverage takes 10 to 20 minutes of processor time, depending on the load. The unit tests of ``COVER_SKIP`` are left out as well, because at revision 1d0f85e their builds added no point that the rest of the set did not reach, and ``make coverage COVER_SKIP=`` checks that again. ``make coverage-full`` runs the whole suite and has not been run. The figures of the CI set are given in ``doc/test_plan.rst``.
    * - A counter read can load a value under a withdrawn request after an APB reset shorter than a core cycle
      - With ``pclk`` faster than the core clock, a ``presetn`` pulse shorter than one core cycle leaves the core's request synchronizer high while the next read loads its counter index. The core can then load its value register under the withdrawn request less than a core period after the index moved (``cfg_counters_fast`` counts such loads, 14 in its run, and does not fail on them). The value is never delivered, because the core's acknowledge waits for the synchronized APB alive level, which the reset has cleared, and the next read loads it again. Closing it needs a reset handshake from the core back to the register side.
    * - A stream placed after the last line start before a produced line 0 loses slot (0, 0) or its first rows
@@ -72,7 +72,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Some figures are of earlier revisions (``make synth-<unit>``, ``make test-top_uc4_dense_load``, ``make test-top_full_width_row800``)
      - The unit synthesis figures of ``doc/synthesis.rst`` section 6.1 and the README's rows for the worst texel density and the full-width rows 800 to 1,055 are of the earlier revisions named there, and were not repeated at this revision.
    * - Paths straight through a unit are met only by their border shares (``make pnr``)
-     - Seven paths run from an input port straight to an output port: in the stream output (``fetch_out_head_tag`` to ``out_fetch_ready``, and the frame parity to ``out_raygen_slot``), the ray generator (the listed bank to the grid and binner reads), the lane (the ray generator's job to the table read), frame control (take done to take request) and the crossing (count request to acknowledge). Each is timed by the shares of its two borders in ``syn/slv_unit.sdc`` (``doc/synthesis.rst``, section 3). The loop from the texel fetch through the stream output and back is the tightest, with 40 ps of routed setup slack in the stream output, so a floorplan that lengthens the wires between the two units can break it.
+     - Seven paths run from an input port straight to an output port: in the stream output (``fetch_out_head_tag`` to ``out_fetch_ready``, and the frame parity to ``out_raygen_slot``), the ray generator (the listed bank to the grid and binner reads), the lane (the ray generator's job to the table read), frame control (take done to take request) and the crossing (count request to acknowledge). Each is timed by the shares of its two borders in ``syn/slv_unit.sdc`` (``doc/synthesis.rst``, section 3). The loop from the texel fetch through the stream output and back is the tightest, with 51 ps of routed setup slack in the stream output, so a floorplan that lengthens the wires between the two units can break it. Layouts of the same logic have given -4 to 66 ps on this path.
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built, so the routed figures hold for each unit and not for the assembled block.
    * - The binner laid out from its parts is much larger than when synthesized whole (``make pnr-slv_binner``)
