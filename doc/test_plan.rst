@@ -591,8 +591,8 @@ The top-level tests are split between CI and the long list as in the following t
      - top_geo_binner_scene
      - top_geo_binner_scene_s2, top_geo_binner_scene_layers8, top_geo_binner_scene_lanes2, top_geo_binner_scene_layers4
    * - ``tb_top_geo_display``
-     - top_geo_display_wide, top_geo_display_cell, top_geo_display_start_last, top_geo_display_wide_start_last
-     - top_geo_display_narrow_lens, top_geo_display_start_active, top_geo_display_start_last_enable_late, top_geo_display_enable_after_take_point, top_geo_display_start_last_frames2, top_geo_display_vtotal290, top_geo_display_vtotal300_start_last, top_geo_display_enable_before_take_point, top_geo_display_enable_after_idle_frames, top_geo_display_vtotal300_idle_frames, top_geo_display_tall_start_active, top_geo_display_tall, top_geo_display_wide_lens, top_geo_display_enable_after_idle_frame
+     - top_geo_display_wide, top_geo_display_cell, top_geo_display_start_last, top_geo_display_wide_start_last, top_geo_display_tall_start_active
+     - top_geo_display_narrow_lens, top_geo_display_start_active, top_geo_display_start_last_enable_late, top_geo_display_enable_after_take_point, top_geo_display_start_last_frames2, top_geo_display_vtotal290, top_geo_display_vtotal300_start_last, top_geo_display_enable_before_take_point, top_geo_display_enable_after_idle_frames, top_geo_display_vtotal300_idle_frames, top_geo_display_tall, top_geo_display_wide_lens, top_geo_display_enable_after_idle_frame
    * - ``tb_top_geo_texture``
      - top_geo_texture, top_geo_texture_layers8
      - top_geo_texture_sharp

@@ -116,6 +116,8 @@ module slv_stream_out
   logic                           line_open_q;
   logic                           row_closed_q;
   logic                           line_prepare_q;
+  logic                           tready_before_q;
+  logic                           line_trailing_q;
   logic                           idle_issue;
   logic                           idle_demand;
   logic                           idle_room;
@@ -459,11 +461,29 @@ module slv_stream_out
   assign idle_room   = line_asked_q && !disp_line_start && queue_credit
       && (line_open_q || (line_beats_q < display_width_q));
 
+  // A display whose TREADY is up in the cycle before a strobe is still
+  // taking slots of the line before, because no line's first slot is asked
+  // before its strobe. Such a display has fallen behind the stream's count
+  // of lines, so the line is not measured and an armed stream offers it no
+  // filler ahead, which it might leave on the port into line 0.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tready_before_q <= 1'b0;
+      line_trailing_q <= 1'b1;
+    end else begin
+      tready_before_q <= axis_tready;
+      if (disp_line_start) begin
+        line_trailing_q <= tready_before_q;
+      end
+    end
+  end
+
   // The slot delay moves a line's transfers after its strobe, but they end
   // before the next strobe, so counting from strobe to strobe gives the
-  // display's width. A line without transfers keeps the width, and the line
-  // cut short by a reset is not measured. Until a line has been measured
-  // nothing is offered ahead, except in line 0 once the display asks.
+  // display's width. A line without transfers keeps the width, and neither
+  // the line cut short by a reset nor one that began behind is measured.
+  // Until a line has been measured nothing is offered ahead, except in
+  // line 0 once the display asks.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_whole_q    <= 1'b0;
@@ -472,7 +492,7 @@ module slv_stream_out
     end else if (disp_line_start) begin
       line_whole_q <= 1'b1;
       line_taken_q <= COORD_W'(beat_taken);
-      if (line_whole_q && (line_taken_q != '0)) begin
+      if (line_whole_q && !line_trailing_q && (line_taken_q != '0)) begin
         display_width_q <= line_taken_q;
       end
     end else if (beat_taken) begin
@@ -571,7 +591,8 @@ module slv_stream_out
     end else if (line_resync) begin
       issue_background = idle_demand;
     end else if (!line_event) begin
-      issue_filler = (state != STREAM_ACTIVE) && (idle_demand || (idle_room && (state == STREAM_ARMED)));
+      issue_filler = (state != STREAM_ACTIVE)
+          && (idle_demand || (idle_room && (state == STREAM_ARMED) && !line_trailing_q));
       issue_pixel  = (state == STREAM_ARMED) && line_prepare_q && !line_asked_q
           && buffer_out_present && queue_credit && !axis_tready;
     end
