@@ -231,7 +231,7 @@ The lane scales the texel coordinates to the level in fixed point with 20 fracti
 9. Output Stream
 ================
 
-The stream is locked to the display's slots. While no frame is in production, and in every line that it does not place once a take has placed it, the stream counts the display's own line width from its transfers, and offers beats ahead only within it, after the display has asked for the line's first slot. Before that first placement after a core reset it answers each TREADY alone, because a line that the display served late would give a wrong width. A mode change with the engine stopped then leaves no beat on the port for a line that the display does not show, which would otherwise reach slot (0, 0) of the next produced frame. A display still in a taller mode than the active copy finds one background beat per cycle in the copy's blanking lines. For the same reason an armed stream prepares the first pixels of a produced frame only in a blanking line of the active copy that follows a line without TREADY. A display still in a taller mode after an immediate take asks for slots in the copy's blanking, and its active lines run on from line 0 without a gap. After an underflow cycle, the stream offers the background for that slot and for each following slot whose pixel is still missing, one per clock, until a slot's pixel is present when it is reached. A whole missing row therefore takes one clock per slot and never overruns its line.
+The stream is locked to the display's slots. While no frame is in production, and in every line that it does not place once a take has placed it, the stream counts the display's own line width from its transfers, and offers beats ahead only within it, after the display has asked for the line's first slot. Before that first placement after a core reset it answers each TREADY alone, because a line that the display served late would give a wrong width. A line that the display begins with TREADY still high from the line before is not measured either, and an armed stream offers it no filler ahead, which could otherwise stay queued into line 0. A mode change with the engine stopped then leaves no beat on the port for a line that the display does not show, which would otherwise reach slot (0, 0) of the next produced frame. A display still in a taller mode than the active copy finds one background beat per cycle in the copy's blanking lines. For the same reason an armed stream prepares the first pixels of a produced frame only in a blanking line of the active copy that follows a line without TREADY. A display still in a taller mode after an immediate take asks for slots in the copy's blanking, and its active lines run on from line 0 without a gap. After an underflow cycle, the stream offers the background for that slot and for each following slot whose pixel is still missing, one per clock, until a slot's pixel is present when it is reached. A whole missing row therefore takes one clock per slot and never overruns its line.
 
 Up to 256 pixels in the skid buffer and 512 in the latency FIFO lie between the ray generator and the stream. When the texel fetch falls behind the display, this backlog drains at the fetch's rate, so a row pair whose first slot has not yet passed when it is started can still arrive rows too late. A skip that only compares the pair with the stream's next slot therefore lets the engine produce, fetch and discard pair after pair. In ``make test-top_uc4_dense_load`` that rule lost the whole frame after the first late row pair, with 910 of 131,072 pixels kept and the bus 87% busy.
 

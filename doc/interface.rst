@@ -710,7 +710,7 @@ A line 0 that comes while the stream is still behind in the previous frame resta
 
 While the engine produces no frame (ENABLE low, or a frame skipped after an immediate take), every slot receives the background colour, with TUSER and TLAST as in a produced frame, and nothing is counted.
 
-While no frame is in production, the stream offers a beat ahead of TREADY only for a slot that the display is known to ask for, because the display may run another size than DISPLAY_SIZE during a mode change and a beat left on the port would go to slot (0, 0) of the next produced frame. The same rule paces the slots of lines that the active copy takes for blanking and the slots past the active copy's width after a frame's last slot. Before the stream is first placed after a core reset, each slot receives its beat one cycle after its TREADY, because the display may still be catching up on the line that the reset cut. The first slot of each line receives its beat one cycle after its TREADY, so a line that the display does not show receives none. The further slots of the line are offered ahead, one per cycle, only up to the display's line width, which the stream counts as the transfers between two line strobes of an earlier line. Until such a line has been counted, and in line 0 past a width that may be the display's previous mode's, each slot receives its beat one cycle after its TREADY. After the first take, slots past the active copy's width receive the background without TUSER and TLAST. A display of the size of DISPLAY_SIZE therefore waits one cycle for the first slot of each line of a frame that is not produced.
+While no frame is in production, the stream offers a beat ahead of TREADY only for a slot that the display is known to ask for, because the display may run another size than DISPLAY_SIZE during a mode change and a beat left on the port would go to slot (0, 0) of the next produced frame. The same rule paces the slots of lines that the active copy takes for blanking and the slots past the active copy's width after a frame's last slot. Before the stream is first placed after a core reset, each slot receives its beat one cycle after its TREADY, because the display may still be catching up on the line that the reset cut. The first slot of each line receives its beat one cycle after its TREADY, so a line that the display does not show receives none. The further slots of the line are offered ahead, one per cycle, only up to the display's line width, which the stream counts as the transfers between two line strobes of an earlier line. A line whose strobe finds TREADY still high from the line before belongs to a display that has fallen behind. It is not counted, and a stream armed for a produced frame offers its slots nothing ahead. Until such a line has been counted, and in line 0 past a width that may be the display's previous mode's, each slot receives its beat one cycle after its TREADY. After the first take, slots past the active copy's width receive the background without TUSER and TLAST. A display of the size of DISPLAY_SIZE therefore waits one cycle for the first slot of each line of a frame that is not produced.
 
 Before a produced frame's line 0, its first pixels are offered ahead of TREADY only in a line that DISPLAY_SIZE takes for blanking, in which the display has raised no TREADY so far and whose previous line had none. The line in which a core reset ends counts as one with TREADY, and a display of the size of DISPLAY_SIZE finds pixel (0, 0) on the port from line H + 1 once it has been produced.
 
