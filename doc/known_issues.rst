@@ -72,7 +72,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Some figures are of earlier revisions (``make synth-<unit>``, ``make test-top_uc4_dense_load``, ``make test-top_full_width_row800``)
      - The unit synthesis figures of ``doc/synthesis.rst`` section 6.1 and the README's rows for the worst texel density and the full-width rows 800 to 1,055 are of the earlier revisions named there, and were not repeated at this revision.
    * - Paths straight through a unit are met only by their border shares (``make pnr``)
-     - Seven paths run from an input port straight to an output port: in the stream output (``fetch_out_head_tag`` to ``out_fetch_ready``, and the frame parity to ``out_raygen_slot``), the ray generator (the listed bank to the grid and binner reads), the lane (the ray generator's job to the table read), frame control (take done to take request) and the crossing (count request to acknowledge). Each is timed by the shares of its two borders in ``syn/slv_unit.sdc`` (``doc/synthesis.rst``, section 3). The loop from the texel fetch through the stream output and back is the tightest, with 51 ps of routed setup slack in the stream output, so a floorplan that lengthens the wires between the two units can break it. Layouts of the same logic have given -4 to 66 ps on this path.
+     - Seven paths run from an input port straight to an output port: in the stream output (``fetch_out_head_tag`` to ``out_fetch_ready``, and the frame parity to ``out_raygen_slot``), the ray generator (the listed bank to the grid and binner reads), the lane (the ray generator's job to the table read), frame control (take done to take request) and the crossing (count request to acknowledge). Each is timed by the shares of its two borders in ``syn/slv_unit.sdc`` (``doc/synthesis.rst``, section 3). The loop from the texel fetch through the stream output and back is the tightest, with 78 ps of routed setup slack in the stream output, so a floorplan that lengthens the wires between the two units can break it. Layouts of nearly the same logic have given -4 to 78 ps on this path.
    * - Units laid out alone, no floorplan of the block
      - ``make pnr`` lays out every unit alone, with its ports timed as wires to its neighbours. The floorplan of the block, the wires between units and the clock tree of the block are not built, so the routed figures hold for each unit and not for the assembled block.
    * - The binner laid out from its parts is much larger than when synthesized whole (``make pnr-slv_binner``)

@@ -254,7 +254,7 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_grid_fetch``   118,240  0       17,294      214            46            384            21            2d602a6   Pass
 ``slv_texel_fetch``  220,784  70      51,038      165            29            374            5             2d602a6   Pass
 ``slv_axi_read``     5,355    0       717         283            41            417            19            2d602a6   Pass
-``slv_stream_out``   9,582    45      13,986      51             29            304            11            9e37307   Pass
+``slv_stream_out``   9,341    45      13,953      78             27            311            17            26e64b0   Pass
 ``slv_setup``        25,316   12      6,292       341            38            450            16            2d602a6   Pass
 ``slv_raygen``       32,576   0       4,688       111            29            273            15            2d602a6   Pass
 ``slv_lane``         205,967  0       30,316      165            31            324            6             2d602a6   Pass
@@ -264,6 +264,6 @@ Unit                 Cells    Macros  Area (um2)  Setup WC (ps)  Hold WC (ps)  S
 ``slv_binner``       896,009  12      113,275     154            12            282            12            2d602a6   Pass
 ===================  =======  ======  ==========  =============  ============  =============  ============  ========  ===========
 
-Every unit was laid out with the port budgets and the border hold split of section 3, the binner, the filter, the ray generator, the transform table and the blend with ``PNR_CORES=3``. The binner's layout target took 18 minutes with the proofs of its parts, 876 s of it in layout, at a peak of 7.9 GB, and its equivalence target 3 minutes. The lane took 9 minutes in all, at a peak of 5.6 GB. The least setup slack of the ray generator is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, that of frame control is that of ``cdc_frame_take_done`` to ``frame_cdc_take_req``, and that of the stream output is that of ``fetch_out_head_tag`` to ``out_fetch_ready`` (51 ps), each within its share. That of the transform table is that of ``table_unit_entry``, which leaves the read row mux of its register file macros within the default share. In the routed crossing, the paths from ``pclk`` to ``clk`` have at least 1,662 ps of slack against the crossing bound and those from ``clk`` to ``pclk`` 2,154 ps, at the slow corner.
+Every unit was laid out with the port budgets and the border hold split of section 3, the binner, the filter, the ray generator, the transform table and the blend with ``PNR_CORES=3``. The binner's layout target took 18 minutes with the proofs of its parts, 876 s of it in layout, at a peak of 7.9 GB, and its equivalence target 3 minutes. The lane took 9 minutes in all, at a peak of 5.6 GB. The least setup slack of the ray generator is that of its path from ``binner_raygen_bank_listed`` straight to ``raygen_grid_read``, that of frame control is that of ``cdc_frame_take_done`` to ``frame_cdc_take_req``, and that of the stream output is that of ``fetch_out_head_tag`` to ``out_fetch_ready`` (78 ps), each within its share. That of the transform table is that of ``table_unit_entry``, which leaves the read row mux of its register file macros within the default share. In the routed crossing, the paths from ``pclk`` to ``clk`` have at least 1,662 ps of slack against the crossing bound and those from ``clk`` to ``pclk`` 2,154 ps, at the slow corner.
 
 The binner's least hold slack at WC is that of the paths from ``table_binner_entry`` straight into the cylinder test's delay lines through one input buffer, such as ``table_binner_entry[612]`` to ``u_cylinder/u_eye_terms.u_middle_delay.g_stages.data_q[4]`` (12.1 ps). At BC it is that of a path inside the pre-processing (11.8 ps). The least hold slack at BC of the texel fetch (4.9 ps) is that of its output ``fetch_filter_tag``, which is held to the sender's figure of section 3, and that of the lane (6.4 ps) is that of a path inside its reciprocal pipeline.
