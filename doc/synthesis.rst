@@ -221,7 +221,7 @@ The synthesis results at 2,350 ps are given in the following table. The first ro
 ===================  =========  ==========  ====================  ===============  ==============  ========
 Design               Cells      Area (um2)  Estimated slack (ps)  Wire slack (ps)  Pin slack (ps)  Revision
 ===================  =========  ==========  ====================  ===============  ==============  ========
-``slv_top``          3,129,727  581,065     6                     -394             210             e31aeb2
+``slv_top``          3,135,173  581,581     27                    -319             206             43eb7ae
 ``slv_setup``        17,334     5,511       53                    -66              284             db41347
 ``slv_frame_ctrl``   3,420      557         140                   68               262             db41347
 ``slv_lane``         140,972    24,885      13                    -308             62              41829e6
@@ -238,7 +238,7 @@ Design               Cells      Area (um2)  Estimated slack (ps)  Wire slack (ps
 ``slv_xform_table``  11,743     5,169       3                     -66              240             db41347
 ===================  =========  ==========  ====================  ===============  ==============  ========
 
-The block holds 825,416 registers and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``), and its synthesis took 607 s on four threads beside other runs, with every line of ``syn/slv_top.sdc`` run. Its worst wire slack is that of the stream output's ``issue_row_ahead`` from the display's line strobe, which fans out to both eyes, closely followed by a blend product stage (-391 ps), and its worst pin slack that of a blend product stage. Every design meets the clock by the layout estimate and has positive slack with pin loads alone. The negative wire slacks are listed in ``doc/known_issues.rst``.
+The block holds 825,420 registers and 356 macros (244 ``fakeregfile_128x64`` and 112 ``fakeregfile_32x46``), and its synthesis took 598 s on four threads beside other runs, with every line of ``syn/slv_top.sdc`` run. Its worst wire slack is that of the binner's cylinder eye terms (``partial_hh_s1``), fed from a read of the transform table's register file macro, and its worst pin slack that of a lane's angle pipeline. Every design meets the clock by the layout estimate and has positive slack with pin loads alone. The negative wire slacks are listed in ``doc/known_issues.rst``.
 
 6.2 Layout and Proofs
 ---------------------

@@ -69,12 +69,12 @@ The results in the following table were measured by the make target named in eac
 | Full-width slices on rows 800 to 927 and 928 to 1,055 | as on rows 576 to 703 | 0 underflow cycles in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 543 cycles left and 462 right on rows 800 to 927, 264 left and 371 right (both missed) on rows 928 to 1,055, at revision 64dffaf, before the read master's request queues | `make test-top_full_width_row800`, `make test-top_full_width_row928` |
 | Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | left eye written at 1,042 cycles, both at 1,045 | `make test-setup_layers16` |
 | Texel fetch rate at 425 cycles of memory latency | 1 pixel per clock | 1.000 at 32 and 64 KiB; 0.25 at 8 KiB with 4 lanes | `make test-fetch_default`, `make test-fetch_largest`, `make test-fetch_smallest` |
-| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +6 ps estimated slack, -394 ps with wires, 210 ps with pin loads alone, 3.13 million cells, every line of the block constraints run, at revision e31aeb2 | `make synth-top` |
+| Clock, whole block synthesized, slow corner | 425 MHz (2,350 ps) | +27 ps estimated slack, -319 ps with wires, 206 ps with pin loads alone, 3.14 million cells, every line of the block constraints run, at revision 43eb7ae | `make synth-top` |
 | Routed units, slow and fast corners | no negative slack, no DRC error, every unit equal to its RTL | 14 of 14 units routed with no violation and proved equal to the RTL of this revision, with border budgets that add up to one period and a border hold split at the sender's clock-to-output delay; least slack 17 ps setup (transform table, slow) and 5 ps hold (texel fetch, fast) | `make pnr`, `make pnr-<unit>` |
-| Line and branch coverage of the RTL, unit tests, `top_quad_world` and three limits tests | 90% each | 99.5% of lines, 98.5% of branches, every cover point of the test plan reached or excused with its reason | `make coverage` |
+| Line and branch coverage of the RTL, unit tests and three limits tests | 90% each | 99.5% of lines, 98.5% of branches, every cover point of the test plan reached or excused with its reason | `make coverage` |
 | Deliberate one-line faults, 30 rows | every row caught or proved equivalent, at most two waived | 28 caught (one of them by a later test), 2 waived | `make mutants` |
 | Formal proofs | every proof passes | 10 of 10, the tag pipeline at 8 lines | `make formal` |
-| Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | pass on the netlist of revision 3c7e57c (2.05 million cells), which has the RTL of this revision: every control output known in and after reset, test passed with 100.0% of 131,072 pixels within 1 LSB and no underflow | `make gates` |
+| Synthesized netlist of the smallest build, top-level test and reset from unknown values | pass, every control output known | pass on the netlist of revision 43eb7ae (2.05 million cells), which has the RTL of this revision: every control output known in and after reset, test passed with 100.0% of 131,072 pixels within 1 LSB and no underflow | `make gates` |
 
 The block is laid out unit by unit. Its 3.14 million cells and over 350 macros would make every layout run of a change a long one, while a unit takes minutes, and most of the block is made of repeated units (two eyes, each with four lanes and four filters). Each distinct unit is therefore placed, routed and checked for equivalence with its RTL alone, with its ports timed as wires to its neighbours. `make pnr-<unit>` runs one unit and `make pnr` runs all of them.
 
@@ -112,9 +112,10 @@ The test command is `make -k lint test elab coverage formal mutants`, which `.ci
 | --- | --- |
 | `make lint` | Verilator and slang lint of each shipped build |
 | `make test` | Unit and top-level tests, ends with a line `N passed, M failed` |
+| `make test-long` | Further seeds, builds, display starts and scenarios of the top-level benches (outside CI, run for a release with `make test`) |
 | `make elab` | Whole-design read by synthesis, checks for latches, loops, undriven and multiply driven nets |
 | `make model` | Protocol models of the texel fill order and tag pipeline (outside CI) |
-| `make coverage` | Line and branch coverage in Verilator over the unit tests and the top-level tests of `COVER_TOP_TESTS`, 90% target, cover points merged over the suite; `make coverage-full` takes every test |
+| `make coverage` | Line and branch coverage in Verilator over the unit tests less those of `COVER_SKIP` and the top-level tests of `COVER_TOP_TESTS`, 90% target, cover points merged over the suite; `make coverage-full` takes every test |
 | `make formal` | Formal proofs, described in `doc/formal.rst` |
 | `make mutants` | Deliberate one-line faults of `dv/mutants.tsv`, each against its own test |
 | `make synth`, `make pnr` | Synthesis of the block and each unit, layout and equivalence of each unit (outside CI), described in `doc/synthesis.rst` |
