@@ -64,7 +64,7 @@ Every failing test, missed target, open check and missing feature is listed in t
    * - Binner edge products at -85 ps of wire slack (``make synth-slv_binner``)
      - The 10 x 13-bit partial products of the binner's layer test miss the clock by the wire estimate of the unit built alone, while they meet it with pin loads alone and by the layout estimate. The unit's worst wire-estimate paths, at -534 ps, are the normalizing stages of its multiply-adds. The routed binner meets the clock at both corners (``make pnr-slv_binner``).
    * - Negative wire slack in the datapath units
-     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -308, -145, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). The worst paths of the lane and the filter are an FP32 multiply fed from the lane's ports and the filter's premultiply, and the filter's vertical weights have -69 ps. Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -319 ps, worst in the binner's cylinder eye terms fed from a transform table read (``make synth-top`` at revision 43eb7ae, +27 ps estimated). The stream output's path from the display's line strobe to ``issue_row_ahead`` comes close to it, and the routed stream output meets it with its border share. Routed, the lane has 184 ps, the filter 237 ps, the ray generator 334 ps, the blend 279 ps and the slice setup 528 ps of setup slack at the slow corner (``make pnr``).
+     - Built alone, the lane, filter, blend, ray generator and slice setup meet the layout estimate but keep -308, -145, -98, -87 and -50 ps of wire slack (``make synth-slv_lane`` and the other unit targets). The worst paths of the lane and the filter are an FP32 multiply fed from the lane's ports and the filter's premultiply, and the filter's vertical weights have -69 ps. Synthesis sizes these paths to the estimate and builds their final adders as ripple carries where it allows. The multiply-add's normalizing stage is split and no longer among them. In the whole block the wire slack is -319 ps, worst in the binner's cylinder eye terms fed from a transform table read (``make synth-top`` at revision 43eb7ae, +27 ps estimated). Routed, the lane has 184 ps, the filter 237 ps, the ray generator 334 ps, the blend 279 ps and the slice setup 528 ps of setup slack at the slow corner (``make pnr``).
    * - Tag pipeline proof at 4 and 8 lines, below the shipped 16 (``make formal``)
      - At 16 lines the fill unit's order queue moves to RAM storage, and the proof's induction step at that size gave no answer within 20 minutes. 8 lines is the largest size proved (``make formal``, ``doc/formal.rst`` section 2), so the RAM form of the queue is covered by simulation only.
    * - Top-level tests take 3 to 225 s of processor time each, 74 s at the median (``make test``)
