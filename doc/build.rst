@@ -199,20 +199,20 @@ All Verilator waivers are kept in ``rtl/lint/waivers.vlt``, and each waiver carr
 
 ``.ci/run`` installs the Debian packages that it and the Makefile need (among them python3, ccache and git) if any of their commands is missing, stops with a clear message if one of the preinstalled design tools or of the open proof and coverage tools is absent, and runs ``make -k`` on ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in turn, so every step runs even after another one has failed. It prints the wall time and the processor time (user and system, of every process that the step started) of each step and of the whole run, works with an empty or unset ``HOME``, exits with a non-zero status on any failure and repeats the test totals (``N passed, M failed``) as its last line.
 
-CI must finish within 75 minutes on a 2-core machine and may never take two hours, so its processor time, not its wall time, is the figure that counts. The figures of the last measured run are given in the following table. The run was made on a clean clone at revision ee4b7eb with an empty ``HOME`` by ``/usr/bin/time -v taskset -c 0,1 .ci/run``, so make saw two cores, on a shared machine whose load was about 10 runnable jobs on 8 cores. Its Makefile, test lists and RTL are those of this revision, which changed documents and comments after it.
+CI must finish within 75 minutes on a 2-core machine and may never take two hours, so its processor time, not its wall time, is the figure that counts. The figures of the last measured run are given in the following table. The run was made on a clean clone at revision c951d35 with an empty ``HOME`` by ``/usr/bin/time -v taskset -c 0,1 .ci/run``, so make saw two cores, while a layout, a gate-level simulation and ``make test-long`` ran on the other six cores of the machine. Its Makefile, test lists and RTL are those of this revision, which changed documents after it.
 
 ========  =============  ==================  ===================================================
 Step      Wall time (s)  Processor time (s)  Result
 ========  =============  ==================  ===================================================
-lint      139            246                 passed
-test      1,431          2,851               138 passed, 0 failed, 6 known failures
-elab      3              3                   passed
-coverage  948            1,880               passed, 99.5% of lines, 98.5% of branches
-formal    203            306                 10 of 10 proofs
-mutants   59             115                 30 of 30 rows caught, known or waived
-Whole     2,783          5,401               passed (5,173 s user, 228 s system)
+lint      122            211                 passed
+test      2,048          4,087               164 passed, 0 failed, 6 known failures
+elab      4              4                   passed
+coverage  1,149          2,286               passed, 99.5% of lines, 98.5% of branches
+formal    152            280                 10 of 10 proofs
+mutants   69             134                 30 of 30 rows caught, known or waived
+Whole     3,544          7,002               passed (6,719 s user, 283 s system)
 ========  =============  ==================  ===================================================
 
-The processor time of a run depends on the load beside it. In ``make coverage`` of revision 1d0f85e on 8 cores carrying about twice as many jobs as cores, the top-level coverage build took 1,290 s, against 608 s in the run above.
+The processor time of a run depends on the load beside it. In ``make coverage`` of revision 1d0f85e on 8 cores carrying about twice as many jobs as cores, the top-level coverage build took 1,290 s, against about 600 s on two lightly loaded cores.
 
 CI runs every unit test and the top-level tests of ``dv/tests.list``, which keep each target of the requirements measured. Further seeds, builds, display starts and scenarios of the top-level benches are registered in ``dv/tests_long.list``, and a release runs ``make test test-long``. The split is given in ``doc/test_plan.rst``, section 4. The coverage step builds the unit tests less those of ``COVER_SKIP`` and one top-level build for the tests of ``COVER_TOP_TESTS`` (section 4.3). Each test compiles in the simulator on one thread, because more threads add processor time when every core already runs a test, and the coverage builds carry points in the design alone.

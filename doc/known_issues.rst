@@ -85,8 +85,6 @@ Every failing test, missed target, open check and missing feature is listed in t
      - Some top-level runs print a note of the simulator starting anew after an internal fault, and then take twice their processor time or more. It has been seen only on a machine loaded well beyond its core count. Tests have a limit of 1,800 s, which leaves room for a restart. The cause lies in the simulator and is not known.
    * - Level tolerance widens many pixel checks
      - Where a layer's LOD lies within 1/8 of a level boundary, the reference accepts either level for that layer, as the requirements allow. At full load this band holds about a third of the pixels (``make test-top_uc4_full_load``), so a level fault confined to that band would not be seen by the pixel check. The lane probe still compares every level outside the band.
-   * - CI may take over two hours on two cores, a figure derived and not measured (``.ci/run``)
-     - ``.ci/run`` at revision 45b3e8a took 2,918 s on 8 cores, with about as many other jobs beside it, and used 16,517 s of processor time, 9,928 s of it in the test step (200 tests) and 5,787 s in coverage (``doc/build.rst``, section 6). Two cores would therefore need about 8,300 s, over the 75 minutes that CI aims at and over its limit of two hours. The previous run, at revision 0354b0d with 186 tests and a lighter load, used 12,743 s, or about 6,400 s on two cores. The load beside the run raises its processor time, and neither figure was measured on two cores.
    * - A layer that fits the texel cache can be read up to 7% more than once per line (``fetch_reread``, a known failure)
      - Section 12.2 of the specification says that a layer whose row pairs fit the slice is read once per line, within 5%. In the rolled-layer phase of the texel fetch test the layer at 0 degrees touches 224 lines and was read 236 times (1.054 per line) at seed 1 (``make test-fetch_reread``), and 233 to 239 times at other seeds, also before the texel fractions were widened. Under Verilator, which draws other footprints, it was read 1.07 times per line. The cost is a few percent more bus traffic than the specification states for such a layer. ``fetch_default`` runs the same phase with ``+reread_unchecked`` and reports the reads without holding them to the limit, so that the test's other checks and the mutant rows that rely on them still count.
    * - A quad's cell listing is not conservative where the eye lies very close to an edge line or to the quad's plane far from the layer origin (``binner_limits_unbounded``, a known failure)

@@ -64,7 +64,7 @@ The results in the following table were measured by the make target named in eac
 | Mixed random scene: quads and cylinders of every format and alpha mode, world- and head-locked, stacked to four and five per cell, random poses, latency 100 to 425 cycles with read backpressure | at least 99.9% of pixels within 1 LSB, no underflow at four lanes | 100.0% of 131,072 pixels within 1 LSB, no underflow; at two and three lanes, where cells of more layers than lanes run at half rate and the streams underflow, every pixel of the slots not filled with the background within 1 LSB (81,364 and 103,773 pixels) | `make test-top_mixed_random` (and `_lanes2`, `_lanes3`) |
 | Underflow cycles at full load (16 layers, 256 x 256, latency 100 to 425 cycles, read backpressure) | 0 | 0, at 3.32 bytes per pixel and 14.1% bus occupancy | `make test-top_uc4_full_load` |
 | Underflow cycles at the worst texel density (4 layers over every pixel of both eyes at 0.87 level-0 texels per pixel, rolled 0 to 45 degrees, same memory) | 0 | 99 (missed), 43,765 of 131,072 pixels kept, at 18.46 bytes per slot, 78.6% bus occupancy, 128 reads outstanding, at revision b507b1b | `make test-top_uc4_dense_load KNOWN_TIMEOUT=900` |
-| Full-size frame, 1920 x 1920 per eye on the 2,000 x 1,950 timing, a wall over both eyes and a translucent panel over half of each eye's width, latency 100 to 425 cycles, POSE_WINDOW 400 | at least 99.9% of pixels within 1 LSB, 0 underflow cycles, no background slot, pose to first pixel at most 5,000 cycles per eye | 100.0% of 7,372,800 pixels within 1 LSB, 0 underflow cycles and 0 background slots in both eyes, pose to first pixel 4,597 to 4,900 cycles in each eye, 10.60 bytes per pixel and 51.7% bus occupancy, 2,300 s of processor time beside other runs, at revision 45b3e8a | `make test-top_full_frame` (outside `make test`) |
+| Full-size frame, 1920 x 1920 per eye on the 2,000 x 1,950 timing, a wall over both eyes and a translucent panel over half of each eye's width, latency 100 to 425 cycles, POSE_WINDOW 400 | at least 99.9% of pixels within 1 LSB, 0 underflow cycles, no background slot, pose to first pixel at most 5,000 cycles per eye | 100.0% of 7,372,800 pixels within 1 LSB, 0 underflow cycles and 0 background slots in both eyes, pose to first pixel 4,597 to 4,900 cycles in each eye, 10.60 bytes per pixel and 51.7% bus occupancy, 1,526 s of processor time beside other runs, at revision 26e64b0 | `make test-top_full_frame` (in `make test-long`) |
 | Full-width slices, the full-size frame's scene on rows 576 to 703, same lead, pose window and memory | 0 underflow cycles, each slice's first row pair ends at least 400 cycles before its first row's last slot in both eyes | 0 in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 348 cycles in the left eye and 306 in the right (both missed) | `make test-top_full_width`, `make test-top_full_width_margin KNOWN_TIMEOUT=1800` |
 | Full-width slices on rows 800 to 927 and 928 to 1,055 | as on rows 576 to 703 | 0 underflow cycles in both eyes, 100.0% of 491,520 pixels within 1 LSB; smallest margin 543 cycles left and 462 right on rows 800 to 927, 264 left and 371 right (both missed) on rows 928 to 1,055, at revision 64dffaf, before the read master's request queues | `make test-top_full_width_row800`, `make test-top_full_width_row928` |
 | Slice setup latency at MAX_LAYERS 16 | none of its own, it sets the lead (doc/interface.rst, section 8.4) | left eye written at 1,042 cycles, both at 1,045 | `make test-setup_layers16` |
@@ -106,7 +106,7 @@ The block is laid out unit by unit. Its 3.14 million cells and over 350 macros w
 
 The test command is `make -k lint test elab coverage formal mutants`, which `.ci/run` runs one step at a time to time each. The tools that run each step and their versions are listed in `tools/README.rst`.
 
-`.ci/run` took 2,918 s on eight cores at revision 45b3e8a, with about as many other jobs beside it, and used 16,517 s of processor time (9,928 s in `make test`, 5,787 s in `make coverage`). Two cores were not measured, and from that processor time they would need about 2 hours 18 minutes, or about 1 hour 46 minutes by the 12,743 s of the previous run, which carried a lighter load. The step times are given in `doc/build.rst`, section 6.
+`.ci/run` took 3,544 s (59 minutes) on two cores (`taskset -c 0,1`) at revision c951d35, with other runs on the machine's remaining cores, and used 7,002 s of processor time (4,087 s in `make test`, 2,286 s in `make coverage`). The step times are given in `doc/build.rst`, section 6. A release also runs `make test-long`, whose 78 tests (77 passed and one known failure at revision 26e64b0, 7,833 s of processor time) hold further seeds, builds, display starts and scenarios of the top-level benches, among them the full-size frame.
 
 | Target | Step |
 | --- | --- |
