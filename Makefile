@@ -134,7 +134,7 @@ COVER_TARGET     := 90
 COVER_EXCLUSIONS := dv/coverage_exclusions.tsv
 COVER_POINTS     := dv/cover_points.tsv
 COVER_CONTROL    := dv/coverage.vlt
-# A top-level build takes about 20 minutes of processor time, so only the
+# A top-level build takes 10 to 20 minutes of processor time, so only the
 # tests of COVER_TOP_TESTS join the unit tests. coverage-full runs them all.
 # The limits tests share one build and reach points that no unit test can.
 COVER_TOP_TESTS  ?= top_limits_levels top_limits_wide top_limits_small

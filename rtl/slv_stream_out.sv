@@ -446,11 +446,11 @@ module slv_stream_out
   // ---------------------------------------------------------------------------
   // A beat offered ahead can never be withdrawn, and a display of another
   // size than the active copy may leave it on the port into a produced
-  // frame. While stopped, and in lines that an armed or waiting stream does
-  // not place, the stream therefore answers a line's first slot only on its
-  // TREADY, and offers further beats ahead only up to the display's own line
-  // width, measured from the transfers of earlier lines. Beyond the copy's
-  // row the line gets fillers, never a beat of the next row.
+  // frame. While stopped, and in lines that an armed stream does not place,
+  // the stream therefore answers a line's first slot only on its TREADY, and
+  // offers further beats ahead only up to the display's own line width,
+  // measured from the transfers of earlier lines. Beyond the copy's row the
+  // line gets fillers, never a beat of the next row.
   //
   // The width measured before line 0 may belong to the display's previous
   // mode, so line 0 drops the bound once the display asks for a slot beyond
